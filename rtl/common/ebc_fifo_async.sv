@@ -1,0 +1,119 @@
+// Asynchronous FIFO
+
+// Flop storage with Gray pointers. Both sides must be reset together, so a
+// reset of either domain has to reach the other through its synchronizer.
+module ebc_fifo_async #(
+  parameter int unsigned Width = 64,
+  parameter int unsigned Depth = 64,
+  localparam int unsigned PtrWidth = $clog2(Depth) + 1
+) (
+  input  logic              wr_clk_i,
+  input  logic              wr_rst_ni,
+  input  logic              wr_valid_i,
+  output logic              wr_ready_o,
+  input  logic [Width-1:0]  wr_data_i,
+  output logic [PtrWidth-1:0] wr_level_o,
+
+  input  logic              rd_clk_i,
+  input  logic              rd_rst_ni,
+  output logic              rd_valid_o,
+  input  logic              rd_ready_i,
+  output logic [Width-1:0]  rd_data_o,
+  output logic [PtrWidth-1:0] rd_level_o
+);
+
+  `include "ebc_assert.svh"
+
+  logic [Width-1:0]    mem_q [Depth];
+  logic [PtrWidth-1:0] wr_bin_q;
+  logic [PtrWidth-1:0] wr_gray_q;
+  logic [PtrWidth-1:0] rd_bin_q;
+  logic [PtrWidth-1:0] rd_gray_q;
+  logic [PtrWidth-1:0] rd_gray_sync;
+  logic [PtrWidth-1:0] wr_gray_sync;
+  logic [PtrWidth-1:0] rd_bin_sync;
+  logic [PtrWidth-1:0] wr_bin_sync;
+  logic [PtrWidth-1:0] wr_bin_d;
+  logic [PtrWidth-1:0] rd_bin_d;
+  logic                wr_fire;
+  logic                rd_fire;
+
+  function automatic logic [PtrWidth-1:0] to_gray(logic [PtrWidth-1:0] value);
+    return value ^ (value >> 1);
+  endfunction
+
+  function automatic logic [PtrWidth-1:0] from_gray(logic [PtrWidth-1:0] value);
+    logic [PtrWidth-1:0] result;
+    result[PtrWidth-1] = value[PtrWidth-1];
+    for (int index = PtrWidth - 2; index >= 0; index--) begin
+      result[index] = result[index+1] ^ value[index];
+    end
+    return result;
+  endfunction
+
+  // Write side
+  assign rd_bin_sync = from_gray(rd_gray_sync);
+  assign wr_level_o = wr_bin_q - rd_bin_sync;
+  assign wr_ready_o = wr_level_o != PtrWidth'(Depth);
+  assign wr_fire = wr_valid_i && wr_ready_o;
+  assign wr_bin_d = wr_bin_q + PtrWidth'(wr_fire);
+
+  always_ff @(posedge wr_clk_i or negedge wr_rst_ni) begin
+    if (!wr_rst_ni) begin
+      wr_bin_q <= '0;
+      wr_gray_q <= '0;
+    end else begin
+      wr_bin_q <= wr_bin_d;
+      wr_gray_q <= to_gray(wr_bin_d);
+    end
+  end
+
+  always_ff @(posedge wr_clk_i) begin
+    if (wr_fire) begin
+      mem_q[wr_bin_q[PtrWidth-2:0]] <= wr_data_i;
+    end
+  end
+
+  ebc_sync_bit #(
+    .Width(PtrWidth)
+  ) u_sync_rd_ptr (
+    .clk_i (wr_clk_i),
+    .rst_ni(wr_rst_ni),
+    .d_i   (rd_gray_q),
+    .q_o   (rd_gray_sync)
+  );
+
+  // Read side
+  assign wr_bin_sync = from_gray(wr_gray_sync);
+  assign rd_level_o = wr_bin_sync - rd_bin_q;
+  assign rd_valid_o = rd_level_o != '0;
+  assign rd_fire = rd_valid_o && rd_ready_i;
+  assign rd_bin_d = rd_bin_q + PtrWidth'(rd_fire);
+  assign rd_data_o = mem_q[rd_bin_q[PtrWidth-2:0]];
+
+  always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin
+    if (!rd_rst_ni) begin
+      rd_bin_q <= '0;
+      rd_gray_q <= '0;
+    end else begin
+      rd_bin_q <= rd_bin_d;
+      rd_gray_q <= to_gray(rd_bin_d);
+    end
+  end
+
+  ebc_sync_bit #(
+    .Width(PtrWidth)
+  ) u_sync_wr_ptr (
+    .clk_i (rd_clk_i),
+    .rst_ni(rd_rst_ni),
+    .d_i   (wr_gray_q),
+    .q_o   (wr_gray_sync)
+  );
+
+  `EBC_ASSERT_INIT(storage_is_flops_a, Width * Depth <= 4096)
+  `EBC_ASSERT_INIT(depth_pow2_a, (1 << (PtrWidth - 1)) == Depth)
+  `EBC_ASSERT(wr_level_bound_a, wr_level_o <= PtrWidth'(Depth), wr_clk_i, wr_rst_ni)
+  `EBC_ASSERT(rd_level_bound_a, rd_level_o <= PtrWidth'(Depth), rd_clk_i, rd_rst_ni)
+  `EBC_ASSERT_HANDSHAKE(wr_hold_a, wr_valid_i, wr_ready_o, wr_data_i, wr_clk_i, wr_rst_ni)
+
+endmodule

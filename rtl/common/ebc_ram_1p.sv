@@ -1,0 +1,133 @@
+// One-port RAM with SECDED
+
+module ebc_ram_1p #(
+  parameter int unsigned DataWidth = 32,
+  parameter int unsigned Depth = 1024,
+  parameter ebc_pkg::ram_group_e Group = ebc_pkg::RamWindow,
+  localparam int unsigned AddrWidth = $clog2(Depth),
+  localparam int unsigned CodeWidth = ebc_secded_pkg::code_width(DataWidth)
+) (
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+  input  ebc_pkg::ecc_inject_t  inject_i,
+  output logic                  init_done_o,
+  input  logic                  req_i,
+  input  logic                  we_i,
+  input  logic [AddrWidth-1:0]  addr_i,
+  input  logic [DataWidth-1:0]  wdata_i,
+  output logic                  rvalid_o,
+  output logic [DataWidth-1:0]  rdata_o,
+  output ebc_pkg::ecc_event_t   err_o
+);
+
+  `include "ebc_assert.svh"
+
+  logic                 init_q;
+  logic [AddrWidth-1:0] init_addr_q;
+  logic                 array_req;
+  logic                 array_we;
+  logic [AddrWidth-1:0] array_addr;
+  logic [DataWidth-1:0] array_data;
+  logic [CodeWidth-1:0] code_write;
+  logic [CodeWidth-1:0] code_flip;
+  logic [CodeWidth-1:0] code_read;
+  logic                 read_q;
+  logic [AddrWidth-1:0] read_addr_q;
+  logic [DataWidth-1:0] data_dec;
+  logic                 sec_dec;
+  logic                 ded_dec;
+
+  // Clear every word after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_q <= 1'b1;
+      init_addr_q <= '0;
+    end else if (init_q) begin
+      init_addr_q <= init_addr_q + 1'b1;
+      if (32'(init_addr_q) == Depth - 1) begin
+        init_q <= 1'b0;
+      end
+    end
+  end
+
+  assign init_done_o = !init_q;
+
+  // Select the clear or the user port
+  assign array_req = init_q || req_i;
+  assign array_we = init_q || we_i;
+  assign array_addr = init_q ? init_addr_q : addr_i;
+  assign array_data = init_q ? '0 : wdata_i;
+
+  ebc_secded_enc #(
+    .DataWidth(DataWidth)
+  ) u_enc (
+    .data_i(array_data),
+    .code_o(code_write)
+  );
+
+  // Invert injected bits on writes of the selected group
+  always_comb begin
+    code_flip = '0;
+    if (inject_i.enable && inject_i.group == Group && !init_q) begin
+      for (int unsigned position = 0; position < CodeWidth; position++) begin
+        code_flip[position] = (32'(inject_i.bit_a) == position) ||
+            (inject_i.double_bit && 32'(inject_i.bit_b) == position);
+      end
+    end
+  end
+
+  ebc_ram_array_1p #(
+    .Width(CodeWidth),
+    .Depth(Depth)
+  ) u_array (
+    .clk_i  (clk_i),
+    .req_i  (array_req),
+    .we_i   (array_we),
+    .addr_i (array_addr),
+    .wdata_i(code_write ^ code_flip),
+    .rdata_o(code_read)
+  );
+
+  // Track the read in flight
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= 1'b0;
+      read_addr_q <= '0;
+    end else begin
+      read_q <= req_i && !we_i && !init_q;
+      read_addr_q <= addr_i;
+    end
+  end
+
+  ebc_secded_dec #(
+    .DataWidth(DataWidth)
+  ) u_dec (
+    .code_i(code_read),
+    .data_o(data_dec),
+    .sec_o (sec_dec),
+    .ded_o (ded_dec)
+  );
+
+  // Register the decoded word
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rvalid_o <= 1'b0;
+      err_o <= '0;
+    end else begin
+      rvalid_o <= read_q;
+      err_o.sec <= read_q && sec_dec;
+      err_o.ded <= read_q && ded_dec;
+      err_o.addr <= 20'(read_addr_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_q) begin
+      rdata_o <= data_dec;
+    end
+  end
+
+  `EBC_ASSERT(no_req_during_init_a, !(init_q && req_i), clk_i, rst_ni)
+  `EBC_ASSERT_KNOWN(req_known_a, req_i, clk_i, rst_ni)
+
+endmodule

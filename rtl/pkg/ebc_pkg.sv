@@ -1,0 +1,389 @@
+// Eburonia-BC shared types
+
+package ebc_pkg;
+
+  // Sizes fixed by the specification
+  localparam int unsigned MaxStreams = 4;
+  localparam int unsigned NumBeams = 10;
+  localparam int unsigned CountWidth = 64;
+  localparam int unsigned IndexWidth = 13;
+  localparam int unsigned Log2NMin = 8;
+  localparam int unsigned Log2NLimit = 13;
+  localparam int unsigned SlotCycles = 7;
+  localparam int unsigned SlotsPerPeriod = 4;
+
+  // Ingest and time base
+  localparam int unsigned IngestFifoDepth = 64;
+  localparam int unsigned PlayoutDefault = 32;
+  localparam int unsigned PlayoutMax = 48;
+  localparam int unsigned LockWindow = 64;
+  localparam int unsigned LossOfLockDefault = 256;
+
+  // Model evaluator
+  localparam int unsigned ModelStepLog2 = 6;
+  localparam int unsigned DiffWidth = 48;
+  localparam int unsigned DelayWidth = 56;
+  localparam int unsigned DelayFracBits = 40;
+  localparam int unsigned PhaseWidth = 32;
+
+  // Resampler
+  localparam int unsigned ResamplerLatency = 144;
+  localparam int unsigned WindowSamples = 512;
+  localparam int unsigned ResamplerTaps = 24;
+  localparam int unsigned ResamplerPhases = 1024;
+  localparam int unsigned JumpFlagOutputs = 24;
+  localparam int signed DelayIntMin = -128;
+  localparam int signed DelayIntMax = 127;
+
+  // Channelizer
+  localparam int unsigned PfbTaps = 8;
+  localparam int unsigned PfbShift = 16;
+  localparam int unsigned CoefWidth = 18;
+  localparam int unsigned FftWidth = 18;
+  localparam int unsigned RefillFrames = 7;
+
+  // Channel stage, rows and chunks
+  localparam int unsigned GainWidth = 16;
+  localparam int unsigned GainShift8 = 18;
+  localparam int unsigned GainShift4 = 22;
+  localparam int unsigned RowSamples = 16;
+  localparam int unsigned RowChannels = 14;
+  localparam int unsigned ChunkRows = 32;
+  localparam int unsigned ChunkSamples = 512;
+  localparam int unsigned ChunkChannels = 448;
+
+  // Output stream
+  localparam int unsigned OutWidth = 512;
+  localparam int unsigned OutFifoBeats = 256;
+  localparam int unsigned AntennaBeatsC8 = 14;
+  localparam int unsigned AntennaBeatsC4 = 7;
+
+  // Ring link
+  localparam int unsigned FlitWidth = 512;
+  localparam int unsigned RingPayloadFlits = 32;
+  localparam int unsigned BeamWidth = 18;
+
+  // APB
+  localparam int unsigned ApbAddrWidth = 16;
+  localparam int unsigned ApbDataWidth = 32;
+
+  typedef logic [CountWidth-1:0] count_t;
+  typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [3:0] log2n_t;
+
+  // Complex samples, real part in the low half
+  typedef struct packed {
+    logic signed [7:0] im;
+    logic signed [7:0] re;
+  } cplx8_t;
+
+  typedef struct packed {
+    logic signed [3:0] im;
+    logic signed [3:0] re;
+  } cplx4_t;
+
+  typedef struct packed {
+    logic signed [15:0] im;
+    logic signed [15:0] re;
+  } cplx16_t;
+
+  typedef struct packed {
+    logic signed [FftWidth-1:0] im;
+    logic signed [FftWidth-1:0] re;
+  } cplx18_t;
+
+  // Per-sample flags
+  typedef struct packed {
+    logic delay;
+    logic fill;
+  } smp_flags_t;
+
+  // Per-frame flags, also the low bits of the output header flags
+  typedef struct packed {
+    logic ecc;
+    logic overflow;
+    logic delay;
+    logic fill;
+    logic refill;
+  } frame_flags_t;
+
+  // One stream sample between units, index is the count modulo 8,192
+  typedef struct packed {
+    index_t     index;
+    smp_flags_t flags;
+    cplx16_t    data;
+  } smp16_t;
+
+  // One polyphase output or FFT sample with its frame sideband
+  typedef struct packed {
+    index_t       index;
+    frame_flags_t flags;
+    cplx18_t      data;
+  } smp18_t;
+
+  // One kept channel leaving the FFT, flags valid on every channel
+  typedef struct packed {
+    index_t       frame_index;
+    logic [12:0]  channel;
+    frame_flags_t flags;
+    cplx18_t      data;
+  } bin18_t;
+
+  typedef enum logic {
+    FmtC8 = 1'b0,
+    FmtC4 = 1'b1
+  } out_fmt_e;
+
+  // One kept channel leaving the channel stage
+  typedef struct packed {
+    index_t       chunk_index;
+    logic [3:0]   log2n;
+    out_fmt_e     fmt;
+    logic [15:0]  epoch;
+    logic         chunk_first;
+    logic         chunk_last;
+    logic [12:0]  channel;
+    frame_flags_t flags;
+    logic         saturated;
+    cplx8_t       c8;
+    cplx4_t       c4;
+  } chan_t;
+
+  // Time base from the ingest, valid in the core domain
+  typedef struct packed {
+    logic   locked;
+    logic   slot;
+    count_t count;
+  } timebase_t;
+
+  // Four samples taken by the ingest in one slot
+  typedef struct packed {
+    logic                    fill;
+    cplx8_t [MaxStreams-1:0] samples;
+  } ingest_slot_t;
+
+  // Model evaluator output for one step of one stream
+  typedef struct packed {
+    count_t                        start;
+    logic signed [DelayWidth-1:0]  delay;
+    logic signed [DiffWidth-1:0]   delay_inc;
+    logic        [PhaseWidth-1:0]  phase;
+    logic        [PhaseWidth-1:0]  phase_inc;
+  } model_step_t;
+
+  typedef logic signed [DiffWidth-1:0] diff_t;
+
+  // Settings bank of a stream
+  typedef struct packed {
+    logic              enable;
+    log2n_t            log2n;
+    out_fmt_e          out_fmt;
+    logic              dither;
+    logic              model_load;
+    logic              gain_bank;
+    logic [12:0]       fft_scale;
+    logic [15:0]       epoch;
+    diff_t [3:0]       delay_diff;
+    diff_t [3:0]       phase_diff;
+  } stream_cfg_t;
+
+  // Active settings and the pending switch of a stream
+  typedef struct packed {
+    logic        pending;
+    count_t      at;
+    stream_cfg_t next;
+    stream_cfg_t cur;
+  } stream_sw_t;
+
+  typedef enum logic [1:0] {
+    RoleOff    = 2'd0,
+    RoleHead   = 2'd1,
+    RoleMiddle = 2'd2,
+    RoleTail   = 2'd3
+  } beam_role_e;
+
+  typedef enum logic {
+    DirEast = 1'b0,
+    DirWest = 1'b1
+  } ring_dir_e;
+
+  // Settings bank of a beam
+  typedef struct packed {
+    beam_role_e                   role;
+    ring_dir_e                    dir;
+    out_fmt_e                     out_fmt;
+    logic [15:0]                  epoch;
+    logic [15:0]                  launch_delay;
+    logic [15:0]                  deadline;
+    logic [MaxStreams-1:0][31:0]  phase_step;
+    logic [MaxStreams-1:0][31:0]  phase;
+  } beam_cfg_t;
+
+  typedef struct packed {
+    logic      pending;
+    count_t    at;
+    beam_cfg_t next;
+    beam_cfg_t cur;
+  } beam_sw_t;
+
+  // Ingest settings and status
+  typedef struct packed {
+    logic        relock;
+    logic [5:0]  playout;
+    logic [15:0] lol_limit;
+  } ingest_cfg_t;
+
+  typedef struct packed {
+    logic locked;
+    logic loss_of_lock;
+    logic filled;
+    logic stale;
+    logic out_of_window;
+    logic overflow;
+  } ingest_status_t;
+
+  // Per-stream event pulses, counted by the control block
+  typedef struct packed {
+    logic clamp;
+    logic jump;
+    logic fft_overflow;
+    logic requant_sat;
+    logic out_drop;
+  } stream_events_t;
+
+  // Indirect table access from the control block
+  typedef enum logic [3:0] {
+    TblGain          = 4'd0,
+    TblResamplerCoef = 4'd1,
+    TblPrototype     = 4'd2,
+    TblBeam          = 4'd3
+  } table_e;
+
+  typedef struct packed {
+    logic                  req;
+    logic                  write;
+    table_e                table_id;
+    logic [MaxStreams-1:0] streams;
+    logic                  bank;
+    logic [15:0]           index;
+    logic [31:0]           wdata;
+  } tbl_req_t;
+
+  typedef struct packed {
+    logic        ack;
+    logic        ded;
+    logic [31:0] rdata;
+  } tbl_rsp_t;
+
+  // RAM groups for error counting and injection
+  typedef enum logic [3:0] {
+    RamWindow    = 4'd0,
+    RamResCoef   = 4'd1,
+    RamHistory   = 4'd2,
+    RamPrototype = 4'd3,
+    RamFftDelay  = 4'd4,
+    RamReorder   = 4'd5,
+    RamGain      = 4'd6,
+    RamOutFifo   = 4'd7,
+    RamSkew      = 4'd8,
+    RamTxQueue   = 4'd9,
+    RamSpectrum  = 4'd10
+  } ram_group_e;
+
+  localparam int unsigned NumRamGroups = 11;
+
+  typedef struct packed {
+    logic       enable;
+    ram_group_e group;
+    logic       double_bit;
+    logic [9:0] bit_a;
+    logic [9:0] bit_b;
+  } ecc_inject_t;
+
+  typedef struct packed {
+    logic        sec;
+    logic        ded;
+    logic [19:0] addr;
+  } ecc_event_t;
+
+  typedef enum logic [3:0] {
+    PktAntenna  = 4'd0,
+    PktBeam     = 4'd1,
+    PktSpectrum = 4'd2
+  } pkt_kind_e;
+
+  // Output header beat, kind in the lowest bits
+  typedef struct packed {
+    logic [319:0] reserved;
+    logic [31:0]  frames;
+    logic [7:0]   payload_beats;
+    logic [7:0]   contributors;
+    logic [7:0]   flags;
+    logic [7:0]   chunk;
+    logic [15:0]  node;
+    logic [15:0]  epoch;
+    count_t       timestamp;
+    logic [7:0]   log2n;
+    logic [7:0]   beam;
+    logic [7:0]   stream;
+    logic [3:0]   format;
+    pkt_kind_e    kind;
+  } out_hdr_t;
+
+  // Ring header flit, CRC-32 in the top word
+  typedef enum logic [1:0] {
+    RingData = 2'd0,
+    RingSkip = 2'd1
+  } ring_kind_e;
+
+  typedef struct packed {
+    logic [31:0]  crc;
+    logic [319:0] reserved;
+    logic [7:0]   hops;
+    logic [7:0]   flags;
+    logic [7:0]   contributors;
+    logic [15:0]  stream_epoch;
+    logic [15:0]  beam_epoch;
+    logic [7:0]   chunk;
+    logic [7:0]   log2n;
+    count_t       timestamp;
+    logic [7:0]   stream;
+    logic [7:0]   beam;
+    logic [7:0]   kind;
+  } ring_hdr_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic                   sop;
+    logic [FlitWidth-1:0]   data;
+  } ring_flit_t;
+
+  // Count of a sample from its low bits and a reference at or after it
+  function automatic count_t expand_count(count_t ref_count, index_t low);
+    index_t back;
+    back = ref_count[IndexWidth-1:0] - low;
+    return ref_count - count_t'(back);
+  endfunction
+
+  // Round half up and drop shift bits
+  function automatic logic signed [63:0] round_shift(logic signed [63:0] value, int unsigned shift);
+    if (shift == 0) begin
+      return value;
+    end
+    return (value + (64'sd1 <<< (shift - 1))) >>> shift;
+  endfunction
+
+  // Saturate symmetrically to width bits
+  function automatic logic signed [63:0] sat_sym(logic signed [63:0] value, int unsigned width);
+    logic signed [63:0] limit;
+    limit = (64'sd1 <<< (width - 1)) - 64'sd1;
+    if (value > limit) begin
+      return limit;
+    end
+    if (value < -limit) begin
+      return -limit;
+    end
+    return value;
+  endfunction
+
+endpackage
