@@ -300,18 +300,18 @@ Polyphase front end
 
 A stream of length N = 2^m (m = 8 to 13) is cut into frames that start at
 counts that are multiples of N. Frame f holds the rotator outputs
-``x[fN]`` to ``x[fN + N - 1]``. The prototype table holds
-``P[k][j]``, k = 0..7, j = 0..8,191, as 18-bit signed values. For branch b of
-frame f:
+``x[fN]`` to ``x[fN + N - 1]``. With Nmax the largest length of the build
+(8,192 in the default build), the prototype table holds ``P[k][j]``,
+k = 0..7, j = 0..Nmax-1, as 18-bit signed values. For branch b of frame f:
 
 .. code-block:: text
 
-   v_f[b] = sat18(rnd(sum_{k=0..7} P[k][b * 8192/N] * x[(f - 7 + k) N + b], 16))
+   v_f[b] = sat18(rnd(sum_{k=0..7} P[k][b * Nmax/N] * x[(f - 7 + k) N + b], 16))
 
 k = 7 is the newest frame. A term whose sample lies before the stream's start
 count, or before the count of its last length change, is zero. History is kept
-in seven delay-line banks of N words, and a shorter N reads the table with a
-stride of 8,192/N, so one table serves every length.
+in seven delay-line banks of Nmax words, and a shorter N reads the table with a
+stride of Nmax/N, so one table serves every length.
 
 Frame flags
    ``refill`` is set on the first seven frames after a start or a length
@@ -323,7 +323,8 @@ FFT
 ---
 
 The FFT is a radix-2^2 single-path delay-feedback pipeline of thirteen stages
-for 8,192 points. Stage s (1 to 13) has a span of 2^(13-s). A length N = 2^m
+for 8,192 points (log2 Nmax stages in a smaller build, which keeps the last
+ones). Stage s (1 to 13) has a span of 2^(13-s). A length N = 2^m
 bypasses the first 13 - m stages, which pass their data through their delay
 lines, so the latency is the same for every length. Even stages are butterflies
 (BF2I). Odd stages are BF2II butterflies, except that for odd m the first
@@ -379,8 +380,9 @@ is ``sum_b v[b] exp(-j 2 pi b k / N)`` up to scaling and rounding.
 
 Any saturation in the polyphase sum, ``bf`` or ``tw`` while computing a frame sets that frame's
 ``overflow`` flag and is counted once per frame. The reorder buffer holds
-16,384 words and returns every frame in natural bin order with a fixed latency
-of 8,192 samples for every length.
+2 Nmax words (16,384) and returns every frame in kept-channel order with a fixed
+latency of Nmax samples (8,192) for every length. The kept channels of a frame
+leave in seven of every eight slots, so a row of 14 channels takes 16 slots.
 
 Channel stage
 -------------
