@@ -1,0 +1,13 @@
++incdir+rtl/include
+rtl/pkg/ebc_pkg.sv
+rtl/pkg/ebc_secded_pkg.sv
+rtl/common/ebc_secded_enc.sv
+rtl/common/ebc_secded_dec.sv
+rtl/common/ebc_ram_array_1p.sv
+rtl/common/ebc_ram_array_1r1w.sv
+rtl/common/ebc_ram_1p.sv
+rtl/common/ebc_ram_1r1w.sv
+rtl/common/ebc_sync_bit.sv
+rtl/common/ebc_sync_reset.sv
+rtl/common/ebc_fifo_async.sv
+rtl/common/ebc_fifo_sync.sv

@@ -1,0 +1,13 @@
+-f rtl/common.f
+rtl/ingest/ebc_ingest.sv
+rtl/model/ebc_model_eval.sv
+rtl/resampler/ebc_resampler.sv
+rtl/rotator/ebc_sincos_rom.sv
+rtl/rotator/ebc_rotator.sv
+rtl/pfb/ebc_pfb.sv
+rtl/fft/ebc_fft.sv
+rtl/channel/ebc_channel.sv
+rtl/packetizer/ebc_packetizer.sv
+rtl/control/ebc_control.sv
+rtl/top/ebc_stream.sv
+rtl/top/ebc_top.sv
