@@ -443,6 +443,40 @@ after the time base at the write, so frames stay aligned. Clearing the enable
 bit stops the stream at the first multiple of 8,192 at least 1,024 samples
 after the write.
 
+While a start or stop is pending, the control block hands the units a
+``stream_sw_t`` whose ``cur`` is the active bank with the old enable, whose
+``next`` is the active bank with the new enable, and whose ``at`` is S.
+``pending`` clears two cycles after T first reaches S + 65,536, and
+``cur.enable`` then takes the new value. ``gain_bank`` is the active bank
+number. ``beam_sw_t`` carries bank 0 of every beam with ``pending`` clear.
+A broadcast table write reaches the units as one request per stream, lowest
+stream first, and the request drops for one cycle after every ack.
+
+Arms and landings
+-----------------
+
+The commit engine is not built yet. The rules below are the ones it must
+follow, and the test plan lists their cases.
+
+An arm names a set of targets and a landing count C. It is rejected, with a
+reason code and an interrupt, when C is not later than T plus a guard, when C
+equals the count of another pending arm, when a named target already has an arm
+pending or draining, when C is not a multiple of 512 and a frame boundary of
+each named stream at both its old and its new length, or when it names a beam
+and C is not a multiple of 8,192. An accepted arm switches the named targets'
+banks for all data with counts at or above C.
+
+From the start of the arm check until the landing has left the last unit and
+the released bank has been copied, the shadow banks of every named target are
+locked, and a write to them returns PSLVERR. Without the lock a write made
+after the check could land a length that the check never saw, or reach two
+units that meet count C about 16,000 samples apart with different values.
+
+When a bank is released after a landing it is made a copy of the new active
+bank, so a later arm never reverts a setting. The copy clears the model load
+bit. Only a segment written since the last landing can restart the delay and
+phase model, so an arm that changes only a gain leaves the model continuous.
+
 Latencies
 ---------
 

@@ -339,3 +339,194 @@ Both resets are asserted asynchronously and released through synchronizers.
        its time base and its settings and fills every slot with flagged zeros
        while locked, so frames stay aligned. After release the ingest takes
        beats whose counts still fall in the lock window.
+
+Registers
+---------
+
+The control port is an APB4 slave on the core clock with 32-bit registers at
+word-aligned byte addresses. The register tables below and the C header
+``sw/ebc_regs.h`` are both generated from one register description by
+``scripts/gen_regs.py``. Bits that a table does not name are reserved. They
+read as 0 and writes to them are ignored.
+
+Transfers
+~~~~~~~~~
+
+Every transfer has one wait state. PREADY is low in the first access cycle and
+high in the second, so a register transfer takes three cycles including the
+setup phase. You can start the next setup phase in the cycle after PREADY is
+high, and no idle cycle is needed between transfers. A TBL_DATA transfer keeps
+PREADY low until the table answers. PPROT is ignored, and PSTRB is ignored on
+reads.
+
+The access types behave as follows:
+
+* RO registers ignore writes and answer OKAY.
+* RW registers read back what was written, limited to their fields.
+* WO registers read as 0.
+* W1C bits are cleared by writing 1 to them.
+* RC registers are read only, and a write of any value clears them.
+
+First access after reset
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block leaves reset on the first rising edge of ``clk_core_i`` after the
+synchronized core reset is released. If you present a setup phase in the first
+cycle after that release, it is sampled on that edge and PREADY is high in the
+third cycle (the second access cycle). This is the normal timing, because
+registers do not wait for the RAMs to clear.
+
+TBL_DATA transfers and writes to a stream's CTRL register are different. They
+hold PREADY low until every RAM has finished its clear after reset
+(LOCK.ram_ready). A write with a strobe low and an address that is not mapped
+are answered at once. Every other check is made when the wait ends.
+
+Error responses
+~~~~~~~~~~~~~~~
+
+A transfer that returns PSLVERR changes nothing, except the TBL_DATA read with
+a double-bit error noted in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Transfer
+   * - Address not in the register map, or not word aligned. This includes the
+       stream windows of streams at or above NumStreams and the beam windows
+       when BeamEnable is clear.
+     - read or write
+   * - Any PSTRB bit low
+     - write
+   * - INGEST_CFG.playout above 48
+     - write
+   * - RELOCK.relock set while any stream is enabled, running or has a change
+       pending
+     - write
+   * - CTRL.log2n other than MaxLog2N, in either bank
+     - write
+   * - A register of the active bank of a stream that is enabled, running or
+       has a change pending, unless the write is a stop
+     - write
+   * - A start or a stop while the time base is not locked
+     - write
+   * - TBL_DATA with TBL_SEL.table other than 0 (gain) or 2 (prototype).
+       Tables 1 and 3 are not built in this release.
+     - read or write
+   * - TBL_DATA with TBL_INDEX at or above the table size (7 Nmax / 8 gain
+       entries per bank, 8 Nmax prototype entries)
+     - read or write
+   * - TBL_DATA with an empty stream mask, or a mask bit at or above NumStreams
+     - read or write
+   * - TBL_DATA to the prototype of a selected stream that is enabled, running
+       or has a change pending
+     - write
+   * - TBL_DATA to the gain bank that is active for a selected stream that is
+       enabled, running or has a change pending
+     - write
+   * - TBL_DATA read that hits a double-bit error. PRDATA still carries the
+       word and TBL_INDEX still steps.
+     - read
+
+Stream start and stop
+~~~~~~~~~~~~~~~~~~~~~
+
+Bank 0 of every stream is active, and the commit engine that switches banks
+is not built yet. Until it is, you write the active bank of a stopped stream
+and then start the stream with a CTRL write that sets enable. A start is
+accepted only when the stream is stopped with nothing pending and the time
+base is locked. The stream then starts at count S, the first multiple of
+8,192 that is at or above T + 1,024. T is the time base in the cycle before
+PREADY rises.
+
+A stop is a CTRL write to the active bank that clears enable and leaves every
+other CTRL field unchanged. It is accepted only when the stream is running
+with nothing pending and the time base is locked. It stops the stream at S,
+computed the same way.
+
+Count S is the first count that every unit processes with the new enable.
+The change stays pending until it has left every unit, which is when T reaches
+S + 65,536. STREAM_STATUS stops showing it as pending two cycles after the
+first cycle in which T is at or above S + 65,536.
+
+While a stream is enabled, running or pending, every other write to its active
+bank returns PSLVERR. Writes to the other bank are always accepted, and in this
+release they are only stored. Run-time FFT lengths come with the commit
+engine, so CTRL.log2n must be MaxLog2N for now. FFT_SCALE resets to 0x1FFF,
+which halves the output of every stage.
+
+Beam banks are stored in the same way, with bank 0 active. No unit uses them
+yet, and writes to either bank are always accepted.
+
+STREAM_STATUS shows the state of the switch:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - STREAM_STATUS
+   * - Stopped
+     - 0x0
+   * - Start pending
+     - 0x2
+   * - Running
+     - 0x1
+   * - Stop pending
+     - 0x5
+
+A relock moves T. It is refused while any stream is enabled, running or
+pending, and an accepted write of 1 to RELOCK gives a one-cycle relock pulse to
+the ingest.
+
+Table window
+~~~~~~~~~~~~
+
+You reach the gain and prototype tables through TBL_SEL, TBL_INDEX and
+TBL_DATA. Each TBL_DATA access becomes one table transfer per selected stream.
+A write goes to every stream in the mask, one stream after the other from the
+lowest. A read uses the lowest stream in the mask. TBL_INDEX steps by one
+after every TBL_DATA access that reached the tables, and wraps at 16 bits. It
+does not step after an access that was refused.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - TBL_INDEX
+     - TBL_DATA
+   * - 0, gain
+     - kept channel c, in the bank TBL_SEL.bank
+     - imaginary part in bits 31:16, real part in bits 15:0
+   * - 2, prototype
+     - k Nmax + j for coefficient P[k][j]
+     - bits 17:0, sign-extended on reads
+
+Status, interrupt and counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+STATUS bits are sticky. ``irq_o`` is a register that is high while any STATUS
+bit with its IRQ_MASK bit set is 1. It follows STATUS by one cycle. Every
+counter saturates at 0xFFFFFFFF and adds at most one per cycle. The STATUS
+bits of several streams or RAM groups share one bit, so events that arrive
+together set it once.
+
+Where a register write and a hardware event meet in one cycle, the outcome is
+fixed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Same cycle
+     - Outcome
+   * - W1C of a STATUS bit and its event
+     - The bit stays set
+   * - Write to a counter and its event
+     - The counter reads 1
+   * - Write to ECC_CAPTURE and a double-bit error
+     - The new error is captured
+   * - Double-bit errors in several RAM groups
+     - The lowest group is captured
+   * - TIME_LO read
+     - TIME_HI latches T bits 63:32 from the same cycle as the TIME_LO data
+
+.. include:: registers.inc.rst

@@ -1,0 +1,18 @@
+Eburonia-BC
+===========
+
+.. toctree::
+   :maxdepth: 2
+
+   architecture
+   interface
+   ingest
+   model_eval
+   resampler
+   rotator
+   pfb
+   fft
+   channel
+   packetizer
+   verification
+   design_review

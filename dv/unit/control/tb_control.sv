@@ -1,0 +1,1321 @@
+// Control block testbench
+
+module tb_control #(
+    parameter int unsigned NumStreams         = 4,
+    parameter int unsigned MaxLog2N           = 13,
+    parameter bit          BeamEnable         = 1'b1,
+    parameter bit          SpectrometerEnable = 1'b1,
+    parameter string       Config             = "default"
+);
+
+  import ebc_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 2_000_000;
+  localparam int unsigned Nmax = 2 ** MaxLog2N;
+  localparam int unsigned TotalCounters = 5 + 5 * NumStreams + 2 * NumRamGroups;
+
+  // Clock, reset and ports
+  logic                              clk = 1'b0;
+  logic                              rst_n = 1'b0;
+  logic                              psel = 1'b0;
+  logic                              penable = 1'b0;
+  logic                              pwrite = 1'b0;
+  logic           [            15:0] paddr = '0;
+  logic           [            31:0] pwdata = '0;
+  logic           [             3:0] pstrb = '0;
+  logic           [             2:0] pprot = '0;
+  logic                              pready;
+  logic           [            31:0] prdata;
+  logic                              pslverr;
+  logic                              irq;
+  timebase_t                         time_base = '0;
+  logic                              ram_ready = 1'b0;
+  ingest_cfg_t                       ingest_cfg;
+  ingest_status_t                    ingest_status = '0;
+  stream_sw_t     [  NumStreams-1:0] stream_sw;
+  beam_sw_t       [    NumBeams-1:0] beam_sw;
+  logic           [            15:0] node_id;
+  tbl_req_t                          tbl_req;
+  tbl_rsp_t                          tbl_rsp = '0;
+  stream_events_t [  NumStreams-1:0] stream_events = '0;
+  ecc_event_t     [NumRamGroups-1:0] ecc = '0;
+  ecc_inject_t                       inject;
+
+  always #8 clk = ~clk;
+
+  ebc_control #(
+      .NumStreams        (NumStreams),
+      .MaxLog2N          (MaxLog2N),
+      .BeamEnable        (BeamEnable),
+      .SpectrometerEnable(SpectrometerEnable)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .psel_i         (psel),
+      .penable_i      (penable),
+      .pwrite_i       (pwrite),
+      .paddr_i        (paddr),
+      .pwdata_i       (pwdata),
+      .pstrb_i        (pstrb),
+      .pprot_i        (pprot),
+      .pready_o       (pready),
+      .prdata_o       (prdata),
+      .pslverr_o      (pslverr),
+      .irq_o          (irq),
+      .time_i         (time_base),
+      .ram_ready_i    (ram_ready),
+      .ingest_cfg_o   (ingest_cfg),
+      .ingest_status_i(ingest_status),
+      .stream_sw_o    (stream_sw),
+      .beam_sw_o      (beam_sw),
+      .node_id_o      (node_id),
+      .tbl_req_o      (tbl_req),
+      .tbl_rsp_i      (tbl_rsp),
+      .stream_events_i(stream_events),
+      .ecc_i          (ecc),
+      .inject_o       (inject)
+  );
+
+  // Register table from the register description
+  typedef struct {
+    int unsigned   addr;
+    string access;
+    logic [31:0]   reset;
+    logic [31:0]   mask;
+    bit            directed;
+    string         name;
+  } reg_entry_t;
+
+  reg_entry_t         regs                    [$];
+  int                 by_addr                 [int unsigned];
+  int unsigned        by_name                 [string];
+  logic        [31:0] mirror                  [int unsigned];
+
+  int                 errors = 0;
+  int                 test_errors = 0;
+  string              current_test = "setup";
+  longint             cycle = 0;
+
+  // Table responder state
+  logic        [31:0] table_mem               [longint];
+  bit                 table_ded               [longint];
+  int                 responder_max_delay = 6;
+  bit                 responder_hold = 1'b0;
+  int                 transactions = 0;
+  tbl_req_t           transaction_log         [$];
+  int                 relock_pulses = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("TEST control_%s.%s FAIL (cycle watchdog at %0d cycles)", Config, current_test,
+               cycle);
+      $fatal(1, "watchdog");
+    end
+    if (rst_n && ingest_cfg.relock) begin
+      relock_pulses <= relock_pulses + 1;
+    end
+  end
+
+  function automatic void fail(string text);
+    errors++;
+    $display("  error at cycle %0d: %s", cycle, text);
+  endfunction
+
+  // Load the testbench table
+  task automatic load_table();
+    string path;
+    int    fd;
+    string line;
+    if (!$value$plusargs("regs=%s", path)) begin
+      $fatal(1, "no +regs= table given");
+    end
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open %s", path);
+    end
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      reg_entry_t entry;
+      int         directed;
+      int         fields;
+      if (line.len() == 0 || line[0] == "#") begin
+        continue;
+      end
+      fields = $sscanf(
+          line,
+          "%h %s %h %h %d %s",
+          entry.addr,
+          entry.access,
+          entry.reset,
+          entry.mask,
+          directed,
+          entry.name
+      );
+      if (fields != 6) begin
+        $fatal(1, "unparsed table line: %s", line);
+      end
+      entry.directed = directed != 0;
+      by_addr[entry.addr] = regs.size();
+      by_name[entry.name] = entry.addr;
+      regs.push_back(entry);
+    end
+    $fclose(fd);
+    if (regs.size() == 0) begin
+      $fatal(1, "empty register table");
+    end
+    $display("  loaded %0d registers", regs.size());
+  endtask
+
+  function automatic int unsigned addr_of(string name);
+    if (!by_name.exists(name)) begin
+      $fatal(1, "register %s is not in the table", name);
+    end
+    return by_name[name];
+  endfunction
+
+  function automatic void reset_mirror();
+    foreach (regs[k]) begin
+      mirror[regs[k].addr] = regs[k].reset;
+    end
+  endfunction
+
+  // Drive one APB transfer from a falling edge
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err,
+                     output int waits);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = write ? data : $urandom();
+    pstrb = write ? strb : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    waits   = 0;
+    while (!pready) begin
+      @(negedge clk);
+      waits++;
+      if (waits > 100_000) begin
+        $display("TEST control_%s.%s FAIL (transfer to %h never completed)", Config, current_test,
+                 addr);
+        $fatal(1, "transfer time-out");
+      end
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic wr(input logic [15:0] addr, input logic [31:0] data, input bit expect_err = 1'b0);
+    logic [31:0] rdata;
+    bit          err;
+    int          waits;
+    apb(1'b1, addr, data, 4'hf, rdata, err, waits);
+    if (err != expect_err) begin
+      fail($sformatf("write %h to %h: PSLVERR %0d, expected %0d", data, addr, err, expect_err));
+    end
+    if (!err && by_addr.exists(32'(addr)) && regs[by_addr[32'(addr)]].access == "RW") begin
+      mirror[32'(addr)] = data & regs[by_addr[32'(addr)]].mask;
+    end
+  endtask
+
+  task automatic rd(input logic [15:0] addr, output logic [31:0] data, input bit expect_err = 1'b0);
+    bit err;
+    int waits;
+    apb(1'b0, addr, '0, 4'h0, data, err, waits);
+    if (err != expect_err) begin
+      fail($sformatf("read %h: PSLVERR %0d, expected %0d", addr, err, expect_err));
+    end
+  endtask
+
+  task automatic check(input logic [15:0] addr, input logic [31:0] expected,
+                       input string what = "");
+    logic [31:0] data;
+    rd(addr, data);
+    if (data !== expected) begin
+      fail($sformatf("read %h %s: %h, expected %h", addr, what, data, expected));
+    end
+  endtask
+
+  task automatic check_mirror(input int unsigned addr);
+    check(16'(addr), mirror[addr], regs[by_addr[addr]].name);
+  endtask
+
+  task automatic idle(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // Answer table requests after a random delay
+  function automatic longint table_key(tbl_req_t req, int stream);
+    return (longint'(req.table_id) << 40) | (longint'(stream) << 32) | (longint'(req.bank) << 24)
+           | longint'(req.index);
+  endfunction
+
+  initial begin : responder
+    forever begin
+      @(negedge clk);
+      tbl_rsp = '0;
+      if (rst_n && tbl_req.req && !responder_hold) begin
+        tbl_req_t held;
+        int       stream;
+        int       delay;
+        longint   key;
+        held  = tbl_req;
+        delay = $urandom_range(0, responder_max_delay);
+        repeat (delay) begin
+          @(negedge clk);
+          if (tbl_req !== held) begin
+            fail("table request changed before its ack");
+          end
+        end
+        stream = 0;
+        for (int s = 0; s < MaxStreams; s++) begin
+          if (held.streams[s]) begin
+            stream = s;
+          end
+        end
+        key = table_key(held, stream);
+        if (held.write) begin
+          table_mem[key] = held.wdata;
+        end else begin
+          tbl_rsp.rdata = table_mem.exists(key) ? table_mem[key] : 32'hdead_0000 | 32'(held.index);
+          tbl_rsp.ded   = table_ded.exists(key);
+        end
+        tbl_rsp.ack = 1'b1;
+        transactions++;
+        transaction_log.push_back(held);
+        @(negedge clk);
+        tbl_rsp = '0;
+        if (tbl_req.req) begin
+          fail("table request still high after its ack");
+        end
+      end
+    end
+  end
+
+  // Pulse events for one cycle
+  task automatic pulse_stream(input int s, input int which);
+    stream_events[s] = stream_events_t'(5'b10000 >> which);
+    @(negedge clk);
+    stream_events = '0;
+  endtask
+
+  task automatic pulse_ingest(input int which);
+    ingest_status = '0;
+    unique case (which)
+      0: ingest_status.filled = 1'b1;
+      1: ingest_status.stale = 1'b1;
+      2: ingest_status.out_of_window = 1'b1;
+      3: ingest_status.overflow = 1'b1;
+      default: ingest_status.loss_of_lock = 1'b1;
+    endcase
+    @(negedge clk);
+    ingest_status = '0;
+  endtask
+
+  task automatic pulse_ecc(input int g, input bit ded, input logic [19:0] addr);
+    ecc[g].sec  = !ded;
+    ecc[g].ded  = ded;
+    ecc[g].addr = addr;
+    @(negedge clk);
+    ecc = '0;
+  endtask
+
+  task automatic begin_test(input string name);
+    test_errors  = errors;
+    current_test = name;
+    $display("  running %s", name);
+  endtask
+
+  task automatic end_test(input string name);
+    if (errors == test_errors) begin
+      $display("TEST control_%s.%s PASS", Config, name);
+    end else begin
+      $display("TEST control_%s.%s FAIL (%0d errors)", Config, name, errors - test_errors);
+    end
+  endtask
+
+  // Expected settings of a stream from the mirror
+  function automatic stream_cfg_t expected_cfg(int s);
+    stream_cfg_t cfg;
+    logic [31:0] ctrl;
+    ctrl = mirror[addr_of($sformatf("STREAM_CTRL[%0d][0]", s))];
+    cfg = '0;
+    cfg.enable = ctrl[0];
+    cfg.log2n = ctrl[4:1];
+    cfg.out_fmt = out_fmt_e'(ctrl[5]);
+    cfg.dither = ctrl[6];
+    cfg.model_load = ctrl[7];
+    cfg.gain_bank = 1'b0;
+    cfg.epoch = mirror[addr_of($sformatf("STREAM_EPOCH[%0d][0]", s))][15:0];
+    cfg.fft_scale = mirror[addr_of($sformatf("STREAM_FFT_SCALE[%0d][0]", s))][12:0];
+    for (int i = 0; i < 4; i++) begin
+      cfg.delay_diff[i] = {
+        mirror[addr_of($sformatf("STREAM_DELAY_DIFF_HI[%0d][0][%0d]", s, i))][15:0],
+        mirror[addr_of($sformatf("STREAM_DELAY_DIFF_LO[%0d][0][%0d]", s, i))]
+      };
+      cfg.phase_diff[i] = {
+        mirror[addr_of($sformatf("STREAM_PHASE_DIFF_HI[%0d][0][%0d]", s, i))][15:0],
+        mirror[addr_of($sformatf("STREAM_PHASE_DIFF_LO[%0d][0][%0d]", s, i))]
+      };
+    end
+    return cfg;
+  endfunction
+
+  function automatic beam_cfg_t expected_beam(int n);
+    beam_cfg_t cfg;
+    logic [31:0] ctrl;
+    ctrl = mirror[addr_of($sformatf("BEAM_CTRL[%0d][0]", n))];
+    cfg = '0;
+    cfg.role = beam_role_e'(ctrl[1:0]);
+    cfg.dir = ring_dir_e'(ctrl[2]);
+    cfg.out_fmt = out_fmt_e'(ctrl[3]);
+    cfg.epoch = mirror[addr_of($sformatf("BEAM_EPOCH[%0d][0]", n))][15:0];
+    cfg.launch_delay = mirror[addr_of($sformatf("BEAM_LAUNCH_DELAY[%0d][0]", n))][15:0];
+    cfg.deadline = mirror[addr_of($sformatf("BEAM_DEADLINE[%0d][0]", n))][15:0];
+    for (int s = 0; s < NumStreams; s++) begin
+      cfg.phase_step[s] = mirror[addr_of($sformatf("BEAM_PHASE_STEP[%0d][0][%0d]", n, s))];
+      cfg.phase[s] = mirror[addr_of($sformatf("BEAM_PHASE[%0d][0][%0d]", n, s))];
+    end
+    return cfg;
+  endfunction
+
+  // Check the settings outputs against the mirror
+  task automatic check_settings(input string what);
+    for (int s = 0; s < NumStreams; s++) begin
+      stream_cfg_t cfg;
+      cfg = expected_cfg(s);
+      if (stream_sw[s].next !== cfg) begin
+        fail($sformatf("%s: stream %0d next settings differ", what, s));
+      end
+      if (!stream_sw[s].pending && stream_sw[s].cur !== cfg) begin
+        fail($sformatf("%s: stream %0d active settings differ", what, s));
+      end
+    end
+    for (int n = 0; n < NumBeams; n++) begin
+      if (BeamEnable) begin
+        beam_sw_t expected;
+        expected.pending = 1'b0;
+        expected.at = '0;
+        expected.cur = expected_beam(n);
+        expected.next = expected.cur;
+        if (beam_sw[n] !== expected) begin
+          fail($sformatf("%s: beam %0d settings differ", what, n));
+        end
+      end else if (beam_sw[n] !== '0) begin
+        fail($sformatf("%s: beam %0d settings not zero without beams", what, n));
+      end
+    end
+    if (node_id !== mirror[addr_of("NODE_ID")][15:0]) begin
+      fail($sformatf("%s: node_id_o differs", what));
+    end
+  endtask
+
+  // First access after reset
+  task automatic test_first_access();
+    logic [31:0] rdata;
+    bit          err;
+    int          waits;
+    begin_test("first_access");
+    rst_n = 1'b0;
+    idle(3);
+    rst_n = 1'b1;
+    apb(1'b0, 16'h0000, '0, 4'h0, rdata, err, waits);
+    if (rdata !== 32'hebc0_0100 || err || waits != 1) begin
+      fail($sformatf("first read after reset: data %h err %0d wait cycles %0d", rdata, err, waits));
+    end
+    rst_n = 1'b0;
+    idle(2);
+    rst_n = 1'b1;
+    apb(1'b1, 16'(addr_of("NODE_ID")), 32'h0000_5a5a, 4'hf, rdata, err, waits);
+    if (err || waits != 1) begin
+      fail($sformatf("first write after reset: err %0d wait cycles %0d", err, waits));
+    end
+    check(16'(addr_of("NODE_ID")), 32'h0000_5a5a, "after the first write");
+    rst_n = 1'b0;
+    idle(2);
+    rst_n = 1'b1;
+    end_test("first_access");
+  endtask
+
+  // Reset values of every register
+  task automatic test_reset_values();
+    begin_test("reset_values");
+    reset_mirror();
+    foreach (regs[k]) begin
+      if (regs[k].access != "TBL") begin
+        check(16'(regs[k].addr), regs[k].reset, regs[k].name);
+      end
+    end
+    check_settings("after reset");
+    if (ingest_cfg.playout !== 6'd32 || ingest_cfg.lol_limit !== 16'd256 || ingest_cfg.relock !== 1'b0) begin
+      fail("ingest settings after reset");
+    end
+    if (inject !== '0 || tbl_req.req !== 1'b0 || irq !== 1'b0) begin
+      fail("outputs after reset");
+    end
+    end_test("reset_values");
+  endtask
+
+  // Access types of the plain registers
+  task automatic test_access_types();
+    begin_test("access_types");
+    foreach (regs[k]) begin
+      logic [31:0] value;
+      if (regs[k].directed) begin
+        continue;
+      end
+      value = $urandom();
+      unique case (regs[k].access)
+        "RW": begin
+          wr(16'(regs[k].addr), value);
+          check_mirror(regs[k].addr);
+        end
+        "RO": begin
+          wr(16'(regs[k].addr), ~regs[k].reset);
+          check(16'(regs[k].addr), regs[k].reset, regs[k].name);
+        end
+        "RC": begin
+          wr(16'(regs[k].addr), value);
+          check(16'(regs[k].addr), '0, regs[k].name);
+        end
+        default: fail($sformatf("unexpected access %s of %s", regs[k].access, regs[k].name));
+      endcase
+    end
+    check_settings("after random writes");
+    if (inject.enable !== mirror[addr_of(
+            "ECC_INJECT"
+        )][0] || inject.group !== mirror[addr_of(
+            "ECC_INJECT"
+        )][4:1] || inject.double_bit !== mirror[addr_of(
+            "ECC_INJECT"
+        )][5] || inject.bit_a !== mirror[addr_of(
+            "ECC_INJECT"
+        )][15:6] || inject.bit_b !== mirror[addr_of(
+            "ECC_INJECT"
+        )][25:16]) begin
+      fail("inject_o differs from ECC_INJECT");
+    end
+    foreach (regs[k]) begin
+      if (regs[k].access == "RW" && !regs[k].directed) begin
+        wr(16'(regs[k].addr), regs[k].reset);
+      end
+    end
+    check_settings("after restore");
+    end_test("access_types");
+  endtask
+
+  // Unmapped and unaligned addresses
+  task automatic test_unmapped();
+    int tried = 0;
+    begin_test("unmapped");
+    while (tried < 1500) begin
+      logic [15:0] addr;
+      logic [31:0] data;
+      addr = 16'($urandom());
+      if (tried < 300) begin
+        addr[15:13] = 3'b000;
+      end
+      if (by_addr.exists(32'(addr))) begin
+        continue;
+      end
+      tried++;
+      if ($urandom_range(0, 1)) begin
+        wr(addr, $urandom(), 1'b1);
+      end else begin
+        rd(addr, data, 1'b1);
+        if (data !== '0) begin
+          fail($sformatf("unmapped read %h returned %h", addr, data));
+        end
+      end
+    end
+    foreach (regs[k]) begin
+      if (regs[k].access != "TBL") begin
+        check_mirror(regs[k].addr);
+      end
+    end
+    end_test("unmapped");
+  endtask
+
+  // Writes with a strobe low
+  task automatic test_strobe();
+    int start;
+    begin_test("strobe");
+    start = transactions;
+    foreach (regs[k]) begin
+      logic [31:0] rdata;
+      bit          err;
+      int          waits;
+      logic [ 3:0] strb;
+      if ($urandom_range(0, 3) != 0 && regs[k].access != "TBL") begin
+        continue;
+      end
+      strb = 4'($urandom_range(0, 14));
+      apb(1'b1, 16'(regs[k].addr), $urandom(), strb, rdata, err, waits);
+      if (!err) begin
+        fail($sformatf("write with strobe %b to %s accepted", strb, regs[k].name));
+      end
+    end
+    if (transactions != start) begin
+      fail("a write with a strobe low reached the table bus");
+    end
+    foreach (regs[k]) begin
+      if (regs[k].access != "TBL") begin
+        check_mirror(regs[k].addr);
+      end
+    end
+    end_test("strobe");
+  endtask
+
+  // Transfers with no idle cycle between them
+  task automatic test_back_to_back();
+    int unsigned plain[$];
+    begin_test("back_to_back");
+    foreach (regs[k]) begin
+      if (regs[k].access == "RW" && !regs[k].directed) begin
+        plain.push_back(regs[k].addr);
+      end
+    end
+    for (int n = 0; n < 400; n++) begin
+      int unsigned        addr;
+      logic        [31:0] rdata;
+      bit                 err;
+      int                 waits;
+      addr = plain[$urandom_range(0, plain.size()-1)];
+      if ($urandom_range(0, 1)) begin
+        logic [31:0] value;
+        value = $urandom();
+        apb(1'b1, 16'(addr), value, 4'hf, rdata, err, waits);
+        if (!err) begin
+          mirror[addr] = value & regs[by_addr[addr]].mask;
+        end
+      end else begin
+        apb(1'b0, 16'(addr), '0, 4'h0, rdata, err, waits);
+        if (rdata !== mirror[addr]) begin
+          fail($sformatf("back-to-back read %h: %h, expected %h", addr, rdata, mirror[addr]));
+        end
+      end
+      if (err || waits != 1) begin
+        fail($sformatf("back-to-back transfer %h: err %0d wait cycles %0d", addr, err, waits));
+      end
+    end
+    check_settings("after back-to-back writes");
+    foreach (plain[k]) begin
+      wr(16'(plain[k]), regs[by_addr[plain[k]]].reset);
+    end
+    end_test("back_to_back");
+  endtask
+
+  // Ingest settings
+  task automatic test_ingest_cfg();
+    int unsigned addr;
+    begin_test("ingest_cfg");
+    addr = addr_of("INGEST_CFG");
+    for (int p = 49; p < 64; p++) begin
+      wr(16'(addr), (32'(p) | 32'h0005_0000), 1'b1);
+    end
+    check_mirror(addr);
+    for (int p = 0; p <= 48; p += 8) begin
+      wr(16'(addr), 32'(p) | (32'($urandom_range(0, 65535)) << 16) | 32'hffc0);
+      check_mirror(addr);
+      if (ingest_cfg.playout !== 6'(p) || ingest_cfg.lol_limit !== mirror[addr][31:16]) begin
+        fail("ingest_cfg_o differs from INGEST_CFG");
+      end
+    end
+    wr(16'(addr), regs[by_addr[addr]].reset);
+    check(16'(addr_of("RELOCK")), '0, "RELOCK");
+    end_test("ingest_cfg");
+  endtask
+
+  // Sticky status and interrupt masking
+  task automatic fire_status(input int bit_index);
+    int s;
+    s = $urandom_range(0, NumStreams - 1);
+    unique case (bit_index)
+      0: pulse_ingest(4);
+      1: pulse_ecc($urandom_range(0, NumRamGroups - 1), 1'b0, 20'($urandom()));
+      2: pulse_ecc($urandom_range(0, NumRamGroups - 1), 1'b1, 20'($urandom()));
+      3: pulse_stream(s, 2);
+      4: pulse_stream(s, 3);
+      5: pulse_stream(s, 4);
+      6: pulse_stream(s, 0);
+      7: pulse_stream(s, 1);
+      default: pulse_ingest(3);
+    endcase
+  endtask
+
+  task automatic test_status_irq();
+    int unsigned status;
+    int unsigned mask;
+    begin_test("status_irq");
+    status = addr_of("STATUS");
+    mask   = addr_of("IRQ_MASK");
+    for (int b = 0; b < 9; b++) begin
+      fire_status(b);
+      idle(3);
+      check(16'(status), 32'(1) << b, "after one event");
+      if (irq !== 1'b0) begin
+        fail("interrupt with the mask clear");
+      end
+      wr(16'(mask), ~(32'(1) << b));
+      idle(3);
+      if (irq !== 1'b0) begin
+        fail($sformatf("interrupt of bit %0d with its mask bit clear", b));
+      end
+      wr(16'(mask), 32'(1) << b);
+      idle(3);
+      if (irq !== 1'b1) begin
+        fail($sformatf("no interrupt for bit %0d", b));
+      end
+      wr(16'(status), ~(32'(1) << b));
+      check(16'(status), 32'(1) << b, "after clearing other bits");
+      wr(16'(status), 32'(1) << b);
+      check(16'(status), '0, "after W1C");
+      idle(3);
+      if (irq !== 1'b0) begin
+        fail($sformatf("interrupt of bit %0d after clearing", b));
+      end
+    end
+
+    // Clear and set in one cycle
+    fork
+      wr(16'(status), 32'h1ff);
+      begin
+        @(negedge clk);
+        pulse_stream(0, 2);
+      end
+    join
+    check(16'(status), 32'h8, "event in the clearing cycle");
+    wr(16'(status), 32'h1ff);
+    wr(16'(mask), '0);
+    check(16'(status), '0, "after clearing all");
+    end_test("status_irq");
+  endtask
+
+  // Counters
+  function automatic bit is_counter(int k);
+    return regs[k].access == "RC" && regs[k].name != "ECC_CAPTURE";
+  endfunction
+
+  task automatic fire_counter(input string name);
+    int s;
+    int g;
+    if (name == "CNT_FILLED") pulse_ingest(0);
+    else if (name == "CNT_STALE") pulse_ingest(1);
+    else if (name == "CNT_OUT_OF_WINDOW") pulse_ingest(2);
+    else if (name == "CNT_INGEST_OVERFLOW") pulse_ingest(3);
+    else if (name == "CNT_LOSS_OF_LOCK") pulse_ingest(4);
+    else if ($sscanf(name, "CNT_CLAMP[%d]", s) == 1) pulse_stream(s, 0);
+    else if ($sscanf(name, "CNT_JUMP[%d]", s) == 1) pulse_stream(s, 1);
+    else if ($sscanf(name, "CNT_FFT_OVERFLOW[%d]", s) == 1) pulse_stream(s, 2);
+    else if ($sscanf(name, "CNT_REQUANT_SAT[%d]", s) == 1) pulse_stream(s, 3);
+    else if ($sscanf(name, "CNT_OUT_DROP[%d]", s) == 1) pulse_stream(s, 4);
+    else if ($sscanf(name, "CNT_SEC[%d]", g) == 1) pulse_ecc(g, 1'b0, '0);
+    else if ($sscanf(name, "CNT_DED[%d]", g) == 1) pulse_ecc(g, 1'b1, '0);
+    else fail($sformatf("no event for %s", name));
+  endtask
+
+  task automatic test_counters();
+    int expected[int unsigned];
+    int unsigned first;
+    begin_test("counters");
+    foreach (regs[k]) begin
+      if (is_counter(k)) begin
+        wr(16'(regs[k].addr), '1);
+      end
+    end
+    foreach (regs[k]) begin
+      if (is_counter(k)) begin
+        int times;
+        times = $urandom_range(1, 4);
+        repeat (times) begin
+          fire_counter(regs[k].name);
+        end
+        expected[regs[k].addr] = times;
+      end
+    end
+    foreach (expected[addr]) begin
+      check(16'(addr), 32'(expected[addr]), regs[by_addr[addr]].name);
+    end
+
+    // Clear on write
+    foreach (expected[addr]) begin
+      wr(16'(addr), $urandom());
+    end
+    foreach (expected[addr]) begin
+      check(16'(addr), '0, "after clear");
+    end
+
+    // Held event counts every cycle
+    first = addr_of("CNT_FILLED");
+    ingest_status.filled = 1'b1;
+    idle(37);
+    ingest_status = '0;
+    check(16'(first), 32'd37, "held event");
+
+    // Clear and count in one cycle
+    fork
+      wr(16'(first), '0);
+      begin
+        @(negedge clk);
+        pulse_ingest(0);
+      end
+    join
+    check(16'(first), 32'd1, "event in the clearing cycle");
+
+    // Saturate
+    force dut.u_counters.count_q[0] = 32'hffff_fffd;
+    @(negedge clk);
+    release dut.u_counters.count_q[0];
+    repeat (5) begin
+      pulse_ingest(0);
+    end
+    check(16'(first), 32'hffff_ffff, "saturated");
+    idle(2);
+    check(16'(first), 32'hffff_ffff, "still saturated");
+    force dut.u_counters.count_q[TotalCounters-1] = 32'hffff_fffe;
+    @(negedge clk);
+    release dut.u_counters.count_q[TotalCounters-1];
+    repeat (3) begin
+      pulse_ecc(NumRamGroups - 1, 1'b1, '0);
+    end
+    check(16'(addr_of($sformatf("CNT_DED[%0d]", NumRamGroups - 1))), 32'hffff_ffff, "saturated");
+    wr(16'(first), '0);
+    wr(16'(addr_of($sformatf("CNT_DED[%0d]", NumRamGroups - 1))), '0);
+    wr(16'(addr_of("STATUS")), 32'h1ff);
+    wr(16'(addr_of("ECC_CAPTURE")), '0);
+    foreach (regs[k]) begin
+      if (is_counter(k)) begin
+        check(16'(regs[k].addr), '0, "final");
+      end
+    end
+    end_test("counters");
+  endtask
+
+  // Double-bit error capture and injection
+  task automatic test_ecc();
+    int unsigned capture;
+    begin_test("ecc");
+    capture = addr_of("ECC_CAPTURE");
+    wr(16'(capture), '0);
+    pulse_ecc(5, 1'b0, 20'h12345);
+    check(16'(capture), '0, "after a single-bit error");
+    pulse_ecc(7, 1'b1, 20'habcde);
+    check(16'(capture), 32'h8000_0000 | (32'd7 << 20) | 32'habcde, "after a double-bit error");
+    ecc[9].ded  = 1'b1;
+    ecc[9].addr = 20'h11111;
+    ecc[3].ded  = 1'b1;
+    ecc[3].addr = 20'h22222;
+    @(negedge clk);
+    ecc = '0;
+    check(16'(capture), 32'h8000_0000 | (32'd3 << 20) | 32'h22222, "two groups in one cycle");
+    wr(16'(capture), 32'h0);
+    check(16'(capture), '0, "after clear");
+    wr(16'(addr_of("STATUS")), 32'h1ff);
+    for (int g = 0; g < NumRamGroups; g++) begin
+      wr(16'(addr_of($sformatf("CNT_SEC[%0d]", g))), '0);
+      wr(16'(addr_of($sformatf("CNT_DED[%0d]", g))), '0);
+    end
+    wr(16'(addr_of("ECC_INJECT")), 32'h0323_2c5d);
+    if (inject.enable !== 1'b1 || inject.group !== ram_group_e'(4'he) || inject.double_bit !== 1'b0
+        || inject.bit_a !== 10'h0b1 || inject.bit_b !== 10'h323) begin
+      fail("inject_o fields");
+    end
+    wr(16'(addr_of("ECC_INJECT")), '0);
+    end_test("ecc");
+  endtask
+
+  // Time base readout
+  task automatic test_time_latch();
+    int unsigned lo;
+    int unsigned hi;
+    begin_test("time_latch");
+    lo = addr_of("TIME_LO");
+    hi = addr_of("TIME_HI");
+    time_base.count = 64'h1234_5678_9abc_def0;
+    check(16'(lo), 32'h9abc_def0, "TIME_LO");
+    time_base.count = 64'h0fed_cba9_8765_4321;
+    check(16'(hi), 32'h1234_5678, "TIME_HI latched");
+    check(16'(hi), 32'h1234_5678, "TIME_HI again");
+    wr(16'(lo), '1);
+    check(16'(hi), 32'h1234_5678, "TIME_HI after a TIME_LO write");
+    check(16'(lo), 32'h8765_4321, "TIME_LO");
+    check(16'(hi), 32'h0fed_cba9, "TIME_HI latched again");
+    time_base.count = '0;
+    end_test("time_latch");
+  endtask
+
+  // Accesses while the RAMs clear
+  task automatic test_ram_wait();
+    logic [31:0] rdata;
+    bit          err;
+    int          waits;
+    int          start;
+    begin_test("ram_wait");
+    ram_ready = 1'b0;
+    check(16'(addr_of("LOCK")), '0, "LOCK while clearing");
+    start = transactions;
+    fork
+      apb(1'b0, 16'(addr_of("TBL_DATA")), '0, 4'h0, rdata, err, waits);
+      begin
+        idle(40);
+        if (transactions != start) begin
+          fail("table access before the RAMs were ready");
+        end
+        ram_ready = 1'b1;
+      end
+    join
+    if (waits < 40 || err) begin
+      fail($sformatf("TBL_DATA read waited %0d cycles, err %0d", waits, err));
+    end
+    wr(16'(addr_of("TBL_INDEX")), '0);
+    ram_ready = 1'b0;
+    fork
+      apb(1'b1, 16'(addr_of("STREAM_CTRL[0][1]")), regs[by_addr[addr_of("STREAM_CTRL[0][1]"
+          )]].reset, 4'hf, rdata, err, waits);
+      begin
+        idle(25);
+        ram_ready = 1'b1;
+      end
+    join
+    if (waits < 25 || err) begin
+      fail($sformatf("CTRL write waited %0d cycles, err %0d", waits, err));
+    end
+    ram_ready = 1'b0;
+    apb(1'b0, 16'(addr_of("STREAM_CTRL[0][1]")), '0, 4'h0, rdata, err, waits);
+    if (waits != 1 || err) begin
+      fail("CTRL read waited for the RAMs");
+    end
+    apb(1'b1, 16'(addr_of("STREAM_EPOCH[0][1]")), '0, 4'hf, rdata, err, waits);
+    if (waits != 1 || err) begin
+      fail("EPOCH write waited for the RAMs");
+    end
+    apb(1'b1, 16'(addr_of("TBL_DATA")), '0, 4'h3, rdata, err, waits);
+    if (waits != 1 || !err) begin
+      fail("TBL_DATA write with a strobe low waited for the RAMs");
+    end
+    ram_ready = 1'b1;
+    check(16'(addr_of("LOCK")), 32'h2, "LOCK after clearing");
+    end_test("ram_wait");
+  endtask
+
+  // Stream start and stop
+  function automatic count_t expected_start(count_t t);
+    return ((t + 1024 + 8191) / 8192) * 8192;
+  endfunction
+
+  task automatic start_stream(input int s, input count_t t, input bit expect_err = 1'b0);
+    logic [31:0] ctrl;
+    ctrl = mirror[addr_of($sformatf("STREAM_CTRL[%0d][0]", s))];
+    time_base.count = t;
+    wr(16'(addr_of($sformatf("STREAM_CTRL[%0d][0]", s))), ctrl | 32'h1, expect_err);
+  endtask
+
+  task automatic stop_stream(input int s, input count_t t, input bit expect_err = 1'b0);
+    logic [31:0] ctrl;
+    ctrl = mirror[addr_of($sformatf("STREAM_CTRL[%0d][0]", s))];
+    time_base.count = t;
+    wr(16'(addr_of($sformatf("STREAM_CTRL[%0d][0]", s))), ctrl & ~32'h1, expect_err);
+  endtask
+
+  task automatic check_switch(input int s, input bit pending, input count_t at, input bit cur,
+                              input bit next, input string what);
+    stream_cfg_t cfg;
+    cfg = expected_cfg(s);
+    cfg.enable = next;
+    if (stream_sw[s].pending !== pending || (pending && stream_sw[s].at !== at) || stream_sw[s].next !== cfg) begin
+      fail($sformatf(
+           "%s: stream %0d pending %0d at %h next.enable %0d, expected %0d %h %0d",
+           what,
+           s,
+           stream_sw[s].pending,
+           stream_sw[s].at,
+           stream_sw[s].next.enable,
+           pending,
+           at,
+           next
+           ));
+    end
+    cfg.enable = cur;
+    if (stream_sw[s].cur !== cfg) begin
+      fail($sformatf(
+           "%s: stream %0d cur.enable %0d, expected %0d", what, s, stream_sw[s].cur.enable, cur));
+    end
+  endtask
+
+  task automatic wait_drain(input int s, input count_t at);
+    time_base.count = at + 65536 - 1;
+    idle(4);
+    if (!stream_sw[s].pending) begin
+      fail("switch landed before at + 65,536");
+    end
+    time_base.count = at + 65536;
+    @(negedge clk);
+    if (!stream_sw[s].pending) begin
+      fail("switch landed one cycle after T reached at + 65,536");
+    end
+    @(negedge clk);
+    if (stream_sw[s].pending) begin
+      fail("switch still pending two cycles after T reached at + 65,536");
+    end
+  endtask
+
+  task automatic test_start_stop();
+    count_t times         [$];
+    count_t t;
+    count_t at;
+    int     s;
+    int     start_relocks;
+    begin_test("start_stop");
+    ram_ready = 1'b1;
+    time_base.locked = 1'b0;
+    start_stream(0, 64'd5000, 1'b1);
+    check_switch(0, 1'b0, '0, 1'b0, 1'b0, "refused start");
+    time_base.locked = 1'b1;
+    times = '{
+        64'd0,
+        64'd7167,
+        64'd7168,
+        64'd7169,
+        64'd15359,
+        64'h0000_0001_ffff_e3ff,
+        64'h1234_5678_9abc_def0
+    };
+    foreach (times[k]) begin
+      s  = k % NumStreams;
+      t  = times[k];
+      at = expected_start(t);
+      start_stream(s, t);
+      check_switch(s, 1'b1, at, 1'b0, 1'b1, $sformatf("start at T=%h", t));
+      check(16'(addr_of($sformatf("STREAM_STATUS[%0d]", s))), 32'h2, "start pending");
+
+      // Refuse what touches a busy stream
+      wr(16'(addr_of($sformatf("STREAM_EPOCH[%0d][0]", s))), 32'h1, 1'b1);
+      wr(16'(addr_of($sformatf("STREAM_EPOCH[%0d][1]", s))), 32'(k));
+      stop_stream(s, t, 1'b1);
+      start_relocks = relock_pulses;
+      wr(16'(addr_of("RELOCK")), 32'h1, 1'b1);
+      idle(2);
+      if (relock_pulses != start_relocks) begin
+        fail("relock pulse while a stream is busy");
+      end
+      for (int other = 0; other < NumStreams; other++) begin
+        if (other != s) begin
+          check_switch(other, 1'b0, '0, 1'b0, 1'b0, "other stream");
+        end
+      end
+
+      wait_drain(s, at);
+      check_switch(s, 1'b0, '0, 1'b1, 1'b1, "running");
+      check(16'(addr_of($sformatf("STREAM_STATUS[%0d]", s))), 32'h1, "running");
+      wr(16'(addr_of($sformatf("STREAM_FFT_SCALE[%0d][0]", s))), 32'h1, 1'b1);
+      wr(16'(addr_of($sformatf("STREAM_CTRL[%0d][0]", s))), mirror[addr_of(
+         $sformatf("STREAM_CTRL[%0d][0]", s))] ^ 32'h21, 1'b1);
+
+      // Stop
+      t = at + 65536 + 64'($urandom_range(0, 20000));
+      stop_stream(s, t);
+      at = expected_start(t);
+      check_switch(s, 1'b1, at, 1'b1, 1'b0, "stop");
+      check(16'(addr_of($sformatf("STREAM_STATUS[%0d]", s))), 32'h5, "stop pending");
+      wr(16'(addr_of($sformatf("STREAM_CTRL[%0d][0]", s))), mirror[addr_of(
+         $sformatf("STREAM_CTRL[%0d][0]", s))], 1'b1);
+      wait_drain(s, at);
+      check_switch(s, 1'b0, '0, 1'b0, 1'b0, "stopped");
+      check(16'(addr_of($sformatf("STREAM_STATUS[%0d]", s))), 32'h0, "stopped");
+      wr(16'(addr_of($sformatf("STREAM_EPOCH[%0d][0]", s))), 32'(k + 100));
+      check_settings("after a stop");
+    end
+
+    // Stop needs the time base
+    start_stream(1 % NumStreams, 64'd100);
+    wait_drain(1 % NumStreams, expected_start(64'd100));
+    time_base.locked = 1'b0;
+    stop_stream(1 % NumStreams, 64'd200000, 1'b1);
+    time_base.locked = 1'b1;
+    stop_stream(1 % NumStreams, 64'd200000);
+    wait_drain(1 % NumStreams, expected_start(64'd200000));
+
+    // Length other than MaxLog2N
+    for (int b = 0; b < 2; b++) begin
+      wr(16'(addr_of($sformatf("STREAM_CTRL[0][%0d]", b))), 32'(MaxLog2N - 1) << 1, 1'b1);
+      wr(16'(addr_of($sformatf("STREAM_CTRL[0][%0d]", b))), (32'(MaxLog2N) << 1) | 32'hc0);
+    end
+    wr(16'(addr_of("STREAM_CTRL[0][1]")), (32'(MaxLog2N) << 1) | 32'h1);
+    check_switch(0, 1'b0, '0, 1'b0, 1'b0, "shadow enable");
+    check_mirror(addr_of("STREAM_CTRL[0][1]"));
+    wr(16'(addr_of("STREAM_CTRL[0][1]")), 32'(MaxLog2N) << 1);
+    wr(16'(addr_of("STREAM_CTRL[0][0]")), 32'(MaxLog2N) << 1);
+
+    // Relock once every stream is stopped
+    start_relocks = relock_pulses;
+    wr(16'(addr_of("RELOCK")), 32'h0);
+    wr(16'(addr_of("RELOCK")), 32'h1);
+    idle(2);
+    if (relock_pulses != start_relocks + 1) begin
+      fail($sformatf("%0d relock pulses, expected 1", relock_pulses - start_relocks));
+    end
+    time_base.count = '0;
+    check_settings("after start and stop");
+    end_test("start_stop");
+  endtask
+
+  // Table window
+  task automatic test_table();
+    int unsigned        sel;
+    int unsigned        index;
+    int unsigned        data;
+    logic        [31:0] rdata;
+    int                 start;
+    int                 gain_entries;
+    int                 proto_entries;
+    begin_test("table");
+    sel = addr_of("TBL_SEL");
+    index = addr_of("TBL_INDEX");
+    data = addr_of("TBL_DATA");
+    gain_entries = 7 * Nmax / 8;
+    proto_entries = 8 * Nmax;
+    ram_ready = 1'b1;
+    time_base.locked = 1'b1;
+
+    // Broadcast writes and read back
+    for (int round = 0; round < 3; round++) begin
+      logic [3:0] mask;
+      int         table_id;
+      int         bank;
+      int         base;
+      int         words;
+      mask = 4'($urandom_range(1, 2 ** NumStreams - 1));
+      table_id = $urandom_range(0, 1) ? 2 : 0;
+      bank = $urandom_range(0, 1);
+      words = 12;
+      base = $urandom_range(0, (table_id == 0 ? gain_entries : proto_entries) - words);
+      responder_max_delay = round * 5;
+      wr(16'(sel), 32'(table_id) | (32'(mask) << 4) | (32'(bank) << 8));
+      wr(16'(index), 32'(base));
+      start = transaction_log.size();
+      for (int w = 0; w < words; w++) begin
+        wr(16'(data), 32'(w) * 32'h0101_0101 + 32'(round));
+      end
+      check(16'(index), 32'(base + words), "index after writes");
+      if (transaction_log.size() - start != words * $countones(mask)) begin
+        fail($sformatf(
+             "%0d table writes, expected %0d",
+             transaction_log.size() - start,
+             words * $countones(
+                 mask
+             )
+             ));
+      end
+      for (int w = 0; w < words; w++) begin
+        int last;
+        last = -1;
+        for (int s = 0; s < NumStreams; s++) begin
+          if (mask[s]) begin
+            tbl_req_t req;
+            req = transaction_log[start];
+            start++;
+            if (!req.write || req.table_id !== table_e'(table_id) || req.bank !== 1'(bank)
+                || req.index !== 16'(base + w) || req.streams !== 4'(1 << s)
+                || req.wdata !== 32'(w) * 32'h0101_0101 + 32'(round)) begin
+              fail($sformatf("table write %0d to stream %0d has the wrong fields", w, s));
+            end
+          end
+        end
+      end
+      for (int s = 0; s < NumStreams; s++) begin
+        if (mask[s]) begin
+          wr(16'(sel), 32'(table_id) | (32'(1 << s) << 4) | (32'(bank) << 8));
+          wr(16'(index), 32'(base));
+          for (int w = 0; w < words; w++) begin
+            check(16'(data), 32'(w) * 32'h0101_0101 + 32'(round), "table read");
+          end
+        end
+      end
+      start = transaction_log.size();
+      wr(16'(sel), 32'(table_id) | (32'(mask) << 4) | (32'(bank) << 8));
+      wr(16'(index), 32'(base));
+      rd(16'(data), rdata);
+      if (transaction_log.size() != start + 1
+          || transaction_log[start].streams !== 4'(mask & (~mask + 4'd1))) begin
+        fail("a read with several streams selected did not use the lowest");
+      end
+    end
+    responder_max_delay = 6;
+
+    // Refused before the table bus
+    start = transactions;
+    wr(16'(index), 32'd5);
+    for (int id = 0; id < 16; id++) begin
+      if (id != 0 && id != 2) begin
+        wr(16'(sel), 32'(id) | 32'h10);
+        wr(16'(data), '0, 1'b1);
+        rd(16'(data), rdata, 1'b1);
+      end
+    end
+    wr(16'(sel), 32'h0);
+    wr(16'(data), '0, 1'b1);
+    rd(16'(data), rdata, 1'b1);
+    if (NumStreams < 4) begin
+      wr(16'(sel), 32'h2 | (32'(1 << NumStreams) << 4));
+      wr(16'(data), '0, 1'b1);
+      rd(16'(data), rdata, 1'b1);
+      wr(16'(sel), 32'h0 | (32'h1 << 4) | (32'(1 << NumStreams) << 4));
+      wr(16'(data), '0, 1'b1);
+    end
+    wr(16'(sel), 32'h10);
+    wr(16'(index), 32'(gain_entries));
+    wr(16'(data), '0, 1'b1);
+    rd(16'(data), rdata, 1'b1);
+    if (proto_entries < 65536) begin
+      wr(16'(sel), 32'h12);
+      wr(16'(index), 32'(proto_entries));
+      wr(16'(data), '0, 1'b1);
+    end
+    if (transactions != start) begin
+      fail("a refused table access reached the table bus");
+    end
+    check(16'(index), (proto_entries < 65536) ? 32'(proto_entries) : 32'(gain_entries),
+          "index after refusals");
+
+    // Last words of each table
+    wr(16'(sel), 32'h10);
+    wr(16'(index), 32'(gain_entries - 1));
+    wr(16'(data), 32'h1357_9bdf);
+    wr(16'(sel), 32'h12);
+    wr(16'(index), 32'((proto_entries - 1) % 65536));
+    wr(16'(data), 32'h2468_ace0);
+    if (transactions != start + 2) begin
+      fail("the last table words were not written");
+    end
+
+    // Double-bit error on a read
+    wr(16'(sel), 32'h112);
+    wr(16'(index), 32'd77);
+    wr(16'(data), 32'h0001_1111);
+    table_ded[table_key(
+        '{
+            req:1'b1,
+            write:1'b0,
+            table_id:TblPrototype,
+            streams:4'h1,
+            bank:1'b1,
+            index:16'd77,
+            wdata:'0
+        },
+        0
+    )] = 1'b1;
+    wr(16'(index), 32'd77);
+    rd(16'(data), rdata, 1'b1);
+    if (rdata !== 32'h0001_1111) begin
+      fail("read data with a double-bit error");
+    end
+    check(16'(index), 32'd78, "index after a double-bit error");
+
+    // Busy streams
+    start_stream(0, 64'd3000);
+    wr(16'(sel), 32'h12);
+    wr(16'(index), '0);
+    wr(16'(data), '0, 1'b1);
+    rd(16'(data), rdata);
+    wr(16'(sel), 32'h10);
+    wr(16'(data), '0, 1'b1);
+    wr(16'(sel), 32'h110);
+    wr(16'(data), 32'h55);
+    if (NumStreams > 1) begin
+      wr(16'(sel), 32'h2 | (32'h2 << 4));
+      wr(16'(data), 32'h66);
+      wr(16'(sel), 32'h2 | (32'h3 << 4));
+      wr(16'(data), 32'h66, 1'b1);
+    end
+    wait_drain(0, expected_start(64'd3000));
+    wr(16'(sel), 32'h12);
+    wr(16'(data), '0, 1'b1);
+    stop_stream(0, 64'd90000);
+    wr(16'(data), '0, 1'b1);
+    wait_drain(0, expected_start(64'd90000));
+    wr(16'(data), '0);
+    wr(16'(sel), 32'h10);
+    wr(16'(index), '0);
+    time_base.count = '0;
+    end_test("table");
+  endtask
+
+  // Reset in the middle of a table transfer
+  task automatic test_reset_mid_transfer();
+    logic [31:0] rdata;
+    bit          err;
+    int          waits;
+    begin_test("reset_mid_transfer");
+    ram_ready = 1'b1;
+    time_base.locked = 1'b1;
+    wr(16'(addr_of("NODE_ID")), 32'h77);
+    start_stream(0, 64'd0);
+    responder_hold = 1'b1;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = 16'(addr_of("TBL_DATA"));
+    pstrb = 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    idle(5);
+    if (!tbl_req.req || pready) begin
+      fail("table transfer not outstanding");
+    end
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    idle(1);
+    if (tbl_req.req || pready || stream_sw[0].pending || node_id !== '0) begin
+      fail("outputs not reset");
+    end
+    responder_hold = 1'b0;
+    idle(2);
+    rst_n = 1'b1;
+    apb(1'b0, 16'(addr_of("NODE_ID")), '0, 4'h0, rdata, err, waits);
+    if (rdata !== '0 || err || waits != 1) begin
+      fail("first read after a reset in mid-transfer");
+    end
+    reset_mirror();
+    check_settings("after reset in mid-transfer");
+    end_test("reset_mid_transfer");
+  endtask
+
+  initial begin
+    $display("control testbench, config %s: %0d streams, MaxLog2N %0d, beams %0d", Config,
+             NumStreams, MaxLog2N, BeamEnable);
+    load_table();
+    reset_mirror();
+    idle(4);
+    test_first_access();
+    test_reset_values();
+    test_access_types();
+    test_unmapped();
+    test_strobe();
+    test_back_to_back();
+    test_ingest_cfg();
+    test_status_irq();
+    test_counters();
+    test_ecc();
+    test_time_latch();
+    test_ram_wait();
+    test_start_stop();
+    test_table();
+    test_reset_mid_transfer();
+    if (errors == 0) begin
+      $display("control_%s: all tests passed in %0d cycles", Config, cycle);
+    end else begin
+      $display("control_%s: %0d errors", Config, errors);
+    end
+    if (errors != 0) begin
+      $fatal(1, "control_%s failed", Config);
+    end
+    $finish;
+  end
+
+endmodule

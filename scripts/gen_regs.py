@@ -1,0 +1,408 @@
+#!/usr/bin/env python3
+"""Eburonia-BC register description"""
+
+import argparse
+import pathlib
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+HEADER = ROOT / "sw" / "ebc_regs.h"
+DOC = ROOT / "doc" / "registers.inc.rst"
+
+ID_VALUE = 0xEBC00100
+NUM_BEAMS = 10
+NUM_RAM_GROUPS = 11
+DEFAULT_BUILD = {"streams": 4, "max_log2n": 13, "beams": 1, "spectrometer": 1}
+
+RAM_GROUPS = [
+    "window", "resampler coefficients", "history", "prototype", "FFT delay lines", "reorder buffer",
+    "gain", "output FIFO", "skew buffer", "transmit queue", "spectrometer",
+]
+
+# Access types
+#   RO   read only, writes are ignored
+#   RW   read and write
+#   WO   write only, reads return 0
+#   W1C  a 1 written to a bit clears it
+#   RC   read only, a write of any value clears it
+#   TBL  indirect table data
+
+
+class Field:
+    def __init__(self, name, msb, lsb, reset, text):
+        self.name = name
+        self.msb = msb
+        self.lsb = lsb
+        self.reset = reset
+        self.text = text
+
+    def mask(self):
+        return ((1 << (self.msb - self.lsb + 1)) - 1) << self.lsb
+
+
+class Reg:
+    def __init__(self, name, offset, access, text, fields, index=None, directed=False):
+        self.name = name
+        self.offset = offset
+        self.access = access
+        self.text = text
+        self.fields = fields
+        self.index = index
+        self.directed = directed
+
+    def reset(self, build):
+        value = 0
+        for field in self.fields:
+            reset = field.reset(build) if callable(field.reset) else field.reset
+            value |= reset << field.lsb
+        return value
+
+    def mask(self):
+        value = 0
+        for field in self.fields:
+            value |= field.mask()
+        return value
+
+
+class Block:
+    def __init__(self, name, prefix, base, indices, regs, text):
+        self.name = name
+        self.prefix = prefix
+        self.base = base
+        self.indices = indices
+        self.regs = regs
+        self.text = text
+
+
+def one(name, reset, text):
+    return [Field(name, 31, 0, reset, text)]
+
+
+def counter(name, offset, text, index=None):
+    return Reg(name, offset, "RC", text, one("count", 0, "Saturating event count"), index)
+
+
+def diff_regs(name, base, text):
+    return [
+        Reg(name + "_LO", base, "RW", text + " bits 31:0", one("low", 0, "Bits 31:0"), ("i", 4, 8)),
+        Reg(name + "_HI", base + 4, "RW", text + " bits 47:32",
+            [Field("high", 15, 0, 0, "Bits 47:32")], ("i", 4, 8)),
+    ]
+
+
+STATUS_FIELDS = [
+    Field("loss_of_lock", 0, 0, 0, "The time base lost lock"),
+    Field("ram_sec", 1, 1, 0, "A RAM corrected a single-bit error"),
+    Field("ram_ded", 2, 2, 0, "A RAM detected a double-bit error"),
+    Field("fft_overflow", 3, 3, 0, "An FFT frame of any stream overflowed"),
+    Field("requant_sat", 4, 4, 0, "A requantizer of any stream saturated"),
+    Field("out_drop", 5, 5, 0, "The output dropped a packet"),
+    Field("delay_clamp", 6, 6, 0, "A stream's delay was clamped"),
+    Field("delay_jump", 7, 7, 0, "A stream's delay jumped"),
+    Field("ingest_overflow", 8, 8, 0, "The ingest FIFO was full with TVALID high"),
+]
+
+MASK_FIELDS = [Field(f.name, f.msb, f.lsb, 0, "Enables the interrupt of STATUS." + f.name)
+               for f in STATUS_FIELDS]
+
+GLOBAL = Block("Node registers", "", 0x0000, [], [
+    Reg("ID", 0x000, "RO", "Block identifier", one("id", ID_VALUE, "Reads 0xEBC00100")),
+    Reg("NODE_ID", 0x004, "RW", "Node identifier for output headers",
+        [Field("node", 15, 0, 0, "Node identifier")]),
+    Reg("CONFIG", 0x008, "RO", "Build parameters", [
+        Field("streams", 2, 0, lambda b: b["streams"], "NumStreams"),
+        Field("max_log2n", 7, 4, lambda b: b["max_log2n"], "MaxLog2N"),
+        Field("beams", 8, 8, lambda b: b["beams"], "BeamEnable"),
+        Field("spectrometer", 9, 9, lambda b: b["spectrometer"], "SpectrometerEnable"),
+    ]),
+    Reg("INGEST_CFG", 0x00C, "RW", "Ingest settings", [
+        Field("playout", 5, 0, 32, "Playout delay in samples, at most 48"),
+        Field("lol_limit", 31, 16, 256, "Loss-of-lock run limit"),
+    ], directed=True),
+    Reg("RELOCK", 0x010, "WO", "Relock the time base",
+        [Field("relock", 0, 0, 0, "Writing 1 relocks the time base")], directed=True),
+    Reg("STATUS", 0x014, "W1C", "Sticky event status", STATUS_FIELDS, directed=True),
+    Reg("IRQ_MASK", 0x018, "RW", "Interrupt enables, 1 enables", MASK_FIELDS),
+    Reg("LOCK", 0x01C, "RO", "Lock state", [
+        Field("locked", 0, 0, 0, "The time base is locked"),
+        Field("ram_ready", 1, 1, 0, "Every RAM has finished its clear after reset"),
+    ], directed=True),
+    Reg("TIME_LO", 0x020, "RO", "Time base bits 31:0, latches TIME_HI",
+        one("count_lo", 0, "T bits 31:0"), directed=True),
+    Reg("TIME_HI", 0x024, "RO", "Time base bits 63:32 latched by the last TIME_LO read",
+        one("count_hi", 0, "T bits 63:32"), directed=True),
+    Reg("ECC_INJECT", 0x028, "RW", "Error injection into RAM writes", [
+        Field("enable", 0, 0, 0, "Invert stored bits of every word written to the group"),
+        Field("group", 4, 1, 0, "RAM group"),
+        Field("double", 5, 5, 0, "Invert bit_b as well as bit_a"),
+        Field("bit_a", 15, 6, 0, "First inverted bit of the stored code word"),
+        Field("bit_b", 25, 16, 0, "Second inverted bit of the stored code word"),
+    ]),
+    Reg("ECC_CAPTURE", 0x02C, "RC", "Last double-bit error", [
+        Field("addr", 19, 0, 0, "Word address"),
+        Field("group", 23, 20, 0, "RAM group"),
+        Field("valid", 31, 31, 0, "A double-bit error was captured"),
+    ], directed=True),
+], "Identification, ingest settings, status, interrupt, time base readout and error injection.")
+
+NODE_COUNTERS = Block("Node counters", "CNT_", 0x0100, [], [
+    counter("FILLED", 0x00, "Slots filled with flagged zeros"),
+    counter("STALE", 0x04, "Stale beats dropped"),
+    counter("OUT_OF_WINDOW", 0x08, "Beats dropped outside the lock window"),
+    counter("INGEST_OVERFLOW", 0x0C, "Ingest cycles with TVALID high and the FIFO full"),
+    counter("LOSS_OF_LOCK", 0x10, "Loss-of-lock events"),
+], "Ingest counters.")
+
+STREAM_COUNTERS = Block("Stream counters", "CNT_", 0x0140, [("s", "streams", 0x20)], [
+    counter("CLAMP", 0x00, "Resampler outputs with a clamped delay"),
+    counter("JUMP", 0x04, "Delay jumps"),
+    counter("FFT_OVERFLOW", 0x08, "FFT frames that overflowed"),
+    counter("REQUANT_SAT", 0x0C, "Requantizer saturations"),
+    counter("OUT_DROP", 0x10, "Output packets dropped"),
+], "Counters of stream s.")
+
+RAM_COUNTERS = Block("RAM error counters", "CNT_", 0x0300, [("g", "groups", 0x8)], [
+    counter("SEC", 0x0, "Corrected single-bit errors"),
+    counter("DED", 0x4, "Detected double-bit errors"),
+], "Counters of RAM group g.")
+
+TABLE = Block("Table window", "", 0x0200, [], [
+    Reg("TBL_SEL", 0x0, "RW", "Table selection", [
+        Field("table", 3, 0, 0, "0 gain, 1 resampler coefficients, 2 prototype, 3 beam"),
+        Field("streams", 7, 4, 1, "Stream mask"),
+        Field("bank", 8, 8, 0, "Bank of a banked table"),
+    ]),
+    Reg("TBL_INDEX", 0x4, "RW", "Table word index, steps after every TBL_DATA transfer",
+        [Field("index", 15, 0, 0, "Word index")]),
+    Reg("TBL_DATA", 0x8, "TBL", "Table word at TBL_INDEX", one("data", 0, "Table word"), directed=True),
+], "Indirect access to the gain and prototype tables.")
+
+STREAM = Block("Stream state", "STREAM_", 0x1000, [("s", "streams", 0x200)], [
+    Reg("STATUS", 0x000, "RO", "Start and stop state", [
+        Field("running", 0, 0, 0, "The active settings have enable set"),
+        Field("start_pending", 1, 1, 0, "A start is pending"),
+        Field("stop_pending", 2, 2, 0, "A stop is pending"),
+        Field("active_bank", 3, 3, 0, "Active bank"),
+    ], directed=True),
+], "State of stream s.")
+
+STREAM_BANK = Block("Stream banks", "STREAM_", 0x1100, [("s", "streams", 0x200), ("b", "banks", 0x80)], [
+    Reg("CTRL", 0x00, "RW", "Stream control", [
+        Field("enable", 0, 0, 0, "Stream enable"),
+        Field("log2n", 4, 1, lambda b: b["max_log2n"], "log2 of the FFT length, MaxLog2N only"),
+        Field("out_fmt", 5, 5, 0, "Output format, 0 for 8+8, 1 for 4+4"),
+        Field("dither", 6, 6, 0, "Rotator dither"),
+        Field("model_load", 7, 7, 0, "Restart the delay and phase model from this bank"),
+    ], directed=True),
+    Reg("EPOCH", 0x04, "RW", "Configuration epoch", [Field("epoch", 15, 0, 0, "Epoch")]),
+    Reg("FFT_SCALE", 0x08, "RW", "FFT scaling schedule",
+        [Field("scale", 12, 0, 0x1FFF, "Bit s-1 halves the output of stage s")]),
+] + diff_regs("DELAY_DIFF", 0x10, "Delay forward difference i,")
+  + diff_regs("PHASE_DIFF", 0x30, "Phase forward difference i,"),
+    "Bank b of stream s. Bank 0 is active.")
+
+BEAM_BANK = Block("Beam banks", "BEAM_", 0x2000, [("n", "beams", 0x100), ("b", "banks", 0x80)], [
+    Reg("CTRL", 0x00, "RW", "Beam control", [
+        Field("role", 1, 0, 0, "0 off, 1 head, 2 middle, 3 tail"),
+        Field("dir", 2, 2, 0, "Ring direction, 0 east, 1 west"),
+        Field("out_fmt", 3, 3, 0, "Output format, 0 for 8+8, 1 for 4+4"),
+    ]),
+    Reg("EPOCH", 0x04, "RW", "Configuration epoch", [Field("epoch", 15, 0, 0, "Epoch")]),
+    Reg("LAUNCH_DELAY", 0x08, "RW", "Launch delay", [Field("delay", 15, 0, 0, "Launch delay")]),
+    Reg("DEADLINE", 0x0C, "RW", "Deadline", [Field("deadline", 15, 0, 0, "Deadline")]),
+    Reg("PHASE_STEP", 0x10, "RW", "Channel phase step for stream i at N = 8,192",
+        one("step", 0, "Phase step"), ("i", "streams", 8)),
+    Reg("PHASE", 0x14, "RW", "Phase of kept channel 0 for stream i",
+        one("phase", 0, "Phase"), ("i", "streams", 8)),
+], "Bank b of beam n. Bank 0 is active. Present when BeamEnable is set.")
+
+BLOCKS = [GLOBAL, NODE_COUNTERS, STREAM_COUNTERS, TABLE, RAM_COUNTERS, STREAM, STREAM_BANK, BEAM_BANK]
+
+
+def counts(build):
+    return {
+        "streams": build["streams"],
+        "banks": 2,
+        "beams": NUM_BEAMS if build["beams"] else 0,
+        "groups": NUM_RAM_GROUPS,
+    }
+
+
+def expand(build):
+    """Every register of a build as (address, name, reg)."""
+    sizes = counts(build)
+    rows = []
+    for block in BLOCKS:
+        ranges = [[]]
+        for var, size, stride in block.indices:
+            ranges = [r + [(var, k, stride)] for r in ranges for k in range(sizes[size])]
+        for combo in ranges:
+            base = block.base + sum(k * stride for _, k, stride in combo)
+            label = "".join(f"[{k}]" for _, k, _ in combo)
+            for reg in block.regs:
+                inner = [(None, 0)]
+                if reg.index:
+                    var, size, stride = reg.index
+                    number = sizes[size] if isinstance(size, str) else size
+                    inner = [(k, stride) for k in range(number)]
+                for k, stride in inner:
+                    suffix = "" if k is None else f"[{k}]"
+                    rows.append((base + reg.offset + (0 if k is None else k * stride),
+                                 block.prefix + reg.name + label + suffix, reg))
+    rows.sort(key=lambda row: row[0])
+    return rows
+
+
+def hex32(value):
+    return f"0x{value:08X}"
+
+
+def macro(block, reg):
+    args = [var for var, _, _ in block.indices] + ([reg.index[0]] if reg.index else [])
+    name = "EBC_" + block.prefix + reg.name
+    terms = [f"0x{block.base + reg.offset:04X}u"]
+    terms += [f"0x{stride:X}u * ({var})" for var, _, stride in block.indices]
+    if reg.index:
+        terms.append(f"0x{reg.index[2]:X}u * ({reg.index[0]})")
+    if args:
+        return f"#define {name}({', '.join(args)}) ({' + '.join(terms)})"
+    return f"#define {name} {terms[0]}"
+
+
+def header():
+    build = DEFAULT_BUILD
+    out = [
+        "/* Eburonia-BC registers */",
+        "/* Generated by scripts/gen_regs.py. Do not edit. */",
+        "",
+        "#ifndef EBC_REGS_H",
+        "#define EBC_REGS_H",
+        "",
+        f"#define EBC_ID_VALUE 0x{ID_VALUE:08X}u",
+        f"#define EBC_NUM_BEAMS {NUM_BEAMS}u",
+        f"#define EBC_NUM_RAM_GROUPS {NUM_RAM_GROUPS}u",
+        "#define EBC_PLAYOUT_MAX 48u",
+        "",
+        "#define EBC_TBL_GAIN 0u",
+        "#define EBC_TBL_RESAMPLER_COEF 1u",
+        "#define EBC_TBL_PROTOTYPE 2u",
+        "#define EBC_TBL_BEAM 3u",
+        "",
+    ]
+    for block in BLOCKS:
+        out.append(f"/* {block.name} */")
+        for reg in block.regs:
+            name = "EBC_" + block.prefix + reg.name
+            out.append(macro(block, reg))
+            out.append(f"#define {name}_RESET 0x{reg.reset(build):08X}u")
+            if len(reg.fields) > 1 or reg.fields[0].mask() != 0xFFFFFFFF:
+                for field in reg.fields:
+                    field_name = f"{name}_{field.name.upper()}"
+                    out.append(f"#define {field_name}_SHIFT {field.lsb}u")
+                    out.append(f"#define {field_name}_MASK 0x{field.mask():08X}u")
+        out.append("")
+    out.append("#endif")
+    return "\n".join(out) + "\n"
+
+
+def table(rows, header_row):
+    out = [".. list-table::", "   :header-rows: 1", ""]
+    for row in [header_row] + rows:
+        for k, cell in enumerate(row):
+            out.append(("   * - " if k == 0 else "     - ") + str(cell) if cell != "" else
+                       ("   * -" if k == 0 else "     -"))
+    out.append("")
+    return out
+
+
+def address_text(block, reg):
+    text = f"0x{block.base + reg.offset:04X}"
+    for var, _, stride in block.indices:
+        text += f" + 0x{stride:X} {var}"
+    if reg.index:
+        text += f" + 0x{reg.index[2]:X} {reg.index[0]}"
+    return text
+
+
+def reset_text(reg):
+    if any(callable(field.reset) for field in reg.fields):
+        return f"{hex32(reg.reset(DEFAULT_BUILD))} (default build)"
+    return hex32(reg.reset(DEFAULT_BUILD))
+
+
+def bits_text(field):
+    return str(field.msb) if field.msb == field.lsb else f"{field.msb}:{field.lsb}"
+
+
+def field_reset(field):
+    if callable(field.reset):
+        return field.text
+    return str(field.reset)
+
+
+def doc():
+    out = [
+        ".. Generated by scripts/gen_regs.py. Do not edit.",
+        "",
+    ]
+    for block in BLOCKS:
+        out += [block.name, "~" * len(block.name), "", block.text, ""]
+        rows = [[address_text(block, reg), reg.name, reg.access, reset_text(reg), reg.text]
+                for reg in block.regs]
+        out += table(rows, ["Address", "Register", "Access", "Reset", "Description"])
+        fields = []
+        for reg in block.regs:
+            if len(reg.fields) == 1 and reg.fields[0].mask() == 0xFFFFFFFF:
+                continue
+            for field in reg.fields:
+                fields.append([reg.name, bits_text(field), field.name, field_reset(field), field.text])
+        if fields:
+            out += table(fields, ["Register", "Bits", "Field", "Reset", "Meaning"])
+    out.append("RAM groups, as numbered in ECC_INJECT, ECC_CAPTURE and the RAM error counters:")
+    out.append("")
+    out += table([[k, name] for k, name in enumerate(RAM_GROUPS)], ["Group", "RAM"])
+    return "\n".join(out).rstrip("\n") + "\n"
+
+
+def tb_table(build):
+    out = [f"# Generated by scripts/gen_regs.py for streams={build['streams']} "
+           f"max_log2n={build['max_log2n']} beams={build['beams']} spectrometer={build['spectrometer']}"]
+    for address, name, reg in expand(build):
+        out.append(f"{address:08x} {reg.access} {reg.reset(build):08x} {reg.mask():08x} "
+                   f"{int(reg.directed)} {name}")
+    return "\n".join(out) + "\n"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--check", action="store_true", help="compare the committed files")
+    parser.add_argument("--tb-table", type=pathlib.Path, help="write the testbench table")
+    parser.add_argument("--streams", type=int, default=DEFAULT_BUILD["streams"])
+    parser.add_argument("--max-log2n", type=int, default=DEFAULT_BUILD["max_log2n"])
+    parser.add_argument("--beams", type=int, default=DEFAULT_BUILD["beams"])
+    parser.add_argument("--spectrometer", type=int, default=DEFAULT_BUILD["spectrometer"])
+    args = parser.parse_args()
+
+    if args.tb_table:
+        build = {"streams": args.streams, "max_log2n": args.max_log2n,
+                 "beams": args.beams, "spectrometer": args.spectrometer}
+        args.tb_table.parent.mkdir(parents=True, exist_ok=True)
+        args.tb_table.write_text(tb_table(build))
+        print(f"gen_regs: wrote {args.tb_table} ({len(expand(build))} registers)")
+        return 0
+
+    outputs = {HEADER: header(), DOC: doc()}
+    if args.check:
+        stale = [path for path, text in outputs.items()
+                 if not path.exists() or path.read_text() != text]
+        for path in stale:
+            print(f"gen_regs: {path.relative_to(ROOT)} is out of date")
+        return 1 if stale else 0
+    for path, text in outputs.items():
+        path.write_text(text)
+        print(f"gen_regs: wrote {path.relative_to(ROOT)}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
