@@ -61,7 +61,7 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	@for build in $(ALL_BUILDS); do \
 	  echo "elab: yosys $$build"; \
-	  $(YOSYS) -q -l $(BUILD)/elab/$$build.log -p "read_slang -D SYNTHESIS -f rtl/ebc_$$build.f --top ebc_top; tcl syn/elab.tcl" \
+	  $(YOSYS) -q -l $(BUILD)/elab/$$build.log -p "read_slang -D SYNTHESIS --unroll-limit=100000 -f rtl/ebc_$$build.f --top ebc_top; tcl syn/elab.tcl" \
 	    && echo "TEST elab_$$build PASS" \
 	    || { echo "TEST elab_$$build FAIL"; tail -20 $(BUILD)/elab/$$build.log; exit 1; }; \
 	done

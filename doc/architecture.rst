@@ -425,6 +425,16 @@ The packetizer has an output FIFO of 256 beats in SRAM. A packet is written to
 it only when the whole packet fits. A packet that does not fit is dropped whole
 and counted, so a packet is never cut.
 
+The channel stage picks each bin's settings by its frame count. A double-bit
+error in a gain read sets ``ecc`` on that channel and on the later channels of
+its frame. Every channel carries its own frame's flags, and a packet header
+holds their OR.
+
+Space for an antenna packet is reserved when its chunk's first channel
+arrives. If the packet does not fit then, the chunk is dropped whole and
+counted. Packets of one stream leave in chunk order, and the order between
+streams is free. A chunk that breaks off or overruns is dropped and counted.
+
 Settings and banks
 ------------------
 

@@ -195,7 +195,8 @@ module ebc_top #(
   end
 
   ebc_packetizer #(
-    .NumStreams(NumStreams)
+    .NumStreams(NumStreams),
+    .MaxLog2N  (MaxLog2N)
   ) u_packetizer (
     .clk_i          (clk_core_i),
     .rst_ni         (rst_core_n),

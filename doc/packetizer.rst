@@ -1,0 +1,194 @@
+Output packetizer
+=================
+
+``ebc_packetizer`` turns the channels of every stream into antenna packets on
+the 512-bit output AXI4-Stream. Each stream assembles its own chunk into beats.
+When a chunk begins, space for its whole packet is reserved in the output FIFO,
+and the beats are written straight into that space as they fill. The header is
+written last, once the chunk's flags are known. Packets then leave whole, one
+after another, so they never interleave. The header layout is the one of the
+interface specification (Output stream), and the payload layout is the one of
+the architecture document (Output packetizer).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - Core clock and asynchronous active-low reset
+   * - ``time_i``
+     - in
+     - ``timebase_t``
+     - Time base, used to rebuild the header timestamp
+   * - ``node_id_i``
+     - in
+     - 16 bits
+     - Node identifier for the header
+   * - ``chan_valid_i``, ``chan_i``
+     - in
+     - one per stream, ``chan_t``
+     - Channels from the channel stages
+   * - ``m_axis_tvalid_o``, ``m_axis_tready_i``, ``m_axis_tdata_o``,
+       ``m_axis_tlast_o``
+     - out, in, out, out
+     - 1, 1, 512, 1
+     - Output AXI4-Stream
+   * - ``inject_i``
+     - in
+     - ``ecc_inject_t``
+     - Error injection for RAM group ``RamOutFifo``
+   * - ``init_done_o``
+     - out
+     - logic
+     - The FIFO RAM has been cleared after reset
+   * - ``ecc_o``
+     - out
+     - ``ecc_event_t``
+     - Corrected or detected error on a FIFO read
+   * - ``drop_o``
+     - out
+     - one per stream
+     - Pulse for each dropped packet of that stream
+
+The parameters are ``NumStreams`` and ``MaxLog2N``. ``MaxLog2N`` must match the
+channel stages, because the timestamp is rebuilt from the latency that it
+implies.
+
+Assembly
+--------
+
+A stream opens a packet on a channel with ``chunk_first`` and takes the format,
+length, epoch and chunk index from it. Channels are shifted into a 512-bit
+register from the top, so after 32 channels (8+8) or 64 channels (4+4) channel
+0 of the beat sits in the lowest bits. A full beat moves to a holding register
+that waits for the FIFO write port, and the register starts on the next beat.
+The flags of all 448 channels are ORed into the header flags. The packet closes
+on the channel with ``chunk_last``, which is also the last channel of the last
+beat.
+
+Space is reserved one to ``NumStreams`` cycles after ``chunk_first``, one stream
+per cycle with the lowest stream number first. A reservation needs 15 free beats
+(8+8) or 8 (4+4) and a free entry in an order queue of 2 x ``NumStreams``
+packets. Without them the whole chunk is dropped and counted, and the stream
+waits for the next ``chunk_first``.
+
+Header
+------
+
+The header is built in two cycles and written to the first reserved beat. Its
+timestamp is rebuilt from the 13-bit chunk index with
+
+.. code-block:: text
+
+   ref       = T - InputLatency - 512 + 4096
+   timestamp = ref - ((ref - chunk_index) mod 8192)
+
+where ``InputLatency`` is 144 + 2 Nmax, the estimate that the channel stage
+also uses. The header is written a few cycles after the chunk's last channel,
+so the real latency may differ from the estimate by about 3,500 samples either
+way. The chunk field is ``chunk_index[12:9]`` limited to the chunks of one
+frame, which gives 0 for N of 512 or less.
+
+Output FIFO
+-----------
+
+The FIFO is an ``ebc_ram_1r1w`` of 256 words of 512 bits (523 stored bits with
+SECDED). Reservations advance a write pointer, and reads advance a read pointer,
+both modulo 256. A packet whose header has been written becomes complete, and
+packets are released to the reader in the order of their reservations, so a
+complete packet waits behind an older packet that is still filling. The reader
+issues one read per cycle. A stage of six beats in flops covers the two-cycle
+read latency and drives TDATA, which stays stable while TVALID is high and
+TREADY low. With TREADY high, packets leave back to back at one beat per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Source
+   * - Header on TDATA after the chunk's last channel, idle output
+     - 11 cycles
+     - ``make test-packetizer``, case ``plain``
+   * - Load with four streams in 8+8, no beams
+     - 60 beats per 896 cycles (2.048 us)
+     - Format
+   * - TREADY low without loss, four streams in 8+8, no beams, any phase
+     - 2,560 cycles (5.85 us)
+     - ``make test-packetizer``, case ``absorb``
+
+The TREADY-low figure follows from the reservation. Once TREADY falls, the
+FIFO still takes the reservations of three chunk boundaries (180 beats) on top
+of the packets in progress, so the loss starts at the fourth boundary, about
+2,688 cycles (6.1 us) later in the worst phase. The test holds TREADY low for
+2,560 cycles at 16 phases spread over one chunk period.
+
+Broken chunks
+-------------
+
+The channel stages deliver whole chunks, so the following happens only after a
+fault upstream. A packet is closed as void when its stream delivers a new
+``chunk_first`` before ``chunk_last``, a 449th channel, a ``chunk_last`` on any
+other channel count than 448, or no ``chunk_last`` within 1,023 slots of the
+first channel. A void packet keeps its place in the FIFO order, its header is
+marked void, and the reader skips its beats without sending them. It is counted
+as a drop. A new ``chunk_first`` that closes a packet also opens the next one.
+
+Drops are counted per stream. When two drops of one stream fall in the same
+cycle, ``drop_o`` pulses on consecutive cycles.
+
+Errors
+------
+
+A single-bit error in a FIFO word is corrected. A double-bit error is reported
+on ``ecc_o`` with its address, and the word is sent as read. The packet has
+already started, so it cannot be flagged.
+
+Reset
+-----
+
+A core reset drops every packet in the FIFO and in assembly, holds TVALID low,
+and starts the 256-cycle clear of the FIFO RAM. Channels are ignored until the
+clear ends, and each stream then starts on its next ``chunk_first``.
+
+Verification
+------------
+
+``make test-packetizer`` runs ``dv/unit/packetizer`` with four streams. A model
+class in the testbench builds each expected packet from the channels it feeds.
+Every packet on the output must be whole, correctly framed by TLAST, and equal to
+the next expected packet of its stream. An expected packet that never appears
+must be matched by exactly one ``drop_o`` pulse of its stream. The testbench
+does not predict which packets a full FIFO drops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it checks
+   * - ``plain``
+     - Four streams in 8+8 at N = 8,192 to 512, no backpressure, no drops
+   * - ``formats``
+     - 4+4 and 8+8 mixed, N = 256 (two frames per chunk), 2,048 and 8,192
+   * - ``random_ready``
+     - TREADY high 30% of cycles, no drops
+   * - ``absorb``
+     - TREADY low for 2,560 cycles at 16 phases, no drops
+   * - ``long_stall``
+     - TREADY low for 6,000 to 12,000 cycles three times, drops counted
+       exactly, nothing cut or interleaved
+   * - ``cut_chunk``
+     - One chunk stops before its last channel, exactly one drop on that
+       stream and none on the others
+   * - ``single_bit``
+     - Single-bit errors injected into every FIFO write, packets intact
+   * - ``reset``
+     - Reset in mid-traffic, TVALID low in reset, whole packets after it

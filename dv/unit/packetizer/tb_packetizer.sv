@@ -1,0 +1,621 @@
+// Output packetizer unit test
+
+module tb_packetizer;
+
+  import ebc_pkg::*;
+
+  localparam int unsigned NumStreams = 4;
+  localparam int unsigned MaxLog2N = 13;
+  localparam int unsigned ChunkPeriodCycles = ChunkSamples * SlotCycles / SlotsPerPeriod;
+
+  // Channels of chunk ts leave the channel stage this many samples after ts
+  localparam longint FeedLatency = longint'(ResamplerLatency) + 2 * (longint'(1) << MaxLog2N) + 23;
+
+  // One expected or received antenna packet
+  typedef struct {
+    out_hdr_t     header;
+    logic [511:0] payload[$];
+  } packet_t;
+
+  // Reference model of the packet stream, written from the output format
+  class packet_model;
+    packet_t open_packet[NumStreams];
+    bit      is_open    [NumStreams];
+    packet_t expected   [NumStreams] [$];
+    int      made       [NumStreams];
+
+    function void start(int stream, longint timestamp, out_fmt_e fmt, int log2n, int epoch,
+                        logic [15:0] node);
+      packet_t packet;
+      int      beats;
+      beats = fmt == FmtC8 ? AntennaBeatsC8 : AntennaBeatsC4;
+      packet.header = '0;
+      packet.header.kind = PktAntenna;
+      packet.header.format = fmt == FmtC8 ? 4'd0 : 4'd1;
+      packet.header.stream = 8'(stream);
+      packet.header.log2n = 8'(log2n);
+      packet.header.timestamp = count_t'(timestamp);
+      packet.header.epoch = 16'(epoch);
+      packet.header.node = node;
+      packet.header.chunk = log2n <= 9 ? 8'd0 : 8'((timestamp % (longint'(1) << log2n)) / 512);
+      packet.header.payload_beats = 8'(beats);
+      for (int beat = 0; beat < beats; beat++) begin
+        packet.payload.push_back('0);
+      end
+      open_packet[stream] = packet;
+      is_open[stream] = 1'b1;
+    endfunction
+
+    function void add(int stream, int position, chan_t channel);
+      if (!is_open[stream]) begin
+        return;
+      end
+      open_packet[stream].header.flags |= 8'(channel.flags);
+      if (channel.fmt == FmtC8) begin
+        open_packet[stream].payload[position/32][16*(position%32)+:16] = channel.c8;
+      end else begin
+        open_packet[stream].payload[position/64][8*(position%64)+:8] = channel.c4;
+      end
+      if (position == ChunkChannels - 1) begin
+        expected[stream].push_back(open_packet[stream]);
+        made[stream]++;
+        is_open[stream] = 1'b0;
+      end
+    endfunction
+
+    function void forget(int stream);
+      is_open[stream] = 1'b0;
+    endfunction
+  endclass
+
+  logic                          clk;
+  logic                          rst_n;
+  timebase_t                     time_base;
+  count_t                        count;
+  int                            phase;
+  logic         [          15:0] node_id;
+  logic         [NumStreams-1:0] chan_valid;
+  chan_t        [NumStreams-1:0] chan;
+  logic                          tvalid;
+  logic                          tready;
+  logic         [         511:0] tdata;
+  logic                          tlast;
+  ecc_inject_t                   inject;
+  logic                          init_done;
+  ecc_event_t                    ecc;
+  logic         [NumStreams-1:0] drop;
+
+  packet_model                   model;
+
+  // Stream settings of the feed
+  bit                            enable             [NumStreams];
+  out_fmt_e                      fmt                [NumStreams];
+  int                            log2n              [NumStreams];
+  int                            epoch              [NumStreams];
+  frame_flags_t                  flags_a            [NumStreams];
+  frame_flags_t                  flags_b            [NumStreams];
+  bit                            feeding;
+  bit                            stop_request;
+  bit                            clear_request;
+  int                            cut_stream;
+  int                            cut_after;
+  bit                            cut_pending;
+  bit                            cut_done;
+
+  // Output side
+  int                            ready_percent;
+  bit                            ready_hold_low;
+  packet_t                       received;
+  bit                            in_packet;
+  int                            beats_left;
+  int                            drops              [NumStreams];
+  int                            missing            [NumStreams];
+  int                            packets_seen       [NumStreams];
+  int                            case_errors;
+  int                            errors;
+  int                            sec_events;
+  logic         [         512:0] last_beat;
+  longint                        cycle;
+  longint                        last_channel_cycle;
+  longint                        latency_min;
+  longint                        latency_max;
+  bit                            last_stalled;
+
+  initial clk = 1'b0;
+  always #8 clk = ~clk;
+
+  ebc_packetizer #(
+      .NumStreams(NumStreams),
+      .MaxLog2N  (MaxLog2N)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .time_i         (time_base),
+      .node_id_i      (node_id),
+      .chan_valid_i   (chan_valid),
+      .chan_i         (chan),
+      .m_axis_tvalid_o(tvalid),
+      .m_axis_tready_i(tready),
+      .m_axis_tdata_o (tdata),
+      .m_axis_tlast_o (tlast),
+      .inject_i       (inject),
+      .init_done_o    (init_done),
+      .ecc_o          (ecc),
+      .drop_o         (drop)
+  );
+
+  // Advance the time base in cycles 0, 2, 4 and 6 of every seven
+  initial begin
+    phase = 0;
+    count = 64'h0000_07a1_2000_0000 + 64'($urandom_range(1 << 20, 0));
+  end
+
+  always @(posedge clk) begin
+    phase <= phase == 6 ? 0 : phase + 1;
+    if (phase % 2 == 0) begin
+      count <= count + 1;
+    end
+  end
+
+  assign time_base = '{locked: 1'b1, slot: phase % 2 == 0, count: count};
+
+  // Feed four streams in lockstep, seven of every eight slots
+  always @(posedge clk) begin
+    longint offset;
+    longint timestamp;
+    int     position;
+    chan_valid <= '0;
+    if (time_base.slot) begin
+      offset = (longint'(time_base.count) - FeedLatency) % ChunkSamples;
+      timestamp = longint'(time_base.count) - FeedLatency - offset;
+      if (offset == 0) begin
+        if (stop_request) begin
+          feeding = 1'b0;
+          stop_request = 1'b0;
+        end
+        if (clear_request) begin
+          for (int s = 0; s < NumStreams; s++) begin
+            model.expected[s].delete();
+            model.is_open[s] = 1'b0;
+            missing[s] = 0;
+            drops[s] = 0;
+            packets_seen[s] = 0;
+          end
+          clear_request = 1'b0;
+        end
+        for (int s = 0; s < NumStreams; s++) begin
+          flags_a[s] = frame_flags_t'($urandom_range(31, 0) & $urandom_range(31, 0));
+          flags_b[s] = frame_flags_t'($urandom_range(31, 0) & $urandom_range(31, 0));
+        end
+      end
+      if (feeding && offset % 8 != 7) begin
+        position = 7 * int'(offset / 8) + int'(offset % 8);
+        for (int s = 0; s < NumStreams; s++) begin
+          chan_t channel;
+          bit    second;
+          if (!enable[s]) begin
+            continue;
+          end
+          if (cut_pending && s == cut_stream && position > cut_after) begin
+            if (position == ChunkChannels - 1) begin
+              cut_pending = 1'b0;
+              cut_done = 1'b1;
+            end
+            continue;
+          end
+          second = log2n[s] == 8 && position >= ChunkChannels / 2;
+          channel = '0;
+          channel.chunk_index = index_t'(timestamp % 8192);
+          channel.log2n = log2n_t'(log2n[s]);
+          channel.fmt = fmt[s];
+          channel.epoch = 16'(epoch[s]);
+          channel.chunk_first = position == 0;
+          channel.chunk_last = position == ChunkChannels - 1;
+          if (log2n[s] == 8) begin
+            channel.channel = 13'(position % (ChunkChannels / 2));
+          end else begin
+            channel.channel = 13'((timestamp % (longint'(1) << log2n[s])) / 512 * 448 + position);
+          end
+          channel.flags = second ? flags_b[s] : flags_a[s];
+          channel.saturated = 1'($urandom_range(1, 0));
+          channel.c8 = cplx8_t'($urandom);
+          channel.c4 = cplx4_t'($urandom);
+          chan_valid[s] <= 1'b1;
+          chan[s] <= channel;
+          if (position == 0) begin
+            model.start(s, timestamp, fmt[s], log2n[s], epoch[s], node_id);
+          end
+          model.add(s, position, channel);
+          if (cut_pending && s == cut_stream && position == cut_after) begin
+            model.forget(s);
+          end
+        end
+      end
+    end
+  end
+
+  // Drive TREADY
+  always @(posedge clk) begin
+    if (ready_hold_low) begin
+      tready <= 1'b0;
+    end else begin
+      tready <= $urandom_range(99, 0) < ready_percent;
+    end
+  end
+
+  // Collect packets and match them with the model
+  task automatic check_packet(packet_t packet);
+    int      stream;
+    bit      found;
+    packet_t want;
+    stream = int'(packet.header.stream);
+    if (stream >= NumStreams || packet.header.kind != PktAntenna) begin
+      $display("  packet with stream %0d kind %0d", stream, packet.header.kind);
+      case_errors++;
+      return;
+    end
+    packets_seen[stream]++;
+    found = 1'b0;
+    while (model.expected[stream].size() > 0 && !found) begin
+      want = model.expected[stream].pop_front();
+      if (want.header.timestamp == packet.header.timestamp) begin
+        found = 1'b1;
+      end else begin
+        missing[stream]++;
+      end
+    end
+    if (!found) begin
+      $display("  stream %0d: unexpected packet at %h", stream, packet.header.timestamp);
+      case_errors++;
+      return;
+    end
+    if (packet.header !== want.header) begin
+      if (case_errors < 5) begin
+        $display("  stream %0d header %h, want %h", stream, packet.header, want.header);
+      end
+      case_errors++;
+    end
+    if (packet.payload.size() != want.payload.size()) begin
+      $display("  stream %0d: %0d payload beats, want %0d", stream, packet.payload.size(),
+               want.payload.size());
+      case_errors++;
+    end else begin
+      for (int beat = 0; beat < want.payload.size(); beat++) begin
+        if (packet.payload[beat] !== want.payload[beat]) begin
+          if (case_errors < 5) begin
+            $display("  stream %0d payload beat %0d differs", stream, beat);
+          end
+          case_errors++;
+        end
+      end
+    end
+  endtask
+
+  // Time from stream 0's last channel to its header on the output
+  always @(posedge clk) begin
+    cycle++;
+    if (chan_valid[0] && chan[0].chunk_last) begin
+      last_channel_cycle = cycle;
+    end
+    if (rst_n && tvalid && tready && !in_packet && tdata[15:8] == 8'd0 && last_channel_cycle > 0)
+        begin
+      latency_min = cycle - last_channel_cycle < latency_min ? cycle - last_channel_cycle :
+          latency_min;
+      latency_max = cycle - last_channel_cycle > latency_max ? cycle - last_channel_cycle :
+          latency_max;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_packet = 1'b0;
+      last_stalled = 1'b0;
+      if (tvalid) begin
+        $display("  TVALID high in reset");
+        case_errors++;
+      end
+    end else begin
+      if (last_stalled && (!tvalid || {tlast, tdata} !== last_beat)) begin
+        $display("  beat changed or withdrawn while stalled");
+        case_errors++;
+      end
+      last_stalled = tvalid && !tready;
+      last_beat = {tlast, tdata};
+      if (tvalid && tready) begin
+        if (!in_packet) begin
+          received.header = out_hdr_t'(tdata);
+          received.payload.delete();
+          beats_left = int'(received.header.payload_beats);
+          in_packet  = 1'b1;
+          if (tlast != (beats_left == 0)) begin
+            $display("  TLAST wrong on a header");
+            case_errors++;
+          end
+        end else begin
+          received.payload.push_back(tdata);
+          beats_left--;
+          if (tlast != (beats_left == 0)) begin
+            $display("  TLAST wrong on payload beat %0d", received.payload.size());
+            case_errors++;
+          end
+        end
+        if (tlast) begin
+          in_packet = 1'b0;
+          check_packet(received);
+        end
+      end
+      for (int s = 0; s < NumStreams; s++) begin
+        drops[s] += int'(drop[s]);
+      end
+      sec_events += int'(ecc.sec);
+    end
+  end
+
+  task automatic begin_case(string name);
+    $display("case %s", name);
+    case_errors = 0;
+    sec_events  = 0;
+    for (int s = 0; s < NumStreams; s++) begin
+      drops[s] = 0;
+      missing[s] = 0;
+      packets_seen[s] = 0;
+      model.made[s] = 0;
+      model.expected[s].delete();
+      model.is_open[s] = 1'b0;
+    end
+  endtask
+
+  // Feed whole chunks, then drain the output
+  task automatic run_chunks(int chunks);
+    wait (!feeding);
+    @(posedge clk);
+    feeding = 1'b1;
+    repeat (chunks * ChunkPeriodCycles) @(posedge clk);
+    stop_request = 1'b1;
+    wait (!feeding);
+  endtask
+
+  task automatic drain();
+    ready_hold_low = 1'b0;
+    ready_percent  = 100;
+    repeat (2000) @(posedge clk);
+  endtask
+
+  task automatic end_case(string name, bit expect_no_drops, bit extra_ok = 1'b1);
+    int total_drops;
+    int total_seen;
+    int total_made;
+    total_drops = 0;
+    total_seen  = 0;
+    total_made  = 0;
+    for (int s = 0; s < NumStreams; s++) begin
+      missing[s] += model.expected[s].size();
+      if (missing[s] != drops[s]) begin
+        $display("  stream %0d: %0d packets missing, %0d drops counted", s, missing[s], drops[s]);
+        case_errors++;
+      end
+      total_drops += drops[s];
+      total_seen += packets_seen[s];
+      total_made += model.made[s];
+    end
+    if (in_packet) begin
+      $display("  output ends inside a packet");
+      case_errors++;
+    end
+    if (expect_no_drops && total_drops != 0) begin
+      $display("  drops where none are allowed");
+      case_errors++;
+    end
+    if (!extra_ok) begin
+      case_errors++;
+    end
+    $display("  %0d packets made, %0d received, %0d dropped", total_made, total_seen, total_drops);
+    if (case_errors == 0 && total_seen > 0) begin
+      $display("TEST packetizer_%s PASS", name);
+    end else begin
+      $display("TEST packetizer_%s FAIL", name);
+      errors++;
+    end
+  endtask
+
+  task automatic set_streams(out_fmt_e f0, out_fmt_e f1, out_fmt_e f2, out_fmt_e f3, int n0, int n1,
+                             int n2, int n3);
+    fmt   = '{f0, f1, f2, f3};
+    log2n = '{n0, n1, n2, n3};
+    for (int s = 0; s < NumStreams; s++) begin
+      enable[s] = 1'b1;
+      epoch[s]  = $urandom_range(65535, 0);
+    end
+  endtask
+
+  // Test cases
+  task automatic case_plain();
+    begin_case("plain");
+    set_streams(FmtC8, FmtC8, FmtC8, FmtC8, 13, 12, 10, 9);
+    ready_percent = 100;
+    latency_min   = 1 << 30;
+    latency_max   = 0;
+    run_chunks(12);
+    drain();
+    $display("  stream 0 header %0d to %0d cycles after its last channel", latency_min,
+             latency_max);
+    end_case("plain", 1'b1);
+  endtask
+
+  task automatic case_formats();
+    begin_case("formats");
+    set_streams(FmtC4, FmtC8, FmtC4, FmtC8, 8, 8, 11, 13);
+    ready_percent = 100;
+    run_chunks(10);
+    drain();
+    end_case("formats", 1'b1);
+  endtask
+
+  task automatic case_random_ready();
+    begin_case("random_ready");
+    set_streams(FmtC8, FmtC4, FmtC8, FmtC8, 13, 9, 8, 11);
+    ready_percent = 30;
+    run_chunks(16);
+    drain();
+    end_case("random_ready", 1'b1);
+  endtask
+
+  // TREADY low for the stated period at spread phases, four streams in 8+8
+  task automatic case_absorb();
+    int low_cycles;
+    begin_case("absorb");
+    set_streams(FmtC8, FmtC8, FmtC8, FmtC8, 13, 13, 12, 10);
+    low_cycles = 2560;
+    void'($value$plusargs("absorb_cycles=%d", low_cycles));
+    ready_percent = 100;
+    fork
+      run_chunks(72);
+      begin
+        for (int trial = 0; trial < 16; trial++) begin
+          repeat (ChunkPeriodCycles + trial * ChunkPeriodCycles / 16) @(posedge clk);
+          ready_hold_low = 1'b1;
+          repeat (low_cycles) @(posedge clk);
+          ready_hold_low = 1'b0;
+        end
+      end
+    join
+    drain();
+    $display("  TREADY low for %0d cycles (%0.2f us) at 16 phases", low_cycles,
+             real'(low_cycles) / 437.5);
+    end_case("absorb", 1'b1);
+  endtask
+
+  task automatic case_long_stall();
+    begin_case("long_stall");
+    set_streams(FmtC8, FmtC8, FmtC4, FmtC8, 13, 10, 13, 8);
+    ready_percent = 80;
+    fork
+      run_chunks(40);
+      begin
+        repeat (3) begin
+          repeat ($urandom_range(3000, 500)) @(posedge clk);
+          ready_hold_low = 1'b1;
+          repeat ($urandom_range(12000, 6000)) @(posedge clk);
+          ready_hold_low = 1'b0;
+        end
+      end
+    join
+    drain();
+    end_case("long_stall", 1'b0, drops[0] + drops[1] + drops[2] + drops[3] > 0);
+  endtask
+
+  task automatic case_cut_chunk();
+    begin_case("cut_chunk");
+    set_streams(FmtC8, FmtC8, FmtC8, FmtC4, 13, 13, 13, 13);
+    ready_percent = 100;
+    cut_stream = 2;
+    cut_after = 200;
+    cut_done = 1'b0;
+    fork
+      run_chunks(6);
+      begin
+        repeat (2 * ChunkPeriodCycles) @(posedge clk);
+        cut_pending = 1'b1;
+      end
+    join
+    drain();
+
+    // The cut chunk never completes, so it is owed as one drop
+    missing[cut_stream] += int'(cut_done);
+    end_case("cut_chunk", 1'b0, cut_done && drops[2] == 1 && drops[0] + drops[1] + drops[3] == 0);
+  endtask
+
+  task automatic case_single_bit();
+    begin_case("single_bit");
+    set_streams(FmtC8, FmtC4, FmtC8, FmtC4, 13, 12, 11, 10);
+    ready_percent = 60;
+    inject = '{
+        enable: 1'b1,
+        group: RamOutFifo,
+        double_bit: 1'b0,
+        bit_a: 10'd100,
+        bit_b: 10'd0
+    };
+    run_chunks(6);
+    inject = '0;
+    drain();
+    $display("  %0d corrected words", sec_events);
+    end_case("single_bit", 1'b1, sec_events > 0);
+  endtask
+
+  task automatic case_reset();
+    bit ok;
+    begin_case("reset");
+    set_streams(FmtC8, FmtC8, FmtC4, FmtC8, 13, 11, 9, 8);
+    ready_percent = 50;
+    ok = 1'b1;
+    fork
+      run_chunks(8);
+      begin
+        repeat (3 * ChunkPeriodCycles + 300) @(posedge clk);
+        rst_n <= 1'b0;
+        repeat (20) @(posedge clk);
+        rst_n <= 1'b1;
+
+        // Forget chunks that began before the RAM clear ended
+        repeat (OutFifoBeats + 4) @(posedge clk);
+        clear_request = 1'b1;
+        wait (!clear_request);
+      end
+    join
+    drain();
+    end_case("reset", 1'b1, ok);
+  endtask
+
+  initial begin
+    errors = 0;
+    feeding = 1'b0;
+    stop_request = 1'b0;
+    clear_request = 1'b0;
+    cut_pending = 1'b0;
+    cut_stream = 0;
+    cut_after = 0;
+    ready_percent = 100;
+    ready_hold_low = 1'b0;
+    tready = 1'b0;
+    chan_valid = '0;
+    chan = '0;
+    inject = '0;
+    node_id = 16'hbeef;
+    in_packet = 1'b0;
+    last_stalled = 1'b0;
+    cycle = 0;
+    last_channel_cycle = 0;
+    model = new();
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    wait (init_done);
+    @(posedge clk);
+    $display("output FIFO cleared, %0d streams", NumStreams);
+
+    case_plain();
+    case_formats();
+    case_random_ready();
+    case_absorb();
+    case_long_stall();
+    case_cut_chunk();
+    case_single_bit();
+    case_reset();
+
+    if (errors != 0) begin
+      $fatal(1, "packetizer: %0d cases failed", errors);
+    end
+    $display("packetizer: all cases passed");
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    repeat (2_000_000) @(posedge clk);
+    $display("TEST packetizer_watchdog FAIL");
+    $fatal(1, "packetizer: cycle watchdog expired");
+  end
+
+endmodule
