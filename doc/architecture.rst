@@ -122,6 +122,13 @@ including the TLAST of a packet that was presented while TREADY was low, and
 locks to the first packet after it. Without this a beat held through a long
 reset would set T tens of samples behind the live input.
 
+The playout delay P must be at least 2, so that the packet that sets T reaches
+the head before its own slot. A beat is compared with T when it reaches the
+head, so a beat queued behind on-time beats is judged against the T of that
+moment. A packet whose first beat is presented while TREADY is low is
+discarded up to its TLAST in every case, also when TREADY is low because the
+FIFO is full. Loss of lock leaves the time base locked until software relocks.
+
 Model evaluator
 ---------------
 

@@ -322,6 +322,11 @@ Resets
 ------
 
 Both resets are asserted asynchronously and released through synchronizers.
+Number the rising edges of the ingest clock that sample both resets high (after
+their synchronizers) as R1, R2 and so on, and the later edges that see the RAM
+clear finished (LOCK bit 1) as E1, E2 and E3. TREADY is high from the cycle after
+E3, so after an ingest reset alone the first transfer is at R6. The RAM clear
+after a core reset takes one cycle per word of the deepest RAM.
 
 .. list-table::
    :header-rows: 1

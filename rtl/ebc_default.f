@@ -1,4 +1,6 @@
 -f rtl/common.f
+rtl/ingest/ebc_ingest_write.sv
+rtl/ingest/ebc_ingest_read.sv
 rtl/ingest/ebc_ingest.sv
 rtl/model/ebc_model_eval.sv
 rtl/resampler/ebc_resampler.sv
