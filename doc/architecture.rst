@@ -326,6 +326,9 @@ Frame flags
    ``x[(f-7)N]`` to ``x[fN + N - 1]`` that is not before the start carries
    that sample flag.
 
+After a length change, ``fill`` and ``delay`` count only samples at or after
+the change, as after a start.
+
 FFT
 ---
 
@@ -390,6 +393,10 @@ Any saturation in the polyphase sum, ``bf`` or ``tw`` while computing a frame se
 2 Nmax words (16,384) and returns every frame in kept-channel order with a fixed
 latency of Nmax samples (8,192) for every length. The kept channels of a frame
 leave in seven of every eight slots, so a row of 14 channels takes 16 slots.
+
+A double-bit error read from an FFT delay line sets ``ecc`` on the frame that
+the word belongs to. A double-bit error on a reorder read sets ``ecc`` on that
+channel and on every later channel of the frame.
 
 Channel stage
 -------------
@@ -506,6 +513,9 @@ Latencies
    * - ingest slot T
      - resampler output
      - 144
+   * - polyphase input of count fN + u + 2 Nmax - 1
+     - kept channel in slot u = c + floor(c/7) of frame f
+     - 0, plus a fixed pipeline of 95 core cycles (70 in a 1,024-point build)
 
 The latencies of the later units are given in their implementation notes.
 

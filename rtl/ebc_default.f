@@ -6,7 +6,14 @@ rtl/model/ebc_model_eval.sv
 rtl/resampler/ebc_resampler.sv
 rtl/rotator/ebc_sincos_rom.sv
 rtl/rotator/ebc_rotator.sv
+rtl/pfb/ebc_chan_cfg.sv
+rtl/pfb/ebc_pfb_mac.sv
 rtl/pfb/ebc_pfb.sv
+rtl/fft/ebc_fft_twiddle_rom.sv
+rtl/fft/ebc_fft_twiddle.sv
+rtl/fft/ebc_fft_cfg_delay.sv
+rtl/fft/ebc_fft_stage.sv
+rtl/fft/ebc_fft_reorder.sv
 rtl/fft/ebc_fft.sv
 rtl/channel/ebc_channel.sv
 rtl/packetizer/ebc_packetizer.sv

@@ -1,0 +1,221 @@
+FFT
+===
+
+``ebc_fft`` is a radix-2^2 single-path delay-feedback pipeline with one stage
+per bit of the largest length, followed by a reorder buffer that returns the
+kept channels of every frame. Stage s (1 to 13) has a span of ``2^(13-s)``. A
+build with a smaller ``MaxLog2N`` keeps stages ``14 - MaxLog2N`` to 13, so the
+spans, the scaling bits and the twiddle indices are the same in every build.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - Core clock and asynchronous active-low reset
+   * - ``time_i``, ``sw_i``
+     - in
+     - Time base and stream settings, used as in the polyphase front end
+   * - ``in_valid_i``, ``in_i``
+     - in
+     - Polyphase output, one branch per slot, frame flags on the last branch
+   * - ``inject_i``
+     - in
+     - Error injection for the ``RamFftDelay`` and ``RamReorder`` groups
+   * - ``init_done_o``
+     - out
+     - Every RAM of the unit has been cleared
+   * - ``ecc_o``
+     - out
+     - RAM error events, [0] delay lines and [1] reorder buffer
+   * - ``out_valid_o``, ``out_o``
+     - out
+     - Kept channel, its frame index (fN modulo 8,192) and the frame flags, on every channel
+   * - ``overflow_o``
+     - out
+     - One-cycle pulse with channel 0 of every frame whose ``overflow`` flag is set
+
+Stages
+------
+
+Every stage works on the stream in natural position order and delays it by its
+span. In the first half of each block of two spans the stage writes the input
+into its delay line and sends out the word that leaves the line. In the second
+half it forms the butterfly of the leaving word and the input, sends the sum
+and writes the difference back. A stage is active when ``s >= 14 - m`` for a
+length ``N = 2^m``. An inactive stage only writes and sends, so the latency of
+the pipeline is the same for every length.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Butterfly
+     - Twiddle after the stage
+   * - Even
+     - BF2I
+     - none
+   * - Odd, first active stage of an odd length
+     - radix 2
+     - ``j * 8192/N`` on the second half
+   * - Other odd stages
+     - BF2II, with the fourth quarter multiplied by -j
+     - 0, 2n, n, 3n by quarter, times ``2^(s-2)``
+   * - 13
+     - BF2II
+     - none
+
+Each butterfly output is ``sat18(rnd(u, scale))`` with bit s - 1 of the
+stream's schedule. The rounding carry goes into the adder, so a butterfly takes
+one cycle, which the delay line of span 1 needs when two slots are one cycle
+apart. A twiddle with index 0, and every twiddle behind an inactive stage, passes
+the word unchanged. The other twiddles read the cosine and sine from an
+eighth-wave table of 1,025 entries (``ebc_fft_twiddle_rom``, written by
+``scripts/gen_twiddle.py``, which checks every index of the 8,192-point circle
+against the direct formula). The multiplier takes eight cycles: index, fold,
+table, sign, four multiplies, two adds, round and saturate.
+
+Delay lines
+-----------
+
+A delay-line word holds 36 data bits and the five frame flag bits. A line of
+128 words or more is a one-read one-write RAM (``RamFftDelay``), and a shorter
+line is a shift register of flops (64 x 41 = 2,624 bits at most). A RAM line is
+read in the sample's slot, and the butterfly meets the read data two cycles
+later, when the difference is written back. The same address is read again
+one span later, so the write always lands first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Span
+     - Line
+     - Reads and writes per 4 samples
+   * - 4,096 to 128
+     - one-read one-write RAM
+     - 4 and 4, on separate ports
+   * - 64 to 1
+     - flops
+     -
+
+A word also carries the frame flags through the stages. The polyphase flags
+enter on the last branch of the frame. A saturation in a butterfly or a twiddle
+sets ``overflow`` on the words it produced, and a double-bit error in a delay
+line sets ``ecc`` on the word read. Every output word of a frame depends on
+every input word, and the reorder buffer ORs the flags of the whole frame.
+
+The stream settings of the word that leaves a stage are those of the input one
+span earlier. Settings change only at frame boundaries, and two changes of one
+stream are always more than a span apart, so each stage keeps one pending
+change with a countdown instead of a delay line (``ebc_fft_cfg_delay``).
+
+Reorder buffer
+--------------
+
+The buffer is two one-port banks of Nmax words of 36 bits (``RamReorder``).
+Let the tag of a word be its count modulo 8,192 as it leaves the last stage.
+Bank ``(tag / Nmax) mod 2`` takes the writes of one stretch of Nmax tags while
+the other bank is read, so every bank sees one access per slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Side
+     - Address within the bank
+   * - Write of position p of frame f
+     - ``(fN mod Nmax) + bitrev_m(p)``
+   * - Read in slot u of frame f
+     - ``(fN mod Nmax) + ((c - 7N/16) mod N)``, with ``c = u - floor(u/8)``
+
+The read side runs Nmax slots behind the write side, so frame f is read from
+tag ``fN + Nmax`` onwards, after all its words have been written. Slots with
+``u mod 8 = 7`` read nothing and send nothing. The length, the enable and the
+frame flags are recorded per block of 256 tags when they are written and looked
+up by the read side, so frames of different lengths can follow one another in
+the buffer. A disabled frame is not sent.
+
+A double-bit error on a reorder read sets ``ecc`` on that channel and on every
+later channel of the frame, because the earlier channels have already left.
+
+Latency
+-------
+
+Kept channel c of frame f leaves in slot ``u = c + floor(c/7)`` of the frame's
+output period. Counted from the input of the polyphase front end, it leaves a
+fixed number of core cycles D after the slot in which ``ebc_pfb`` takes count
+``fN + u + 2 Nmax - 1``. The ``2 Nmax - 1`` samples are the delay lines
+(``Nmax - 1``) and the reorder buffer (Nmax). D is the register pipeline of the
+two units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - D (core cycles)
+     - Measured by
+   * - ``MaxLog2N = 10``
+     - 70
+     - ``make test-channelizer``
+   * - ``MaxLog2N = 13``
+     - 95
+     - ``make test-channelizer``
+
+Scaling schedule
+----------------
+
+Use the schedule ``13'h1555``, which scales stages 1, 3, 5, 7, 9, 11 and 13.
+Inactive stages ignore their bits, so the same value serves every length and
+scales about half of the active stages. The noise power of a frame doubles in
+every unscaled stage and halves in every scaled one, so the level stays near
+the polyphase output level. With 8-bit Gaussian input of a standard deviation of
+32 LSB and a Hann-windowed sinc prototype scaled to 18 bits, no stage
+saturates.
+
+Measured results
+----------------
+
+Every case below is one line of ``make test-channelizer``. The output is
+compared bit for bit with a reference model written from the numeric
+specification, with random prototypes, random scaling schedules, frames of
+changing level and sparse flagged samples.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Build
+     - Result
+   * - N = 1,024, 512 and 256, random schedules
+     - ``MaxLog2N = 10``
+     - exact, flags and overflow pulses as predicted
+   * - N = 1,024 without scaling, every frame saturates
+     - ``MaxLog2N = 10``
+     - exact, every frame flagged and counted
+   * - Double-bit errors injected into one quarter frame of history
+     - ``MaxLog2N = 10``
+     - the seven frames that read it are flagged ``ecc``
+   * - Length change from 1,024 to 512 points at an armed count
+     - ``MaxLog2N = 10``
+     - exact, seven refill frames, latency unchanged
+   * - N = 8,192, random schedule
+     - ``MaxLog2N = 13``
+     - exact
+   * - Arithmetic noise below the input quantization noise, N = 8,192, schedule ``13'h1555``
+     - ``MaxLog2N = 13``
+     - 36.8 dB (target at least 20 dB)
+
+The accuracy case feeds 8-bit Gaussian samples with a standard deviation of 32
+LSB, scaled by 2^8, and compares three valid frames with a floating-point
+polyphase filter and ``numpy.fft`` on the same input and coefficients. The
+input quantization noise is the response of that filter to 1/12 LSB^2 per part
+and sample, computed from the coefficients.
+
+The testbench does not yet cover a stream stop, errors injected into the FFT
+delay lines or the reorder buffer, table access while the stream runs, or a
+reset in mid-traffic.

@@ -1,0 +1,320 @@
+// Channelizer testbench
+
+module tb_channelizer;
+
+  import ebc_pkg::*;
+
+  parameter int unsigned MaxLog2N = 10;
+
+  localparam int unsigned Nmax = 1 << MaxLog2N;
+  localparam int unsigned TableWords = PfbTaps * Nmax;
+  localparam longint unsigned WatchdogCycles = 64'd4_000_000;
+
+  logic              clk;
+  logic              rst_n;
+  timebase_t         time_base;
+  stream_sw_t        sw;
+  logic              in_valid;
+  smp16_t            in_smp;
+  tbl_req_t          tbl_req;
+  tbl_rsp_t          tbl_rsp;
+  ecc_inject_t       inject;
+  logic              pfb_init_done;
+  logic              fft_init_done;
+  ecc_event_t  [1:0] pfb_ecc;
+  ecc_event_t  [1:0] fft_ecc;
+  logic              pfb_valid;
+  smp18_t            pfb_out;
+  logic              fft_valid;
+  bin18_t            fft_out;
+  logic              fft_overflow;
+
+  string             folder;
+  int                out_file;
+  longint            cycle;
+  int                log2n;
+  int                scale;
+  longint            start;
+  longint            first_count;
+  int                sample_count;
+  int                lead;
+  int                readbacks;
+  longint            inject_first;
+  longint            inject_last;
+  int                inject_bit_a;
+  int                inject_bit_b;
+  longint            resize_when;
+  longint            resize_at;
+  int                resize_log2n;
+  int                proto         [];
+  int                sample_re     [];
+  int                sample_im     [];
+  int                sample_flags  [];
+  int                pfb_events;
+  int                fft_events;
+  logic              running;
+  int                next_sample;
+  int                phase;
+
+  ebc_pfb #(
+      .Stream  (0),
+      .MaxLog2N(MaxLog2N)
+  ) u_pfb (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .time_i     (time_base),
+      .sw_i       (sw),
+      .in_valid_i (in_valid),
+      .in_i       (in_smp),
+      .tbl_req_i  (tbl_req),
+      .tbl_rsp_o  (tbl_rsp),
+      .inject_i   (inject),
+      .init_done_o(pfb_init_done),
+      .ecc_o      (pfb_ecc),
+      .out_valid_o(pfb_valid),
+      .out_o      (pfb_out)
+  );
+
+  ebc_fft #(
+      .Stream  (0),
+      .MaxLog2N(MaxLog2N)
+  ) u_fft (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .time_i     (time_base),
+      .sw_i       (sw),
+      .in_valid_i (pfb_valid),
+      .in_i       (pfb_out),
+      .inject_i   (inject),
+      .init_done_o(fft_init_done),
+      .ecc_o      (fft_ecc),
+      .out_valid_o(fft_valid),
+      .out_o      (fft_out),
+      .overflow_o (fft_overflow)
+  );
+
+  // Core clock, 16 time units
+  initial begin
+    clk = 1'b0;
+    forever #8 clk = !clk;
+  end
+
+  // Read the stimulus written by chan_test.py
+  task automatic load_stimulus();
+    int handle;
+    int status;
+    int index;
+    if (!$value$plusargs("dir=%s", folder)) begin
+      $fatal(1, "tb_channelizer: +dir= is missing");
+    end
+    handle = $fopen({folder, "/cfg.txt"}, "r");
+    if (handle == 0) $fatal(1, "tb_channelizer: cannot open cfg.txt");
+    status = $fscanf(
+        handle,
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+        log2n,
+        scale,
+        start,
+        first_count,
+        sample_count,
+        lead,
+        readbacks,
+        inject_first,
+        inject_last,
+        inject_bit_a,
+        inject_bit_b,
+        resize_when,
+        resize_at,
+        resize_log2n
+    );
+    if (status != 14) $fatal(1, "tb_channelizer: cfg.txt has %0d fields", status);
+    $fclose(handle);
+
+    proto  = new[TableWords];
+    handle = $fopen({folder, "/proto.txt"}, "r");
+    if (handle == 0) $fatal(1, "tb_channelizer: cannot open proto.txt");
+    for (index = 0; index < TableWords; index++) begin
+      if ($fscanf(handle, "%d", proto[index]) != 1) $fatal(1, "tb_channelizer: proto.txt is short");
+    end
+    $fclose(handle);
+
+    sample_re = new[sample_count];
+    sample_im = new[sample_count];
+    sample_flags = new[sample_count];
+    handle = $fopen({folder, "/samples.txt"}, "r");
+    if (handle == 0) $fatal(1, "tb_channelizer: cannot open samples.txt");
+    for (index = 0; index < sample_count; index++) begin
+      status = $fscanf(handle, "%d %d %d", sample_re[index], sample_im[index], sample_flags[index]);
+      if (status != 3) $fatal(1, "tb_channelizer: samples.txt is short");
+    end
+    $fclose(handle);
+    $display("tb_channelizer: N = %0d, %0d samples, schedule %h", 1 << log2n, sample_count, scale);
+  endtask
+
+  // Hold one table request until it is acknowledged
+  task automatic table_access(input logic write, input logic [15:0] index, input int data,
+                              output int rdata, output logic ded);
+    tbl_req <= '{
+        req: 1'b1,
+        write: write,
+        table_id: TblPrototype,
+        streams: 4'b0001,
+        bank: 1'b0,
+        index: index,
+        wdata: 32'(data)
+    };
+    do begin
+      @(posedge clk);
+    end while (!tbl_rsp.ack);
+    rdata = int'(tbl_rsp.rdata);
+    ded   = tbl_rsp.ded;
+    tbl_req <= '0;
+    @(posedge clk);
+  endtask
+
+  // Load the prototype and read some of it back
+  task automatic load_table();
+    int   handle;
+    int   index;
+    int   rdata;
+    logic ded;
+    for (index = 0; index < TableWords; index++) begin
+      table_access(1'b1, 16'(index), proto[index], rdata, ded);
+      if (index % 8192 == 8191) begin
+        $display("tb_channelizer: %0d of %0d coefficients written", index + 1, TableWords);
+      end
+    end
+    handle = $fopen({folder, "/readback.txt"}, "r");
+    if (handle == 0) $fatal(1, "tb_channelizer: cannot open readback.txt");
+    repeat (readbacks) begin
+      if ($fscanf(handle, "%d", index) != 1) $fatal(1, "tb_channelizer: readback.txt is short");
+      table_access(1'b0, 16'(index), 0, rdata, ded);
+      $fwrite(out_file, "R %0d %0d %0d\n", index, rdata, ded);
+    end
+    $fclose(handle);
+  endtask
+
+  // Present one sample per slot, four slots in seven cycles
+  always @(posedge clk) begin
+    if (running) begin
+      phase <= (phase == 6) ? 0 : phase + 1;
+      if (phase % 2 == 0 && next_sample < sample_count) begin
+        in_valid <= 1'b1;
+        in_smp.index <= index_t'(first_count + longint'(next_sample));
+        in_smp.flags <= smp_flags_t'(sample_flags[next_sample]);
+        in_smp.data.re <= 16'(sample_re[next_sample]);
+        in_smp.data.im <= 16'(sample_im[next_sample]);
+        time_base.slot <= 1'b1;
+        time_base.count <= count_t'(first_count + longint'(next_sample) + longint'(lead));
+        next_sample <= next_sample + 1;
+        inject <= '0;
+
+        // Land the start, then arm a length change as the commit engine would
+        if (first_count + longint'(next_sample) == resize_when) begin
+          sw.cur <= sw.next;
+          sw.at <= count_t'(resize_at);
+          sw.next.log2n <= log2n_t'(resize_log2n);
+        end
+
+        if (first_count + longint'(next_sample) >= inject_first &&
+            first_count + longint'(next_sample) < inject_last) begin
+          inject <= '{
+              enable: 1'b1,
+              group: RamHistory,
+              double_bit: 1'b1,
+              bit_a: 10'(inject_bit_a),
+              bit_b: 10'(inject_bit_b)
+          };
+        end
+      end else begin
+        in_valid <= 1'b0;
+        time_base.slot <= 1'b0;
+      end
+    end
+  end
+
+  function automatic int part_value(logic [FftWidth-1:0] part);
+    return int'($signed(part));
+  endfunction
+
+  // Log what leaves the FFT
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      if (in_valid && in_smp.index == index_t'(first_count) && next_sample == 1) begin
+        $fwrite(out_file, "I %0d\n", cycle);
+      end
+      if (fft_valid) begin
+        $fwrite(out_file, "B %0d %0d %0d %0d %0d %0d\n", cycle, fft_out.frame_index,
+                fft_out.channel, fft_out.flags, part_value(fft_out.data.re), part_value(
+                fft_out.data.im));
+      end
+      if (fft_overflow) begin
+        $fwrite(out_file, "V %0d\n", cycle);
+      end
+      if (pfb_ecc[0].sec || pfb_ecc[0].ded || pfb_ecc[1].sec || pfb_ecc[1].ded) begin
+        pfb_events <= pfb_events + 1;
+      end
+      if (fft_ecc[0].sec || fft_ecc[0].ded || fft_ecc[1].sec || fft_ecc[1].ded) begin
+        fft_events <= fft_events + 1;
+      end
+    end
+    if (cycle > longint'(WatchdogCycles)) begin
+      $display("tb_channelizer: watchdog expired after %0d cycles", cycle);
+      $fwrite(out_file, "W %0d\n", cycle);
+      $fclose(out_file);
+      $fatal(1, "tb_channelizer: watchdog");
+    end
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    cycle = 0;
+    running = 1'b0;
+    next_sample = 0;
+    phase = 0;
+    pfb_events = 0;
+    fft_events = 0;
+    in_valid = 1'b0;
+    in_smp = '0;
+    time_base = '0;
+    tbl_req = '0;
+    inject = '0;
+    load_stimulus();
+    out_file = $fopen({folder, "/out.txt"}, "w");
+    if (out_file == 0) $fatal(1, "tb_channelizer: cannot write out.txt");
+
+    // Start the stream at its count with the chosen length and schedule
+    sw = '0;
+    sw.pending = 1'b1;
+    sw.at = count_t'(start);
+    sw.cur.log2n = log2n_t'(log2n);
+    sw.next.enable = 1'b1;
+    sw.next.log2n = log2n_t'(log2n);
+    sw.next.fft_scale = 13'(scale);
+    time_base.locked = 1'b1;
+
+    // Reset and wait for the RAMs to clear
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    $display("tb_channelizer: reset released");
+    do begin
+      @(posedge clk);
+    end while (!(pfb_init_done && fft_init_done));
+    $display("tb_channelizer: RAMs cleared after %0d cycles", cycle);
+
+    load_table();
+    $display("tb_channelizer: table loaded and read back at cycle %0d", cycle);
+
+    running <= 1'b1;
+    do begin
+      @(posedge clk);
+    end while (next_sample < sample_count);
+    repeat (64) @(posedge clk);
+    $display("tb_channelizer: %0d samples sent, ended at cycle %0d", sample_count, cycle);
+    $fwrite(out_file, "E %0d %0d\n", pfb_events, fft_events);
+    $fclose(out_file);
+    $finish;
+  end
+
+endmodule
