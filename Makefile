@@ -41,7 +41,7 @@ lint-verilator:
 lint-slang:
 	@for build in $(ALL_BUILDS); do \
 	  echo "lint: slang $$build"; \
-	  $(SLANG) -f rtl/ebc_$$build.f --top ebc_top -Weverything -Wno-unused-but-set-variable \
+	  $(SLANG) -f rtl/ebc_$$build.f --top ebc_top -Werror \
 	    --error-limit=20 \
 	    && echo "TEST lint_slang_$$build PASS" \
 	    || { echo "TEST lint_slang_$$build FAIL"; exit 1; }; \

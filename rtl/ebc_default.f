@@ -3,6 +3,7 @@ rtl/ingest/ebc_ingest_write.sv
 rtl/ingest/ebc_ingest_read.sv
 rtl/ingest/ebc_ingest.sv
 rtl/model/ebc_model_eval.sv
+rtl/resampler/ebc_resampler_window.sv
 rtl/resampler/ebc_resampler.sv
 rtl/rotator/ebc_sincos_rom.sv
 rtl/rotator/ebc_rotator.sv
@@ -17,6 +18,9 @@ rtl/fft/ebc_fft_reorder.sv
 rtl/fft/ebc_fft.sv
 rtl/channel/ebc_channel.sv
 rtl/packetizer/ebc_packetizer.sv
+rtl/control/ebc_counters.sv
+rtl/control/ebc_stream_bank.sv
+rtl/control/ebc_beam_bank.sv
 rtl/control/ebc_control.sv
 rtl/top/ebc_stream.sv
 rtl/top/ebc_top.sv

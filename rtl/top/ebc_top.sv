@@ -77,7 +77,7 @@ module ebc_top #(
   logic           [NumStreams-1:0]        overflow;
   logic           [NumStreams-1:0]        requant_sat;
   logic           [NumStreams-1:0]        out_drop;
-  stream_events_t [MaxStreams-1:0]        stream_events;
+  stream_events_t [NumStreams-1:0]        stream_events;
   ecc_event_t     [NumStreams-1:0]        ecc_window;
   ecc_event_t     [NumStreams-1:0]        ecc_history;
   ecc_event_t     [NumStreams-1:0]        ecc_prototype;
@@ -147,7 +147,7 @@ module ebc_top #(
     .node_id_o      (node_id),
     .tbl_req_o      (tbl_req),
     .tbl_rsp_i      (tbl_rsp),
-    .stream_events_i(stream_events[NumStreams-1:0]),
+    .stream_events_i(stream_events),
     .ecc_i          (ecc_group),
     .inject_o       (inject)
   );
