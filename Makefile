@@ -50,9 +50,10 @@ lint-slang:
 # Check Verible formatting
 lint-format:
 	@echo "lint: verible format of $(words $(RTL_SOURCES)) files"
-	@$(VERIBLE_FORMAT) --verify $(RTL_SOURCES) \
-	  && echo "TEST lint_format PASS" \
-	  || { echo "TEST lint_format FAIL"; exit 1; }
+	@status=0; for file in $(RTL_SOURCES); do \
+	  $(VERIBLE_FORMAT) --verify $$file >/dev/null 2>&1 || { echo "lint: $$file needs formatting"; status=1; }; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "TEST lint_format PASS"; else echo "TEST lint_format FAIL"; exit 1; fi
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
 

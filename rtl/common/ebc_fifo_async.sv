@@ -3,28 +3,28 @@
 // Flop storage with Gray pointers. Both sides must be reset together, so a
 // reset of either domain has to reach the other through its synchronizer.
 module ebc_fifo_async #(
-  parameter int unsigned Width = 64,
-  parameter int unsigned Depth = 64,
-  localparam int unsigned PtrWidth = $clog2(Depth) + 1
+    parameter int unsigned Width = 64,
+    parameter int unsigned Depth = 64,
+    localparam int unsigned PtrWidth = $clog2(Depth) + 1
 ) (
-  input  logic              wr_clk_i,
-  input  logic              wr_rst_ni,
-  input  logic              wr_valid_i,
-  output logic              wr_ready_o,
-  input  logic [Width-1:0]  wr_data_i,
-  output logic [PtrWidth-1:0] wr_level_o,
+    input  logic                wr_clk_i,
+    input  logic                wr_rst_ni,
+    input  logic                wr_valid_i,
+    output logic                wr_ready_o,
+    input  logic [   Width-1:0] wr_data_i,
+    output logic [PtrWidth-1:0] wr_level_o,
 
-  input  logic              rd_clk_i,
-  input  logic              rd_rst_ni,
-  output logic              rd_valid_o,
-  input  logic              rd_ready_i,
-  output logic [Width-1:0]  rd_data_o,
-  output logic [PtrWidth-1:0] rd_level_o
+    input  logic                rd_clk_i,
+    input  logic                rd_rst_ni,
+    output logic                rd_valid_o,
+    input  logic                rd_ready_i,
+    output logic [   Width-1:0] rd_data_o,
+    output logic [PtrWidth-1:0] rd_level_o
 );
 
   `include "ebc_assert.svh"
 
-  logic [Width-1:0]    mem_q [Depth];
+  logic [   Width-1:0] mem_q        [Depth];
   logic [PtrWidth-1:0] wr_bin_q;
   logic [PtrWidth-1:0] wr_gray_q;
   logic [PtrWidth-1:0] rd_bin_q;
@@ -60,10 +60,10 @@ module ebc_fifo_async #(
 
   always_ff @(posedge wr_clk_i or negedge wr_rst_ni) begin
     if (!wr_rst_ni) begin
-      wr_bin_q <= '0;
+      wr_bin_q  <= '0;
       wr_gray_q <= '0;
     end else begin
-      wr_bin_q <= wr_bin_d;
+      wr_bin_q  <= wr_bin_d;
       wr_gray_q <= to_gray(wr_bin_d);
     end
   end
@@ -75,12 +75,12 @@ module ebc_fifo_async #(
   end
 
   ebc_sync_bit #(
-    .Width(PtrWidth)
+      .Width(PtrWidth)
   ) u_sync_rd_ptr (
-    .clk_i (wr_clk_i),
-    .rst_ni(wr_rst_ni),
-    .d_i   (rd_gray_q),
-    .q_o   (rd_gray_sync)
+      .clk_i (wr_clk_i),
+      .rst_ni(wr_rst_ni),
+      .d_i   (rd_gray_q),
+      .q_o   (rd_gray_sync)
   );
 
   // Read side
@@ -93,21 +93,21 @@ module ebc_fifo_async #(
 
   always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin
     if (!rd_rst_ni) begin
-      rd_bin_q <= '0;
+      rd_bin_q  <= '0;
       rd_gray_q <= '0;
     end else begin
-      rd_bin_q <= rd_bin_d;
+      rd_bin_q  <= rd_bin_d;
       rd_gray_q <= to_gray(rd_bin_d);
     end
   end
 
   ebc_sync_bit #(
-    .Width(PtrWidth)
+      .Width(PtrWidth)
   ) u_sync_wr_ptr (
-    .clk_i (rd_clk_i),
-    .rst_ni(rd_rst_ni),
-    .d_i   (wr_gray_q),
-    .q_o   (wr_gray_sync)
+      .clk_i (rd_clk_i),
+      .rst_ni(rd_rst_ni),
+      .d_i   (wr_gray_q),
+      .q_o   (wr_gray_sync)
   );
 
   `EBC_ASSERT_INIT(storage_is_flops_a, Width * Depth <= 4096)

@@ -1,29 +1,29 @@
 // Synchronous FIFO
 
 module ebc_fifo_sync #(
-  parameter int unsigned Width = 32,
-  parameter int unsigned Depth = 8,
-  localparam int unsigned LevelWidth = $clog2(Depth + 1)
+    parameter int unsigned Width = 32,
+    parameter int unsigned Depth = 8,
+    localparam int unsigned LevelWidth = $clog2(Depth + 1)
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic                  clear_i,
-  input  logic                  wr_valid_i,
-  output logic                  wr_ready_o,
-  input  logic [Width-1:0]      wr_data_i,
-  output logic                  rd_valid_o,
-  input  logic                  rd_ready_i,
-  output logic [Width-1:0]      rd_data_o,
-  output logic [LevelWidth-1:0] level_o
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  clear_i,
+    input  logic                  wr_valid_i,
+    output logic                  wr_ready_o,
+    input  logic [     Width-1:0] wr_data_i,
+    output logic                  rd_valid_o,
+    input  logic                  rd_ready_i,
+    output logic [     Width-1:0] rd_data_o,
+    output logic [LevelWidth-1:0] level_o
 );
 
   `include "ebc_assert.svh"
 
   localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;
 
-  logic [Width-1:0]      mem_q [Depth];
-  logic [PtrWidth-1:0]   wr_ptr_q;
-  logic [PtrWidth-1:0]   rd_ptr_q;
+  logic [     Width-1:0] mem_q    [Depth];
+  logic [  PtrWidth-1:0] wr_ptr_q;
+  logic [  PtrWidth-1:0] rd_ptr_q;
   logic [LevelWidth-1:0] level_q;
   logic                  wr_fire;
   logic                  rd_fire;
@@ -44,11 +44,11 @@ module ebc_fifo_sync #(
     if (!rst_ni) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
-      level_q <= '0;
+      level_q  <= '0;
     end else if (clear_i) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
-      level_q <= '0;
+      level_q  <= '0;
     end else begin
       if (wr_fire) begin
         wr_ptr_q <= next_ptr(wr_ptr_q);

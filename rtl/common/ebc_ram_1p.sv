@@ -1,23 +1,23 @@
 // One-port RAM with SECDED
 
 module ebc_ram_1p #(
-  parameter int unsigned DataWidth = 32,
-  parameter int unsigned Depth = 1024,
-  parameter ebc_pkg::ram_group_e Group = ebc_pkg::RamWindow,
-  localparam int unsigned AddrWidth = $clog2(Depth),
-  localparam int unsigned CodeWidth = ebc_secded_pkg::code_width(DataWidth)
+    parameter int unsigned DataWidth = 32,
+    parameter int unsigned Depth = 1024,
+    parameter ebc_pkg::ram_group_e Group = ebc_pkg::RamWindow,
+    localparam int unsigned AddrWidth = $clog2(Depth),
+    localparam int unsigned CodeWidth = ebc_secded_pkg::code_width(DataWidth)
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  ebc_pkg::ecc_inject_t  inject_i,
-  output logic                  init_done_o,
-  input  logic                  req_i,
-  input  logic                  we_i,
-  input  logic [AddrWidth-1:0]  addr_i,
-  input  logic [DataWidth-1:0]  wdata_i,
-  output logic                  rvalid_o,
-  output logic [DataWidth-1:0]  rdata_o,
-  output ebc_pkg::ecc_event_t   err_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  ebc_pkg::ecc_inject_t                 inject_i,
+    output logic                                 init_done_o,
+    input  logic                                 req_i,
+    input  logic                                 we_i,
+    input  logic                 [AddrWidth-1:0] addr_i,
+    input  logic                 [DataWidth-1:0] wdata_i,
+    output logic                                 rvalid_o,
+    output logic                 [DataWidth-1:0] rdata_o,
+    output ebc_pkg::ecc_event_t                  err_o
 );
 
   `include "ebc_assert.svh"
@@ -59,10 +59,10 @@ module ebc_ram_1p #(
   assign array_data = init_q ? '0 : wdata_i;
 
   ebc_secded_enc #(
-    .DataWidth(DataWidth)
+      .DataWidth(DataWidth)
   ) u_enc (
-    .data_i(array_data),
-    .code_o(code_write)
+      .data_i(array_data),
+      .code_o(code_write)
   );
 
   // Invert injected bits on writes of the selected group
@@ -77,15 +77,15 @@ module ebc_ram_1p #(
   end
 
   ebc_ram_array_1p #(
-    .Width(CodeWidth),
-    .Depth(Depth)
+      .Width(CodeWidth),
+      .Depth(Depth)
   ) u_array (
-    .clk_i  (clk_i),
-    .req_i  (array_req),
-    .we_i   (array_we),
-    .addr_i (array_addr),
-    .wdata_i(code_write ^ code_flip),
-    .rdata_o(code_read)
+      .clk_i  (clk_i),
+      .req_i  (array_req),
+      .we_i   (array_we),
+      .addr_i (array_addr),
+      .wdata_i(code_write ^ code_flip),
+      .rdata_o(code_read)
   );
 
   // Track the read in flight
@@ -100,12 +100,12 @@ module ebc_ram_1p #(
   end
 
   ebc_secded_dec #(
-    .DataWidth(DataWidth)
+      .DataWidth(DataWidth)
   ) u_dec (
-    .code_i(code_read),
-    .data_o(data_dec),
-    .sec_o (sec_dec),
-    .ded_o (ded_dec)
+      .code_i(code_read),
+      .data_o(data_dec),
+      .sec_o (sec_dec),
+      .ded_o (ded_dec)
   );
 
   // Register the decoded word
@@ -114,9 +114,9 @@ module ebc_ram_1p #(
       rvalid_o <= 1'b0;
       err_o <= '0;
     end else begin
-      rvalid_o <= read_q;
-      err_o.sec <= read_q && sec_dec;
-      err_o.ded <= read_q && ded_dec;
+      rvalid_o   <= read_q;
+      err_o.sec  <= read_q && sec_dec;
+      err_o.ded  <= read_q && ded_dec;
       err_o.addr <= 20'(read_addr_q);
     end
   end

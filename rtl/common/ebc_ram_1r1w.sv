@@ -1,24 +1,24 @@
 // One-read one-write RAM with SECDED
 
 module ebc_ram_1r1w #(
-  parameter int unsigned DataWidth = 32,
-  parameter int unsigned Depth = 1024,
-  parameter ebc_pkg::ram_group_e Group = ebc_pkg::RamWindow,
-  localparam int unsigned AddrWidth = $clog2(Depth),
-  localparam int unsigned CodeWidth = ebc_secded_pkg::code_width(DataWidth)
+    parameter int unsigned DataWidth = 32,
+    parameter int unsigned Depth = 1024,
+    parameter ebc_pkg::ram_group_e Group = ebc_pkg::RamWindow,
+    localparam int unsigned AddrWidth = $clog2(Depth),
+    localparam int unsigned CodeWidth = ebc_secded_pkg::code_width(DataWidth)
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  ebc_pkg::ecc_inject_t  inject_i,
-  output logic                  init_done_o,
-  input  logic                  wr_en_i,
-  input  logic [AddrWidth-1:0]  wr_addr_i,
-  input  logic [DataWidth-1:0]  wr_data_i,
-  input  logic                  rd_en_i,
-  input  logic [AddrWidth-1:0]  rd_addr_i,
-  output logic                  rd_valid_o,
-  output logic [DataWidth-1:0]  rd_data_o,
-  output ebc_pkg::ecc_event_t   err_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  ebc_pkg::ecc_inject_t                 inject_i,
+    output logic                                 init_done_o,
+    input  logic                                 wr_en_i,
+    input  logic                 [AddrWidth-1:0] wr_addr_i,
+    input  logic                 [DataWidth-1:0] wr_data_i,
+    input  logic                                 rd_en_i,
+    input  logic                 [AddrWidth-1:0] rd_addr_i,
+    output logic                                 rd_valid_o,
+    output logic                 [DataWidth-1:0] rd_data_o,
+    output ebc_pkg::ecc_event_t                  err_o
 );
 
   `include "ebc_assert.svh"
@@ -57,10 +57,10 @@ module ebc_ram_1r1w #(
   assign array_wdata = init_q ? '0 : wr_data_i;
 
   ebc_secded_enc #(
-    .DataWidth(DataWidth)
+      .DataWidth(DataWidth)
   ) u_enc (
-    .data_i(array_wdata),
-    .code_o(code_write)
+      .data_i(array_wdata),
+      .code_o(code_write)
   );
 
   // Invert injected bits on writes of the selected group
@@ -75,16 +75,16 @@ module ebc_ram_1r1w #(
   end
 
   ebc_ram_array_1r1w #(
-    .Width(CodeWidth),
-    .Depth(Depth)
+      .Width(CodeWidth),
+      .Depth(Depth)
   ) u_array (
-    .clk_i    (clk_i),
-    .wr_en_i  (array_we),
-    .wr_addr_i(array_waddr),
-    .wr_data_i(code_write ^ code_flip),
-    .rd_en_i  (rd_en_i && !init_q),
-    .rd_addr_i(rd_addr_i),
-    .rd_data_o(code_read)
+      .clk_i    (clk_i),
+      .wr_en_i  (array_we),
+      .wr_addr_i(array_waddr),
+      .wr_data_i(code_write ^ code_flip),
+      .rd_en_i  (rd_en_i && !init_q),
+      .rd_addr_i(rd_addr_i),
+      .rd_data_o(code_read)
   );
 
   // Track the read in flight
@@ -99,12 +99,12 @@ module ebc_ram_1r1w #(
   end
 
   ebc_secded_dec #(
-    .DataWidth(DataWidth)
+      .DataWidth(DataWidth)
   ) u_dec (
-    .code_i(code_read),
-    .data_o(data_dec),
-    .sec_o (sec_dec),
-    .ded_o (ded_dec)
+      .code_i(code_read),
+      .data_o(data_dec),
+      .sec_o (sec_dec),
+      .ded_o (ded_dec)
   );
 
   // Register the decoded word
@@ -114,8 +114,8 @@ module ebc_ram_1r1w #(
       err_o <= '0;
     end else begin
       rd_valid_o <= read_q;
-      err_o.sec <= read_q && sec_dec;
-      err_o.ded <= read_q && ded_dec;
+      err_o.sec  <= read_q && sec_dec;
+      err_o.ded  <= read_q && ded_dec;
       err_o.addr <= 20'(read_addr_q);
     end
   end

@@ -1,21 +1,21 @@
 // SECDED decoder
 
 module ebc_secded_dec #(
-  parameter int unsigned DataWidth = 32,
-  localparam int unsigned ParityBits = ebc_secded_pkg::parity_bits(DataWidth),
-  localparam int unsigned CodeWidth = DataWidth + ParityBits + 1
+    parameter  int unsigned DataWidth  = 32,
+    localparam int unsigned ParityBits = ebc_secded_pkg::parity_bits(DataWidth),
+    localparam int unsigned CodeWidth  = DataWidth + ParityBits + 1
 ) (
-  input  logic [CodeWidth-1:0] code_i,
-  output logic [DataWidth-1:0] data_o,
-  output logic                 sec_o,
-  output logic                 ded_o
+    input  logic [CodeWidth-1:0] code_i,
+    output logic [DataWidth-1:0] data_o,
+    output logic                 sec_o,
+    output logic                 ded_o
 );
 
   always_comb begin
-    logic [CodeWidth-1:0]  code;
-    logic [ParityBits-1:0] syndrome;
-    logic                  overall;
-    int unsigned           data_index;
+    logic        [ CodeWidth-1:0] code;
+    logic        [ParityBits-1:0] syndrome;
+    logic                         overall;
+    int unsigned                  data_index;
 
     // Compute syndrome and overall parity
     code = code_i;
@@ -30,8 +30,8 @@ module ebc_secded_dec #(
     overall = ^code;
 
     // Correct a single error, flag anything worse
-    sec_o = 1'b0;
-    ded_o = 1'b0;
+    sec_o   = 1'b0;
+    ded_o   = 1'b0;
     if (overall) begin
       if (32'(syndrome) < CodeWidth) begin
         sec_o = 1'b1;

@@ -1,18 +1,18 @@
 // SECDED encoder
 
 module ebc_secded_enc #(
-  parameter int unsigned DataWidth = 32,
-  localparam int unsigned ParityBits = ebc_secded_pkg::parity_bits(DataWidth),
-  localparam int unsigned CodeWidth = DataWidth + ParityBits + 1
+    parameter  int unsigned DataWidth  = 32,
+    localparam int unsigned ParityBits = ebc_secded_pkg::parity_bits(DataWidth),
+    localparam int unsigned CodeWidth  = DataWidth + ParityBits + 1
 ) (
-  input  logic [DataWidth-1:0] data_i,
-  output logic [CodeWidth-1:0] code_o
+    input  logic [DataWidth-1:0] data_i,
+    output logic [CodeWidth-1:0] code_o
 );
 
   always_comb begin
-    logic [CodeWidth-1:0] code;
-    int unsigned          data_index;
-    logic                 parity;
+    logic        [CodeWidth-1:0] code;
+    int unsigned                 data_index;
+    logic                        parity;
 
     // Place data bits at the non-power-of-two positions
     code = '0;
@@ -32,12 +32,12 @@ module ebc_secded_enc #(
           parity ^= code[position];
         end
       end
-      code[1 << check] = parity;
+      code[1<<check] = parity;
     end
 
     // Add the overall parity bit
     code[0] = ^code[CodeWidth-1:1];
-    code_o = code;
+    code_o  = code;
   end
 
 endmodule

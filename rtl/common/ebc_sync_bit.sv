@@ -1,14 +1,14 @@
 // Bit synchronizer
 
 module ebc_sync_bit #(
-  parameter int unsigned Width = 1,
-  parameter int unsigned Stages = 2,
-  parameter logic [Width-1:0] ResetValue = '0
+    parameter int unsigned Width = 1,
+    parameter int unsigned Stages = 2,
+    parameter logic [Width-1:0] ResetValue = '0
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  logic [Width-1:0] d_i,
-  output logic [Width-1:0] q_o
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic [Width-1:0] d_i,
+    output logic [Width-1:0] q_o
 );
 
   logic [Stages-1:0][Width-1:0] stage_q;

@@ -2,11 +2,11 @@
 
 // Asserts asynchronously and releases on the clock after Stages edges.
 module ebc_sync_reset #(
-  parameter int unsigned Stages = 2
+    parameter int unsigned Stages = 2
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
 );
 
   logic [Stages-1:0] stage_q;

@@ -164,27 +164,27 @@ package ebc_pkg;
 
   // Model evaluator output for one step of one stream
   typedef struct packed {
-    count_t                        start;
-    logic signed [DelayWidth-1:0]  delay;
-    logic signed [DiffWidth-1:0]   delay_inc;
-    logic        [PhaseWidth-1:0]  phase;
-    logic        [PhaseWidth-1:0]  phase_inc;
+    count_t                       start;
+    logic signed [DelayWidth-1:0] delay;
+    logic signed [DiffWidth-1:0]  delay_inc;
+    logic [PhaseWidth-1:0]        phase;
+    logic [PhaseWidth-1:0]        phase_inc;
   } model_step_t;
 
   typedef logic signed [DiffWidth-1:0] diff_t;
 
   // Settings bank of a stream
   typedef struct packed {
-    logic              enable;
-    log2n_t            log2n;
-    out_fmt_e          out_fmt;
-    logic              dither;
-    logic              model_load;
-    logic              gain_bank;
-    logic [12:0]       fft_scale;
-    logic [15:0]       epoch;
-    diff_t [3:0]       delay_diff;
-    diff_t [3:0]       phase_diff;
+    logic        enable;
+    log2n_t      log2n;
+    out_fmt_e    out_fmt;
+    logic        dither;
+    logic        model_load;
+    logic        gain_bank;
+    logic [12:0] fft_scale;
+    logic [15:0] epoch;
+    diff_t [3:0] delay_diff;
+    diff_t [3:0] phase_diff;
   } stream_cfg_t;
 
   // Active settings and the pending switch of a stream
@@ -209,14 +209,14 @@ package ebc_pkg;
 
   // Settings bank of a beam
   typedef struct packed {
-    beam_role_e                   role;
-    ring_dir_e                    dir;
-    out_fmt_e                     out_fmt;
-    logic [15:0]                  epoch;
-    logic [15:0]                  launch_delay;
-    logic [15:0]                  deadline;
-    logic [MaxStreams-1:0][31:0]  phase_step;
-    logic [MaxStreams-1:0][31:0]  phase;
+    beam_role_e                  role;
+    ring_dir_e                   dir;
+    out_fmt_e                    out_fmt;
+    logic [15:0]                 epoch;
+    logic [15:0]                 launch_delay;
+    logic [15:0]                 deadline;
+    logic [MaxStreams-1:0][31:0] phase_step;
+    logic [MaxStreams-1:0][31:0] phase;
   } beam_cfg_t;
 
   typedef struct packed {
@@ -353,9 +353,9 @@ package ebc_pkg;
   } ring_hdr_t;
 
   typedef struct packed {
-    logic                   valid;
-    logic                   sop;
-    logic [FlitWidth-1:0]   data;
+    logic                 valid;
+    logic                 sop;
+    logic [FlitWidth-1:0] data;
   } ring_flit_t;
 
   // Count of a sample from its low bits and a reference at or after it

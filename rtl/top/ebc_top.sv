@@ -1,217 +1,217 @@
 // Eburonia-BC node top level
 
 module ebc_top #(
-  parameter int unsigned NumStreams = 4,
-  parameter int unsigned MaxLog2N = 13,
-  parameter int unsigned SkewRows = 1024,
-  parameter bit          BeamEnable = 1'b1,
-  parameter bit          SpectrometerEnable = 1'b1
+    parameter int unsigned NumStreams         = 4,
+    parameter int unsigned MaxLog2N           = 13,
+    parameter int unsigned SkewRows           = 1024,
+    parameter bit          BeamEnable         = 1'b1,
+    parameter bit          SpectrometerEnable = 1'b1
 ) (
-  input  logic         clk_core_i,
-  input  logic         rst_core_ni,
-  input  logic         clk_ingest_i,
-  input  logic         rst_ingest_ni,
+    input logic clk_core_i,
+    input logic rst_core_ni,
+    input logic clk_ingest_i,
+    input logic rst_ingest_ni,
 
-  input  logic         s_axis_tvalid_i,
-  output logic         s_axis_tready_o,
-  input  logic [63:0]  s_axis_tdata_i,
-  input  logic [63:0]  s_axis_tuser_i,
-  input  logic         s_axis_tlast_i,
+    input  logic        s_axis_tvalid_i,
+    output logic        s_axis_tready_o,
+    input  logic [63:0] s_axis_tdata_i,
+    input  logic [63:0] s_axis_tuser_i,
+    input  logic        s_axis_tlast_i,
 
-  output logic         m_axis_tvalid_o,
-  input  logic         m_axis_tready_i,
-  output logic [511:0] m_axis_tdata_o,
-  output logic         m_axis_tlast_o,
+    output logic         m_axis_tvalid_o,
+    input  logic         m_axis_tready_i,
+    output logic [511:0] m_axis_tdata_o,
+    output logic         m_axis_tlast_o,
 
-  input  logic         ring_east_valid_i,
-  input  logic         ring_east_sop_i,
-  input  logic [511:0] ring_east_data_i,
-  input  logic         ring_west_valid_i,
-  input  logic         ring_west_sop_i,
-  input  logic [511:0] ring_west_data_i,
-  output logic         ring_east_valid_o,
-  output logic         ring_east_sop_o,
-  output logic [511:0] ring_east_data_o,
-  output logic         ring_west_valid_o,
-  output logic         ring_west_sop_o,
-  output logic [511:0] ring_west_data_o,
+    input  logic         ring_east_valid_i,
+    input  logic         ring_east_sop_i,
+    input  logic [511:0] ring_east_data_i,
+    input  logic         ring_west_valid_i,
+    input  logic         ring_west_sop_i,
+    input  logic [511:0] ring_west_data_i,
+    output logic         ring_east_valid_o,
+    output logic         ring_east_sop_o,
+    output logic [511:0] ring_east_data_o,
+    output logic         ring_west_valid_o,
+    output logic         ring_west_sop_o,
+    output logic [511:0] ring_west_data_o,
 
-  input  logic         psel_i,
-  input  logic         penable_i,
-  input  logic         pwrite_i,
-  input  logic [15:0]  paddr_i,
-  input  logic [31:0]  pwdata_i,
-  input  logic [3:0]   pstrb_i,
-  input  logic [2:0]   pprot_i,
-  output logic         pready_o,
-  output logic [31:0]  prdata_o,
-  output logic         pslverr_o,
-  output logic         irq_o
+    input  logic        psel_i,
+    input  logic        penable_i,
+    input  logic        pwrite_i,
+    input  logic [15:0] paddr_i,
+    input  logic [31:0] pwdata_i,
+    input  logic [ 3:0] pstrb_i,
+    input  logic [ 2:0] pprot_i,
+    output logic        pready_o,
+    output logic [31:0] prdata_o,
+    output logic        pslverr_o,
+    output logic        irq_o
 );
 
   import ebc_pkg::*;
 
   `include "ebc_assert.svh"
 
-  logic                                   rst_core_n;
-  logic                                   rst_ingest_n;
-  timebase_t                              time_base;
-  ingest_slot_t                           slot;
-  ingest_cfg_t                            ingest_cfg;
-  ingest_status_t                         ingest_status;
-  stream_sw_t     [NumStreams-1:0]        stream_sw;
-  beam_sw_t       [NumBeams-1:0]          beam_sw;
-  model_step_t    [NumStreams-1:0]        model_step;
-  logic [15:0]                            node_id;
-  tbl_req_t                               tbl_req;
-  tbl_rsp_t       [NumStreams-1:0]        stream_tbl_rsp;
-  tbl_rsp_t                               tbl_rsp;
-  ecc_inject_t                            inject;
-  logic           [NumStreams-1:0]        stream_init_done;
-  logic                                   packetizer_init_done;
-  logic                                   ram_ready;
-  logic           [NumStreams-1:0]        chan_valid;
-  chan_t          [NumStreams-1:0]        chan;
-  logic           [NumStreams-1:0]        clamp;
-  logic           [NumStreams-1:0]        jump;
-  logic           [NumStreams-1:0]        overflow;
-  logic           [NumStreams-1:0]        requant_sat;
-  logic           [NumStreams-1:0]        out_drop;
-  stream_events_t [NumStreams-1:0]        stream_events;
-  ecc_event_t     [NumStreams-1:0]        ecc_window;
-  ecc_event_t     [NumStreams-1:0]        ecc_history;
-  ecc_event_t     [NumStreams-1:0]        ecc_prototype;
-  ecc_event_t     [NumStreams-1:0]        ecc_fft_delay;
-  ecc_event_t     [NumStreams-1:0]        ecc_reorder;
-  ecc_event_t     [NumStreams-1:0]        ecc_gain;
-  ecc_event_t                             ecc_out_fifo;
-  ecc_event_t     [NumRamGroups-1:0]      ecc_group;
+  logic                              rst_core_n;
+  logic                              rst_ingest_n;
+  timebase_t                         time_base;
+  ingest_slot_t                      slot;
+  ingest_cfg_t                       ingest_cfg;
+  ingest_status_t                    ingest_status;
+  stream_sw_t     [  NumStreams-1:0] stream_sw;
+  beam_sw_t       [    NumBeams-1:0] beam_sw;
+  model_step_t    [  NumStreams-1:0] model_step;
+  logic           [            15:0] node_id;
+  tbl_req_t                          tbl_req;
+  tbl_rsp_t       [  NumStreams-1:0] stream_tbl_rsp;
+  tbl_rsp_t                          tbl_rsp;
+  ecc_inject_t                       inject;
+  logic           [  NumStreams-1:0] stream_init_done;
+  logic                              packetizer_init_done;
+  logic                              ram_ready;
+  logic           [  NumStreams-1:0] chan_valid;
+  chan_t          [  NumStreams-1:0] chan;
+  logic           [  NumStreams-1:0] clamp;
+  logic           [  NumStreams-1:0] jump;
+  logic           [  NumStreams-1:0] overflow;
+  logic           [  NumStreams-1:0] requant_sat;
+  logic           [  NumStreams-1:0] out_drop;
+  stream_events_t [  NumStreams-1:0] stream_events;
+  ecc_event_t     [  NumStreams-1:0] ecc_window;
+  ecc_event_t     [  NumStreams-1:0] ecc_history;
+  ecc_event_t     [  NumStreams-1:0] ecc_prototype;
+  ecc_event_t     [  NumStreams-1:0] ecc_fft_delay;
+  ecc_event_t     [  NumStreams-1:0] ecc_reorder;
+  ecc_event_t     [  NumStreams-1:0] ecc_gain;
+  ecc_event_t                        ecc_out_fifo;
+  ecc_event_t     [NumRamGroups-1:0] ecc_group;
 
   // Synchronize reset release
   ebc_sync_reset u_sync_core_reset (
-    .clk_i (clk_core_i),
-    .rst_ni(rst_core_ni),
-    .rst_no(rst_core_n)
+      .clk_i (clk_core_i),
+      .rst_ni(rst_core_ni),
+      .rst_no(rst_core_n)
   );
 
   ebc_sync_reset u_sync_ingest_reset (
-    .clk_i (clk_ingest_i),
-    .rst_ni(rst_ingest_ni),
-    .rst_no(rst_ingest_n)
+      .clk_i (clk_ingest_i),
+      .rst_ni(rst_ingest_ni),
+      .rst_no(rst_ingest_n)
   );
 
   ebc_ingest #(
-    .NumStreams(NumStreams)
+      .NumStreams(NumStreams)
   ) u_ingest (
-    .clk_ingest_i   (clk_ingest_i),
-    .rst_ingest_ni  (rst_ingest_n),
-    .clk_core_i     (clk_core_i),
-    .rst_core_ni    (rst_core_n),
-    .ram_ready_i    (ram_ready),
-    .s_axis_tvalid_i(s_axis_tvalid_i),
-    .s_axis_tready_o(s_axis_tready_o),
-    .s_axis_tdata_i (s_axis_tdata_i),
-    .s_axis_tuser_i (s_axis_tuser_i),
-    .s_axis_tlast_i (s_axis_tlast_i),
-    .cfg_i          (ingest_cfg),
-    .time_o         (time_base),
-    .slot_o         (slot),
-    .status_o       (ingest_status)
+      .clk_ingest_i   (clk_ingest_i),
+      .rst_ingest_ni  (rst_ingest_n),
+      .clk_core_i     (clk_core_i),
+      .rst_core_ni    (rst_core_n),
+      .ram_ready_i    (ram_ready),
+      .s_axis_tvalid_i(s_axis_tvalid_i),
+      .s_axis_tready_o(s_axis_tready_o),
+      .s_axis_tdata_i (s_axis_tdata_i),
+      .s_axis_tuser_i (s_axis_tuser_i),
+      .s_axis_tlast_i (s_axis_tlast_i),
+      .cfg_i          (ingest_cfg),
+      .time_o         (time_base),
+      .slot_o         (slot),
+      .status_o       (ingest_status)
   );
 
   ebc_control #(
-    .NumStreams        (NumStreams),
-    .MaxLog2N          (MaxLog2N),
-    .BeamEnable        (BeamEnable),
-    .SpectrometerEnable(SpectrometerEnable)
+      .NumStreams        (NumStreams),
+      .MaxLog2N          (MaxLog2N),
+      .BeamEnable        (BeamEnable),
+      .SpectrometerEnable(SpectrometerEnable)
   ) u_control (
-    .clk_i          (clk_core_i),
-    .rst_ni         (rst_core_n),
-    .psel_i         (psel_i),
-    .penable_i      (penable_i),
-    .pwrite_i       (pwrite_i),
-    .paddr_i        (paddr_i),
-    .pwdata_i       (pwdata_i),
-    .pstrb_i        (pstrb_i),
-    .pprot_i        (pprot_i),
-    .pready_o       (pready_o),
-    .prdata_o       (prdata_o),
-    .pslverr_o      (pslverr_o),
-    .irq_o          (irq_o),
-    .time_i         (time_base),
-    .ram_ready_i    (ram_ready),
-    .ingest_cfg_o   (ingest_cfg),
-    .ingest_status_i(ingest_status),
-    .stream_sw_o    (stream_sw),
-    .beam_sw_o      (beam_sw),
-    .node_id_o      (node_id),
-    .tbl_req_o      (tbl_req),
-    .tbl_rsp_i      (tbl_rsp),
-    .stream_events_i(stream_events),
-    .ecc_i          (ecc_group),
-    .inject_o       (inject)
+      .clk_i          (clk_core_i),
+      .rst_ni         (rst_core_n),
+      .psel_i         (psel_i),
+      .penable_i      (penable_i),
+      .pwrite_i       (pwrite_i),
+      .paddr_i        (paddr_i),
+      .pwdata_i       (pwdata_i),
+      .pstrb_i        (pstrb_i),
+      .pprot_i        (pprot_i),
+      .pready_o       (pready_o),
+      .prdata_o       (prdata_o),
+      .pslverr_o      (pslverr_o),
+      .irq_o          (irq_o),
+      .time_i         (time_base),
+      .ram_ready_i    (ram_ready),
+      .ingest_cfg_o   (ingest_cfg),
+      .ingest_status_i(ingest_status),
+      .stream_sw_o    (stream_sw),
+      .beam_sw_o      (beam_sw),
+      .node_id_o      (node_id),
+      .tbl_req_o      (tbl_req),
+      .tbl_rsp_i      (tbl_rsp),
+      .stream_events_i(stream_events),
+      .ecc_i          (ecc_group),
+      .inject_o       (inject)
   );
 
   ebc_model_eval #(
-    .NumStreams(NumStreams)
+      .NumStreams(NumStreams)
   ) u_model_eval (
-    .clk_i (clk_core_i),
-    .rst_ni(rst_core_n),
-    .time_i(time_base),
-    .sw_i  (stream_sw),
-    .step_o(model_step)
+      .clk_i (clk_core_i),
+      .rst_ni(rst_core_n),
+      .time_i(time_base),
+      .sw_i  (stream_sw),
+      .step_o(model_step)
   );
 
   // Build one datapath per stream
   for (genvar stream = 0; stream < NumStreams; stream++) begin : g_stream
     ebc_stream #(
-      .Stream  (stream),
-      .MaxLog2N(MaxLog2N)
+        .Stream  (stream),
+        .MaxLog2N(MaxLog2N)
     ) u_stream (
-      .clk_i          (clk_core_i),
-      .rst_ni         (rst_core_n),
-      .time_i         (time_base),
-      .sample_i       (slot.samples[stream]),
-      .fill_i         (slot.fill),
-      .sw_i           (stream_sw[stream]),
-      .step_i         (model_step[stream]),
-      .tbl_req_i      (tbl_req),
-      .tbl_rsp_o      (stream_tbl_rsp[stream]),
-      .inject_i       (inject),
-      .init_done_o    (stream_init_done[stream]),
-      .ecc_window_o   (ecc_window[stream]),
-      .ecc_history_o  (ecc_history[stream]),
-      .ecc_prototype_o(ecc_prototype[stream]),
-      .ecc_fft_delay_o(ecc_fft_delay[stream]),
-      .ecc_reorder_o  (ecc_reorder[stream]),
-      .ecc_gain_o     (ecc_gain[stream]),
-      .chan_valid_o   (chan_valid[stream]),
-      .chan_o         (chan[stream]),
-      .clamp_o        (clamp[stream]),
-      .jump_o         (jump[stream]),
-      .overflow_o     (overflow[stream]),
-      .requant_sat_o  (requant_sat[stream])
+        .clk_i          (clk_core_i),
+        .rst_ni         (rst_core_n),
+        .time_i         (time_base),
+        .sample_i       (slot.samples[stream]),
+        .fill_i         (slot.fill),
+        .sw_i           (stream_sw[stream]),
+        .step_i         (model_step[stream]),
+        .tbl_req_i      (tbl_req),
+        .tbl_rsp_o      (stream_tbl_rsp[stream]),
+        .inject_i       (inject),
+        .init_done_o    (stream_init_done[stream]),
+        .ecc_window_o   (ecc_window[stream]),
+        .ecc_history_o  (ecc_history[stream]),
+        .ecc_prototype_o(ecc_prototype[stream]),
+        .ecc_fft_delay_o(ecc_fft_delay[stream]),
+        .ecc_reorder_o  (ecc_reorder[stream]),
+        .ecc_gain_o     (ecc_gain[stream]),
+        .chan_valid_o   (chan_valid[stream]),
+        .chan_o         (chan[stream]),
+        .clamp_o        (clamp[stream]),
+        .jump_o         (jump[stream]),
+        .overflow_o     (overflow[stream]),
+        .requant_sat_o  (requant_sat[stream])
     );
   end
 
   ebc_packetizer #(
-    .NumStreams(NumStreams),
-    .MaxLog2N  (MaxLog2N)
+      .NumStreams(NumStreams),
+      .MaxLog2N  (MaxLog2N)
   ) u_packetizer (
-    .clk_i          (clk_core_i),
-    .rst_ni         (rst_core_n),
-    .time_i         (time_base),
-    .node_id_i      (node_id),
-    .chan_valid_i   (chan_valid),
-    .chan_i         (chan),
-    .m_axis_tvalid_o(m_axis_tvalid_o),
-    .m_axis_tready_i(m_axis_tready_i),
-    .m_axis_tdata_o (m_axis_tdata_o),
-    .m_axis_tlast_o (m_axis_tlast_o),
-    .inject_i       (inject),
-    .init_done_o    (packetizer_init_done),
-    .ecc_o          (ecc_out_fifo),
-    .drop_o         (out_drop)
+      .clk_i          (clk_core_i),
+      .rst_ni         (rst_core_n),
+      .time_i         (time_base),
+      .node_id_i      (node_id),
+      .chan_valid_i   (chan_valid),
+      .chan_i         (chan),
+      .m_axis_tvalid_o(m_axis_tvalid_o),
+      .m_axis_tready_i(m_axis_tready_i),
+      .m_axis_tdata_o (m_axis_tdata_o),
+      .m_axis_tlast_o (m_axis_tlast_o),
+      .inject_i       (inject),
+      .init_done_o    (packetizer_init_done),
+      .ecc_o          (ecc_out_fifo),
+      .drop_o         (out_drop)
   );
 
   assign ram_ready = (&stream_init_done) && packetizer_init_done;
@@ -263,11 +263,11 @@ module ebc_top #(
 
   // Hold the ring links idle until the ring transport exists
   assign ring_east_valid_o = 1'b0;
-  assign ring_east_sop_o = 1'b0;
-  assign ring_east_data_o = '0;
+  assign ring_east_sop_o   = 1'b0;
+  assign ring_east_data_o  = '0;
   assign ring_west_valid_o = 1'b0;
-  assign ring_west_sop_o = 1'b0;
-  assign ring_west_data_o = '0;
+  assign ring_west_sop_o   = 1'b0;
+  assign ring_west_data_o  = '0;
 
   // Ring inputs, beam settings and the build switches of the beamformer and
   // spectrometer have no consumer until those units exist.
@@ -281,7 +281,7 @@ module ebc_top #(
   `EBC_ASSERT_KNOWN(tready_known_a, s_axis_tready_o, clk_ingest_i, rst_ingest_n)
   `EBC_ASSERT_KNOWN(tvalid_known_a, m_axis_tvalid_o, clk_core_i, rst_core_n)
   `EBC_ASSERT_KNOWN(irq_known_a, irq_o, clk_core_i, rst_core_n)
-  `EBC_ASSERT_HANDSHAKE(out_hold_a, m_axis_tvalid_o, m_axis_tready_i,
-                        {m_axis_tdata_o, m_axis_tlast_o}, clk_core_i, rst_core_n)
+  `EBC_ASSERT_HANDSHAKE(out_hold_a, m_axis_tvalid_o, m_axis_tready_i, {
+                        m_axis_tdata_o, m_axis_tlast_o}, clk_core_i, rst_core_n)
 
 endmodule
