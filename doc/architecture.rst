@@ -243,10 +243,18 @@ Tap line
    produced per input, so an integer slip never drops or repeats an output.
 
 Jump
-   When dint (after clamping) of a running stream changes by more than one
-   between consecutive outputs, the tap line is refilled. Outputs n0 to
-   n0 + 23, where n0 is the first output at the new delay, are zero and
-   flagged ``delay``, and the jump is counted.
+   When dint (after clamping) changes by more than one between consecutive
+   outputs, the tap line is refilled. Outputs n0 to n0 + 23, where n0 is the
+   first output at the new delay, are zero, flagged ``delay`` and not flagged
+   ``fill``. The jump is counted when the stream runs at both n0 - 1 and n0.
+   If the delay moves by more than 10 samples during these outputs, further
+   outputs stay zero and flagged ``delay`` until the tap line is full. A model
+   never moves that fast, because 10 samples in 24 is 0.4 samples per sample.
+
+Stopped stream
+   Outputs of a stopped stream keep their count but carry no defined data or
+   flags, and no clamp or jump is counted for them. The polyphase front end
+   takes no term from before the start, so they never reach the output.
 
 Stream start
    At the start count S of a stream the tap line is already filled for the
