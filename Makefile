@@ -7,6 +7,7 @@ VERIBLE_FORMAT ?= verible-verilog-format
 PYTHON ?= python3
 BUILD ?= build
 JOBS ?= 2
+MUTANT_JOBS ?= 3
 
 VFLAGS_SIM := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique
@@ -19,7 +20,7 @@ RTL_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.svh')
 
 UNIT_TESTS :=
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab mutants clean
 
 all: lint test elab
 
@@ -66,6 +67,10 @@ elab:
 	    && echo "TEST elab_$$build PASS" \
 	    || { echo "TEST elab_$$build FAIL"; tail -20 $(BUILD)/elab/$$build.log; exit 1; }; \
 	done
+
+# Run the deliberate test bugs of dv/mutants/table.tsv on copies of the tree
+mutants:
+	@$(PYTHON) scripts/mutant_run.py $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -28,7 +28,7 @@ candidates=$(mktemp)
 for file in "$@"; do
   awk -v file="$file" '{ print file "\t" NR "\t" $0 }' "$file"
 done | grep -vE $'\t''[[:space:]]*(//|`|logic|localparam|parameter|input|output|typedef|import|module|end|assert|cover|.*_a :)' \
-  | grep -E $'\t'".*$pattern" > "$candidates" || true
+  | grep -v unused | grep -E $'\t'".*$pattern" > "$candidates" || true
 
 shuf -n "$count" --random-source="$seed_source" "$candidates" | while IFS=$'\t' read -r file line text; do
   # Pick the first operator of the fixed list that the line holds
