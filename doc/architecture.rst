@@ -199,6 +199,15 @@ is ``d(n) = delay + (n - S - 64k) * delay_inc`` and its phase is
 ``theta(n) = (phase + (n - S - 64k) * phase_inc) mod 2^32``. Both are formed by
 adding the increment once per sample.
 
+``sat56`` is ``sat(x, 56)`` from the conventions, so the smallest delay is
+-(2^55 - 1).
+
+Each stream's record is published on ``step_o``. The record of the step that
+starts at count X is shown while the time base T runs from X + 112 to X + 175,
+that is from resampler output count X - 32 to X + 31. A consumer latches it
+when its sample's count equals ``start``. The switch count of a pending change
+is a multiple of 64.
+
 A segment is loaded when a bank whose load bit is set becomes active, and when
 a stream starts. Otherwise the running sums go on, so a change that leaves the
 load bit clear keeps the model continuous.
