@@ -20,6 +20,9 @@ RTL_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.svh')
 
 UNIT_TESTS :=
 
+# Verilator creates only the last level of -Mdir
+$(shell mkdir -p $(BUILD))
+
 .PHONY: all lint lint-verilator lint-slang lint-format test elab mutants clean
 
 all: lint test elab

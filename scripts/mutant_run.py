@@ -68,7 +68,8 @@ def run_row(row):
     with open(os.path.join(target, "mutant.log"), "w") as handle:
         handle.write(output)
     failed_tests = [line for line in output.splitlines()
-                    if line.startswith("TEST ") and line.endswith(" FAIL")]
+                    if line.startswith("TEST ") and len(line.split()) > 2
+                    and line.split()[2] == "FAIL"]
     if failed_tests:
         return ident, "PASS", f"killed by {failed_tests[0].split()[1]}"
     if "%Error" in output and not any(line.startswith("TEST ") for line in output.splitlines()):
