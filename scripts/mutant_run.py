@@ -72,6 +72,10 @@ def run_row(row):
                     and line.split()[2] == "FAIL"]
     if failed_tests:
         return ident, "PASS", f"killed by {failed_tests[0].split()[1]}"
+    stops = [line for line in output.splitlines()
+             if "Assertion failed" in line or "Verilog $stop" in line or "Verilog $fatal" in line]
+    if stops:
+        return ident, "PASS", f"killed at run time: {stops[0].strip()[:120]}"
     if "%Error" in output and not any(line.startswith("TEST ") for line in output.splitlines()):
         return ident, "FAIL", "does not build, which is not a kill"
     if result.returncode != 0:
