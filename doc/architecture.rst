@@ -273,6 +273,13 @@ Filled input
    An output is flagged ``fill`` when any of the 24 inputs
    ``x[n - dint - 12]`` to ``x[n - dint + 11]`` was a filled zero.
 
+Counts that the ingest never presented (before the lock) read as filled
+zeros. A clamp is counted once per clamped output. A jump during the 24
+zeroed outputs is counted again and restarts the 24 outputs. The ``fill``
+flag of a zeroed output follows the filled-input rule. ``d(n)`` is formed in
+64 bits. Requantizer saturations are counted in every frame, refill frames
+included.
+
 Phase rotator
 -------------
 
