@@ -275,8 +275,8 @@ Filled input
 
 Counts that the ingest never presented (before the lock) read as filled
 zeros. A clamp is counted once per clamped output. A jump during the 24
-zeroed outputs is counted again and restarts the 24 outputs. The ``fill``
-flag of a zeroed output follows the filled-input rule. ``d(n)`` is formed in
+zeroed outputs is counted again and restarts the 24 outputs. A zeroed output
+never carries the ``fill`` flag. ``d(n)`` is formed in
 64 bits. Requantizer saturations are counted in every frame, refill frames
 included.
 

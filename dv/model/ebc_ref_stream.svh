@@ -277,7 +277,7 @@ class ebc_ref_stream;
       record.re = 16'(x_re);
       record.im = 16'(x_im);
       record.delay = clamped | zeroed;
-      record.fill = tap_fill;
+      record.fill = tap_fill && !zeroed;
       trace.push_back(record);
     end
 
@@ -287,7 +287,7 @@ class ebc_ref_stream;
     ebc_ref_dsp::rotate(x_re, x_im, theta, dither, y_re, y_im);
     lfsr = ebc_ref_dsp::lfsr_next(lfsr);
 
-    store(n, y_re, y_im, clamped | zeroed, tap_fill);
+    store(n, y_re, y_im, clamped | zeroed, tap_fill && !zeroed);
   endfunction
 
   // Keep the sample and close a frame on its last sample
