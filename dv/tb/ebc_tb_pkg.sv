@@ -1,0 +1,16 @@
+// Top-level testbench package
+
+package ebc_tb_pkg;
+  import ebc_pkg::ChunkSamples;
+  import ebc_ref_pkg::*;
+
+  `include "ebc_tb_regs.svh"
+  `include "ebc_tb_util.svh"
+  `include "ebc_tb_gateway.svh"
+  `include "ebc_tb_cp.svh"
+  `include "ebc_tb_sink.svh"
+  `include "ebc_tb_tracker.svh"
+  `include "ebc_tb_scoreboard.svh"
+  `include "ebc_tb_env.svh"
+  `include "ebc_tb_test.svh"
+endpackage

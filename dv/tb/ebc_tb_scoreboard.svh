@@ -1,0 +1,212 @@
+// Scoreboard
+
+class ebc_tb_scoreboard;
+  string name;
+  int unsigned num_streams;
+  ebc_ref_node model;
+  ebc_tb_sink sink;
+  ebc_tb_gateway gateway;
+  ebc_tb_cp cp;
+  int unsigned playout_guard = 8;
+  longint unsigned core_period = 16;
+
+  // Drops are allowed under backpressure, and then counted
+  bit allow_drops = 1'b0;
+
+  // A stream whose stop was refused keeps running, and its unsent predictions are dropped
+  bit still_running[4];
+
+  ebc_ref_packet expected[4][$];
+  ebc_tb_seen seen[4][$];
+  int unsigned matched[4];
+  int unsigned missing[4];
+  int unsigned mismatches = 0;
+  int unsigned discarded = 0;
+
+  // Latency in core cycles from the ingest beat to the output header
+  longint unsigned latency_min[4];
+  longint unsigned latency_max[4];
+  int unsigned latency_samples[4];
+
+  function new(string name, int unsigned num_streams, ebc_tb_sink sink, ebc_tb_gateway gateway,
+               ebc_tb_cp cp);
+    this.name = name;
+    this.num_streams = num_streams;
+    this.sink = sink;
+    this.gateway = gateway;
+    this.cp = cp;
+    for (int s = 0; s < 4; s++) begin
+      matched[s] = 0;
+      missing[s] = 0;
+      latency_min[s] = '1;
+      latency_max[s] = 0;
+      latency_samples[s] = 0;
+    end
+  endfunction
+
+  // Check the header against the settings software wrote for that timestamp
+  local function void check_settings(ebc_tb_seen item);
+    ebc_ref_packet packet;
+    bit found;
+    packet = item.packet;
+    found = 1'b0;
+    foreach (cp.runs[packet.stream][i]) begin
+      ebc_tb_stream_run run;
+      run = cp.runs[packet.stream][i];
+      if (packet.timestamp >= run.start && packet.timestamp < run.stop) begin
+        found = 1'b1;
+        if (packet.epoch != run.cfg.epoch || packet.fmt != int'(run.cfg.out_fmt) ||
+            packet.log2n != int'(run.cfg.log2n))
+          ebc_tb_log::error($sformatf(
+              "%s: stream %0d chunk %0d has epoch 0x%04h format %0d log2n %0d, run from %0d set 0x%04h %0d %0d",
+              name, packet.stream, packet.timestamp, packet.epoch, packet.fmt, packet.log2n, run.start,
+              run.cfg.epoch, run.cfg.out_fmt, run.cfg.log2n));
+      end
+    end
+    if (!found)
+      ebc_tb_log::error($sformatf("%s: stream %0d chunk %0d lies outside every run of the stream",
+                                  name, packet.stream, packet.timestamp));
+  endfunction
+
+  local function void measure(ebc_tb_seen item);
+    longint unsigned cycles;
+    int unsigned s;
+    s = item.packet.stream;
+    if (!gateway.stamp_time.exists(item.packet.timestamp)) return;
+    if (gateway.stamp_lateness[item.packet.timestamp] != 0) return;
+    if (gateway.stamp_time[item.packet.timestamp] > item.header_time) return;
+    cycles = (item.header_time - gateway.stamp_time[item.packet.timestamp]) / core_period;
+    if (cycles < latency_min[s]) latency_min[s] = cycles;
+    if (cycles > latency_max[s]) latency_max[s] = cycles;
+    latency_samples[s]++;
+  endfunction
+
+  // Name the predicted chunk whose payload the packet carries, to tell labels from data
+  local function string same_payload(ebc_ref_packet got, int unsigned stream);
+    foreach (expected[stream][i]) begin
+      ebc_ref_packet want;
+      bit equal;
+      want = expected[stream][i];
+      equal = want.beats.size() == got.beats.size();
+      for (int b = 1; equal && b < got.beats.size(); b++) equal = want.beats[b] == got.beats[b];
+      if (equal)
+        return $sformatf(" (its payload is that of predicted chunk %0d, header %s)", want.timestamp,
+                         want.sprint());
+    end
+    return "";
+  endfunction
+
+  // Take new packets from both sides and compare what pairs up
+  function void step();
+    while (sink.packets.size() > 0) begin
+      ebc_tb_seen item;
+      item = sink.packets.pop_front();
+      if (item.packet.kind != int'(ebc_pkg::PktAntenna) || item.packet.stream >= num_streams) begin
+        ebc_tb_log::error($sformatf("%s: unexpected packet %s", name, item.packet.sprint()));
+        continue;
+      end
+      check_settings(item);
+      if (!sink.ever_stalled) measure(item);
+      seen[item.packet.stream].push_back(item);
+    end
+    if (model == null) return;
+    for (int s = 0; s < num_streams; s++) begin
+      while (model.num_ready(s) > 0) begin
+        ebc_ref_packet packet;
+        packet = model.pop(s);
+        packet.decode();
+        expected[s].push_back(packet);
+      end
+      while (seen[s].size() > 0 && expected[s].size() > 0) begin
+        ebc_ref_packet want;
+        ebc_ref_packet got;
+        string why;
+        want = expected[s][0];
+        got = seen[s][0].packet;
+        if (allow_drops && got.timestamp > want.timestamp) begin
+          missing[s]++;
+          void'(expected[s].pop_front());
+          continue;
+        end
+        if (got.timestamp != want.timestamp) begin
+          mismatches++;
+          ebc_tb_log::error($sformatf("%s: stream %0d sent chunk %0d, the model expects chunk %0d%s",
+                                      name, s, got.timestamp, want.timestamp, same_payload(got, s)));
+        end else if (!want.compare(got, why)) begin
+          mismatches++;
+          ebc_tb_log::error($sformatf("%s: stream %0d chunk %0d differs: %s", name, s,
+                                      got.timestamp, why));
+          ebc_tb_log::info($sformatf("%s:   expected %s", name, want.sprint()));
+          ebc_tb_log::info($sformatf("%s:   seen     %s", name, got.sprint()));
+        end else begin
+          matched[s]++;
+        end
+        void'(expected[s].pop_front());
+        void'(seen[s].pop_front());
+      end
+    end
+  endfunction
+
+  // Close the books at a core reset, where predicted packets may be lost
+  function void cut(ebc_ref_node next_model);
+    step();
+    for (int s = 0; s < num_streams; s++) begin
+      if (seen[s].size() > 0)
+        ebc_tb_log::error($sformatf("%s: stream %0d sent %0d packets that the model did not predict",
+                                    name, s, seen[s].size()));
+      discarded += expected[s].size();
+      expected[s].delete();
+      seen[s].delete();
+    end
+    model = next_model;
+  endfunction
+
+  function int unsigned pending();
+    int unsigned total;
+    total = 0;
+    for (int s = 0; s < num_streams; s++)
+      if (!still_running[s]) total += expected[s].size() + seen[s].size();
+    return total;
+  endfunction
+
+  function int unsigned total_matched();
+    int unsigned total;
+    total = 0;
+    for (int s = 0; s < num_streams; s++) total += matched[s];
+    return total;
+  endfunction
+
+  // Final check once every stream has stopped and the pipeline has drained
+  function void finish(int unsigned min_per_stream, int unsigned latency_spread);
+    step();
+    for (int s = 0; s < num_streams; s++) begin
+      if (allow_drops && !still_running[s]) begin
+        missing[s] += expected[s].size();
+        expected[s].delete();
+      end
+      if (still_running[s]) expected[s].delete();
+      if (expected[s].size() > 0)
+        ebc_tb_log::error($sformatf("%s: stream %0d lost %0d predicted packets, first chunk %0d",
+                                    name, s, expected[s].size(), expected[s][0].timestamp));
+      if (seen[s].size() > 0)
+        ebc_tb_log::error($sformatf("%s: stream %0d sent %0d packets that the model did not predict",
+                                    name, s, seen[s].size()));
+      if (matched[s] < min_per_stream)
+        ebc_tb_log::error($sformatf("%s: stream %0d matched %0d packets, at least %0d needed", name,
+                                    s, matched[s], min_per_stream));
+      if (latency_samples[s] > 0) begin
+        ebc_tb_log::info($sformatf(
+            "%s: stream %0d latency %0d to %0d core cycles (%0d samples) over %0d chunks", name, s,
+            latency_min[s], latency_max[s], latency_min[s] * 4 / 7, latency_samples[s]));
+        if (latency_max[s] - latency_min[s] > latency_spread)
+          ebc_tb_log::error($sformatf("%s: stream %0d latency varies by %0d cycles", name, s,
+                                      latency_max[s] - latency_min[s]));
+      end else if (!sink.ever_stalled && latency_spread > 0) begin
+        ebc_tb_log::error($sformatf("%s: stream %0d has no latency measurement", name, s));
+      end
+    end
+    if (model != null && model.error_count() > 0)
+      ebc_tb_log::error($sformatf("%s: reference model reported %0d errors", name,
+                                  model.error_count()));
+  endfunction
+endclass

@@ -1,0 +1,114 @@
+// Output sink and packet monitor
+
+class ebc_tb_seen;
+  ebc_ref_packet packet;
+  longint unsigned header_time;
+endclass
+
+class ebc_tb_sink;
+  virtual ebc_tb_axis_out_if vif;
+  ebc_tb_prng prng;
+  string name;
+
+  // Backpressure: percent of cycles held low, and long stalls on request
+  int unsigned low_percent = 0;
+  int unsigned stall_cycles = 0;
+  bit ever_stalled = 1'b0;
+
+  ebc_tb_seen packets[$];
+  bit [511:0] beats[$];
+  longint unsigned header_time;
+  int unsigned packets_total = 0;
+  int unsigned beats_total = 0;
+  int unsigned cut_packets = 0;
+
+  bit previous_valid;
+  bit previous_ready;
+  bit [511:0] previous_data;
+  bit previous_last;
+
+  function new(string name, virtual ebc_tb_axis_out_if vif, longint unsigned seed);
+    this.name = name;
+    this.vif = vif;
+    this.prng = new(seed);
+  endfunction
+
+  function void stall(int unsigned cycles);
+    stall_cycles = cycles;
+    ever_stalled = 1'b1;
+  endfunction
+
+  // Drop a packet cut by a core reset
+  function void forget_partial();
+    if (beats.size() > 0)
+      ebc_tb_log::info($sformatf("%s: %0d beats of a packet cut by the core reset discarded", name,
+                                 beats.size()));
+    beats.delete();
+    previous_valid = 1'b0;
+  endfunction
+
+  local function void take_beat();
+    int unsigned expected_beats;
+    ebc_tb_seen seen;
+    if (beats.size() == 0) header_time = $time;
+    beats.push_back(vif.tdata);
+    beats_total++;
+    expected_beats = 1 + int'(beats[0][159:152]);
+    if (beats.size() == 1 && beats[0][3:0] == 4'(ebc_pkg::PktAntenna)) begin
+      int unsigned payload;
+      payload = beats[0][7:4] == 4'd1 ? ebc_pkg::AntennaBeatsC4 : ebc_pkg::AntennaBeatsC8;
+      if (beats[0][159:152] != 8'(payload))
+        ebc_tb_log::error($sformatf("%s: antenna header gives %0d payload beats, format needs %0d",
+                                    name, beats[0][159:152], payload));
+    end
+    if (vif.tlast !== 1'b1 && beats.size() < expected_beats) return;
+    if (vif.tlast !== 1'b1 || beats.size() != expected_beats) begin
+      cut_packets++;
+      ebc_tb_log::error($sformatf("%s: packet of %0d beats ended with TLAST %b, header says %0d",
+                                  name, beats.size(), vif.tlast, expected_beats));
+    end
+    seen = new();
+    seen.packet = new();
+    foreach (beats[i]) seen.packet.beats.push_back(beats[i]);
+    seen.packet.decode();
+    seen.header_time = header_time;
+    packets.push_back(seen);
+    packets_total++;
+    beats.delete();
+  endfunction
+
+  task run();
+    vif.tready <= 1'b0;
+    previous_valid = 1'b0;
+    forever begin
+      @(posedge vif.clk);
+
+      // Check the output against reset and AXI rules
+      if (vif.rst_n !== 1'b1 && vif.tvalid !== 1'b0)
+        ebc_tb_log::error($sformatf("%s: TVALID is %b during core reset", name, vif.tvalid));
+      if (vif.rst_n === 1'b1 && previous_valid && !previous_ready) begin
+        if (vif.tvalid !== 1'b1 || vif.tdata !== previous_data || vif.tlast !== previous_last)
+          ebc_tb_log::error($sformatf("%s: output beat dropped or changed while stalled", name));
+      end
+      previous_valid = vif.tvalid === 1'b1;
+      previous_ready = vif.tready === 1'b1;
+      previous_data = vif.tdata;
+      previous_last = vif.tlast;
+
+      if (vif.rst_n === 1'b1 && vif.tvalid === 1'b1 && vif.tready === 1'b1) take_beat();
+
+      // Drive ready for the next cycle
+      if (stall_cycles > 0) begin
+        stall_cycles--;
+        vif.tready <= 1'b0;
+      end else begin
+        if (prng.chance(low_percent)) begin
+          vif.tready <= 1'b0;
+          ever_stalled = 1'b1;
+        end else begin
+          vif.tready <= 1'b1;
+        end
+      end
+    end
+  endtask
+endclass
