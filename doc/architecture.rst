@@ -494,7 +494,7 @@ after the write.
 While a start or stop is pending, the control block hands the units a
 ``stream_sw_t`` whose ``cur`` is the active bank with the old enable, whose
 ``next`` is the active bank with the new enable, and whose ``at`` is S.
-``pending`` clears two cycles after T first reaches S + 65,536, and
+``pending`` clears two cycles after T first reaches S + 8 Nmax (65,536 in the default build), and
 ``cur.enable`` then takes the new value. ``gain_bank`` is the active bank
 number. ``beam_sw_t`` carries bank 0 of every beam with ``pending`` clear.
 A broadcast table write reaches the units as one request per stream, lowest

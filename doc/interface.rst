@@ -375,11 +375,14 @@ The access types behave as follows:
 First access after reset
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The block leaves reset on the first rising edge of ``clk_core_i`` after the
-synchronized core reset is released. If you present a setup phase in the first
-cycle after that release, it is sampled on that edge and PREADY is high in the
-third cycle (the second access cycle). This is the normal timing, because
-registers do not wait for the RAMs to clear.
+The core reset is released through a two-stage synchronizer, so the control
+block leaves reset on the second rising edge of ``clk_core_i`` after
+``rst_core_ni`` rises. A transfer may start at any time after ``rst_core_ni``
+rises. If its setup phase falls in the two synchronizer cycles, the control
+block takes it up when it leaves reset and holds PREADY low until then, so a
+setup phase in the first cycle after ``rst_core_ni`` rises completes with
+PREADY high in the fifth cycle at the latest. Registers do not wait for the
+RAMs to clear.
 
 TBL_DATA transfers and writes to a stream's CTRL register are different. They
 hold PREADY low until every RAM has finished its clear after reset
@@ -451,8 +454,8 @@ computed the same way.
 
 Count S is the first count that every unit processes with the new enable.
 The change stays pending until it has left every unit, which is when T reaches
-S + 65,536. STREAM_STATUS stops showing it as pending two cycles after the
-first cycle in which T is at or above S + 65,536.
+S + 8 Nmax (65,536 in the default build). STREAM_STATUS stops showing it as pending two cycles after the
+first cycle in which T is at or above S + 8 Nmax (65,536 in the default build).
 
 While a stream is enabled, running or pending, every other write to its active
 bank returns PSLVERR. Writes to the other bank are always accepted, and in this

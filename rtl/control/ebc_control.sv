@@ -169,7 +169,7 @@ module ebc_control #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_q <= '0;
-    end else if (state_q == StIdle && psel_i && !penable_i) begin
+    end else if (state_q == StIdle && psel_i) begin
       req_q.write <= pwrite_i;
       req_q.addr  <= paddr_i;
       req_q.wdata <= pwrite_i ? pwdata_i : '0;
@@ -253,8 +253,9 @@ module ebc_control #(
     tbl_req_d = tbl_req_q;
     tbl_remain_d = tbl_remain_q;
     unique case (state_q)
+      // Serve a transfer whose setup phase fell in reset as well
       StIdle: begin
-        if (psel_i && !penable_i) begin
+        if (psel_i) begin
           state_d = StExec;
         end
       end
@@ -594,7 +595,6 @@ module ebc_control #(
   `EBC_ASSERT_INIT(StreamsInRange, NumStreams >= 1 && NumStreams <= MaxStreams)
   `EBC_ASSERT_INIT(LengthInRange, MaxLog2N >= Log2NMin && MaxLog2N <= Log2NLimit)
   `EBC_ASSERT(EnableNeedsSelect, penable_i |-> psel_i, clk_i, rst_ni)
-  `EBC_ASSERT(EnableAfterSetup, psel_i && penable_i |-> state_q != StIdle, clk_i, rst_ni)
   `EBC_ASSERT(AccessHeld, state_q != StIdle |-> psel_i && penable_i, clk_i, rst_ni)
   `EBC_ASSERT(
       AccessStable,

@@ -26,7 +26,7 @@ module ebc_stream_bank #(
   localparam logic ActiveBank = 1'b0;
   localparam count_t FrameAlign = count_t'(1) << Log2NLimit;
   localparam count_t SwitchLead = count_t'(1024);
-  localparam count_t DrainSamples = count_t'(65536);
+  localparam count_t DrainSamples = count_t'(8) << MaxLog2N;
   localparam count_t AlignMask = ~(FrameAlign - 1);
   localparam count_t AtOffset = SwitchLead + FrameAlign - 1;
   localparam count_t DoneOffset = AtOffset + DrainSamples;

@@ -12,6 +12,7 @@ module tb_control #(
 
   localparam int unsigned WatchdogCycles = 2_000_000;
   localparam int unsigned Nmax = 2 ** MaxLog2N;
+  localparam longint unsigned Drain = 8 * Nmax;
   localparam int unsigned TotalCounters = 5 + 5 * NumStreams + 2 * NumRamGroups;
 
   // Clock, reset and ports
@@ -948,15 +949,15 @@ module tb_control #(
   endtask
 
   task automatic wait_drain(input int s, input count_t at);
-    time_base.count = at + 65536 - 1;
+    time_base.count = at + Drain - 1;
     idle(4);
     if (!stream_sw[s].pending) begin
-      fail("switch landed before at + 65,536");
+      fail("switch landed before at + 8 Nmax");
     end
-    time_base.count = at + 65536;
+    time_base.count = at + Drain;
     @(negedge clk);
     if (!stream_sw[s].pending) begin
-      fail("switch landed one cycle after T reached at + 65,536");
+      fail("switch landed one cycle after T reached at + 8 Nmax");
     end
     @(negedge clk);
     if (stream_sw[s].pending) begin
@@ -1017,7 +1018,7 @@ module tb_control #(
          $sformatf("STREAM_CTRL[%0d][0]", s))] ^ 32'h21, 1'b1);
 
       // Stop
-      t = at + 65536 + 64'($urandom_range(0, 20000));
+      t = at + Drain + 64'($urandom_range(0, 20000));
       stop_stream(s, t);
       at = expected_start(t);
       check_switch(s, 1'b1, at, 1'b1, 1'b0, "stop");
