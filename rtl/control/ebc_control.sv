@@ -138,6 +138,7 @@ module ebc_control #(
   logic         [          31:0] read_data;
 
   logic         [NumStreams-1:0] stream_hit_vec;
+  logic         [NumStreams-1:0] stream_selected;
   logic         [NumStreams-1:0] stream_error_vec;
   logic         [NumStreams-1:0] stream_wait_vec;
   logic         [NumStreams-1:0] stream_busy;
@@ -187,15 +188,23 @@ module ebc_control #(
   assign global_word = req_q.addr[7:2];
   assign table_word = req_q.addr[3:2];
   assign stream_index = req_q.addr[11:9];
+
+  // Select the addressed stream's bank
+  always_comb begin
+    stream_selected = '0;
+    for (int s = 0; s < NumStreams; s++) begin
+      stream_selected[s] = stream_sel && 32'(stream_index) == s;
+    end
+  end
   assign beam_index = req_q.addr[11:8];
 
   assign global_hit = global_sel && global_word <= WordEccCapture;
   assign table_hit = table_sel && table_word <= WordTblData;
-  assign stream_hit = stream_sel && 32'(stream_index) < NumStreams && |stream_hit_vec;
+  assign stream_hit = |(stream_selected & stream_hit_vec);
   assign beam_hit = BeamEnable && beam_sel && 32'(beam_index) < NumBeams && |beam_hit_vec;
   assign hit = aligned && (global_hit || table_hit || counter_hit || stream_hit || beam_hit);
   assign is_tbl_data = table_sel && table_word == WordTblData;
-  assign needs_ram = is_tbl_data || (stream_hit && |stream_wait_vec);
+  assign needs_ram = is_tbl_data || (stream_hit && |(stream_selected & stream_wait_vec));
 
   // Check the table window
   assign tbl_id = table_e'(tbl_sel_q[3:0]);
@@ -237,7 +246,8 @@ module ebc_control #(
     if (is_tbl_data && tbl_error) begin
       access_error = 1'b1;
     end
-    if (stream_hit && |(stream_hit_vec & stream_error_vec)) begin
+    // Every bank decodes the same offset, so only the addressed stream's verdict counts
+    if (stream_hit && |(stream_selected & stream_hit_vec & stream_error_vec)) begin
       access_error = 1'b1;
     end
   end
