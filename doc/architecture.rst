@@ -500,6 +500,11 @@ number. ``beam_sw_t`` carries bank 0 of every beam with ``pending`` clear.
 A broadcast table write reaches the units as one request per stream, lowest
 stream first, and the request drops for one cycle after every ack.
 
+Several stopped streams can be enabled one after another. Streams enabled
+before the same start count start together. Clearing the enable bit of a running
+stream whose start has drained is accepted, and it stops the stream as described
+above.
+
 Arms and landings
 -----------------
 
@@ -516,7 +521,8 @@ banks for all data with counts at or above C.
 
 From the start of the arm check until the landing has left the last unit and
 the released bank has been copied, the shadow banks of every named target are
-locked, and a write to them returns PSLVERR. Without the lock a write made
+locked, and a write to them returns PSLVERR. Two arms at one count are
+refused by the count rule above, whichever comes second. Without the lock a write made
 after the check could land a length that the check never saw, or reach two
 units that meet count C about 16,000 samples apart with different values.
 

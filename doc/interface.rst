@@ -538,3 +538,41 @@ fixed:
      - TIME_HI latches T bits 63:32 from the same cycle as the TIME_LO data
 
 .. include:: registers.inc.rst
+
+Shared tables and banks
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Software and the datapath meet on the tables and the settings banks. The
+outcome is fixed in every case:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - A TBL_DATA access and the datapath on one RAM
+     - The datapath has priority. The access waits for a free RAM cycle, which
+       comes within a few cycles, and PREADY stays low meanwhile.
+   * - A write to the prototype of a stream that is enabled, running or has a
+       change pending
+     - PSLVERR, nothing is written
+   * - A write to the gain bank that is active for a stream that is enabled,
+       running or pending
+     - PSLVERR, nothing is written. The other gain bank can be written.
+   * - A write to a register of the active bank of such a stream
+     - PSLVERR, except the CTRL write that only clears the enable bit (a stop)
+   * - A write to the shadow bank
+     - Accepted. It takes effect when the commit engine lands it.
+   * - A start or stop while another change of the same stream is pending
+     - PSLVERR. Changes of different streams are independent.
+   * - Starts of several streams written before the same start count
+     - The streams start together at that count
+   * - A relock while any stream is enabled, running or pending
+     - PSLVERR, no relock
+   * - A broadcast table write
+     - Goes to the selected streams one after another, lowest first
+
+The commit engine, the background scrubber and the arms are not built yet. Their
+rules (two arms at one count, an arm racing its own landing, a scrubber write
+after a software write) are given in the architecture document under "Arms and
+landings" and will be added here with those units.
