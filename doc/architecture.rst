@@ -594,6 +594,9 @@ Both store each word with an extended Hamming code (SECDED), read with a fixed
 latency of two cycles, and report a corrected single-bit error or a detected
 double-bit error with the address. After reset every word is cleared to zero,
 one word per cycle, and the RAM takes no request until ``init_done_o`` is set.
-A one-port RAM serves at most 7 accesses per 4 samples. For testing, the
+A one-port RAM serves at most 7 accesses per 4 samples. The background
+scrubber is not built yet. It will walk the long-lived tables in free RAM cycles
+and write back corrected words, and it must drop a write-back when software or
+the datapath wrote the word after the scrubber read it. For testing, the
 injection input inverts one or two stored bits of every word written to a RAM
 of the selected group while it is enabled.
