@@ -85,7 +85,7 @@ class ebc_tb_env;
   endtask
 
   // Reset both domains with a falling edge, then leave the controller a few idle cycles
-  // Verilator sees an asynchronous reset only on its edge, so the resets start
+  // An asynchronous reset acts only on its edge in this simulator, so the resets start
   // high for a few cycles. Otherwise a synchronizer that powers up low never
   // passes an edge on, and flops behind it keep their random state.
   task power_on();
