@@ -461,7 +461,9 @@ is given in the interface specification.
 
 The packetizer has an output FIFO of 256 beats in SRAM. A packet is written to
 it only when the whole packet fits. A packet that does not fit is dropped whole
-and counted, so a packet is never cut.
+and counted, so a packet is never cut. With TREADY high, a packet's header
+leaves a fixed number of cycles after its chunk's last channel, plus at most
+(NumStreams - 1) x 15 cycles while packets of other streams leave first.
 
 The channel stage picks each bin's settings by its frame count. A double-bit
 error in a gain read sets ``ecc`` on that channel and on the later channels of

@@ -84,12 +84,14 @@ class ebc_tb_env;
     join_none
   endtask
 
+  // Assert both resets at once, with no clock edge in between
+  function void assert_resets();
+    nif.rst_core_n = 1'b0;
+    nif.rst_ingest_n = 1'b0;
+  endfunction
+
   // Reset both domains with a falling edge, then leave the controller a few idle cycles
-  // An asynchronous reset acts only on its edge in this simulator, so the resets start
-  // high for a few cycles. Otherwise a synchronizer that powers up low never
-  // passes an edge on, and flops behind it keep their random state.
   task power_on();
-    repeat (3) @(posedge nif.clk_core);
     #1;
     nif.rst_core_n = 1'b0;
     nif.rst_ingest_n = 1'b0;

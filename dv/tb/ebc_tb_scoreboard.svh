@@ -198,7 +198,8 @@ class ebc_tb_scoreboard;
         ebc_tb_log::info($sformatf(
             "%s: stream %0d latency %0d to %0d core cycles (%0d samples) over %0d chunks", name, s,
             latency_min[s], latency_max[s], latency_min[s] * 4 / 7, latency_samples[s]));
-        if (latency_max[s] - latency_min[s] > latency_spread)
+        // Packets of other streams may leave first, one packet each at most
+        if (latency_max[s] - latency_min[s] > latency_spread + (num_streams - 1) * 15)
           ebc_tb_log::error($sformatf("%s: stream %0d latency varies by %0d cycles", name, s,
                                       latency_max[s] - latency_min[s]));
       end else if (!sink.ever_stalled && latency_spread > 0) begin

@@ -85,6 +85,15 @@ class ebc_tb_test;
         envs[i].gain_channels = 1024;
       end
     end
+    // Random flops behind a reset synchronizer that powers up low see no falling
+    // edge, and only clear on the first clock edge in reset. Checks start once
+    // every node has been in reset for a few cycles.
+    $assertoff;
+    #1;
+    foreach (envs[i]) envs[i].assert_resets();
+    repeat (4) @(posedge envs[0].nif.clk_core);
+    $asserton;
+    foreach (envs[i]) envs[i].sink.armed = 1'b1;
     foreach (envs[i]) envs[i].power_on();
     foreach (envs[i]) begin
       automatic int index = i;

@@ -120,7 +120,8 @@ class ebc_tb_tracker;
         continue;
       end
       void'(gateway.accepted.pop_front());
-      if (flushed(beat)) begin
+      // A packet whose first beat waited on TREADY is discarded whole
+      if (flushed(beat) || beat.tainted) begin
         push(next_push, 1'b0, '0);
       end else if (late(beat) <= longint'(playout) - longint'(guard)) begin
         push(next_push, 1'b1, beat.data);
