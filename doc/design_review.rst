@@ -52,8 +52,8 @@ Plan review
      - serious
      - Runs of stale drops or fills raise loss of lock. Relock is refused
        while a stream runs.
-     - ``test-ingest`` (``latency_step``, ``relock``) and ``test-control``
-       (relock refused while a stream runs)
+     - ``test-ingest`` (``ingest_latency_step``, ``ingest_relock``) and ``test-control``
+       (``control_default.start_stop``, relock refused while a stream runs)
    * - 6
      - Beam output headers name the beam but not the stream.
      - serious
@@ -66,7 +66,7 @@ Plan review
      - serious
      - A segment has a load bit. A released bank is made a copy of the active
        bank.
-     - ``test-model_eval`` (switch without the load bit keeps the model
+     - ``test-model_eval`` (``model_eval_switch_continuity``: a switch without the load bit keeps the model
        continuous). The bank copy is open until the commit engine exists.
    * - 8
      - A beam arm pending at a multiple of 256 lands mid-frame after a later
@@ -86,7 +86,7 @@ Plan review
        because it must also hold the playout delay.
      - serious
      - The FIFO has 64 entries and the playout delay is at most 48.
-     - ``test-ingest`` (``playout_max``: 20,224 samples at P = 48 with no
+     - ``test-ingest`` (``ingest_playout_max``: 20,224 samples at P = 48 with no
        TREADY drop and an occupancy assertion)
    * - 11
      - The throughput target cannot pass from a cold start, because the seven
@@ -100,7 +100,7 @@ Plan review
      - serious
      - Each difference has its own binary point and the running sums are exact.
        The architecture states the 10 s bound.
-     - ``test-model_eval`` (10 s segment against the exact polynomial)
+     - ``test-model-eval-long`` (``model_eval_long_10s_0`` and ``model_eval_long_10s_1`` against the exact polynomial, outside CI) and ``test-model_eval`` (``model_eval_long_1s``)
    * - 13
      - At N = 256 with one-frame spectrometer integrations the output is 98 %
        loaded.
@@ -136,7 +136,7 @@ Second review
      - serious
      - A packet presented while TREADY is low is discarded up to its TLAST, and
        the time base locks to a later packet.
-     - ``test-ingest`` (``held_beat``) and ``test-top`` (``stale_after_reset``)
+     - ``test-ingest`` (``ingest_held_beat``) and ``test-top`` (``top_stale_beat``)
    * - S3
      - The bank copy after a landing also copies the load bit, so a later
        gain-only arm restarts an old delay segment.

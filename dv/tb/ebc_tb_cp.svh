@@ -246,6 +246,14 @@ class ebc_tb_cp;
     longint unsigned time_before;
     longint unsigned time_after;
     longint unsigned expected;
+    bit [31:0] status;
+
+    // Wait until the start has drained, a stop is refused while it is pending
+    forever begin
+      read(RegStreamBase + StreamStride * stream, status);
+      if (status[2:1] == 2'b00) break;
+      repeat (256) @(posedge vif.clk);
+    end
     forever begin
       read_time(time_before);
       expected = next_multiple(time_before + StartLead, StartGrid);
