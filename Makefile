@@ -29,6 +29,7 @@ all: lint test elab
 
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/tb.mk
+-include dv/mutants/mutants.mk
 
 lint: lint-verilator lint-slang lint-format
 

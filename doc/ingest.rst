@@ -391,10 +391,17 @@ and the taken slots, must predict every ``loss_of_lock`` pulse to the cycle.
      - Beat presented in the first TREADY cycle after an ingest reset, and
        taken
      - pass
+   * - ``far_stale``
+     - One packet with counts 2^20 samples behind T, all 64 beats stale
+     - pass
+   * - ``relock_gap``
+     - Two relocks in a gap between packets, the second while the flush pops,
+       lock on the first packet after the gap
+     - pass
 
 The checks that relock is refused while streams run belong to the control
 block and are not made here. The following are not exercised by any test: the
-count-FIFO-full drop, the range limit of the low-bit head comparison, and
+count-FIFO-full drop, the exact limits (-2,048 and 2,047) of the low-bit head comparison, and
 metastable resolution in the synchronizers. The drain rate of one stale beat
 per core cycle is not observable with a gateway whose counts never go
 backwards, and no test checks it.

@@ -192,3 +192,5 @@ does not predict which packets a full FIFO drops.
      - Single-bit errors injected into every FIFO write, packets intact
    * - ``reset``
      - Reset in mid-traffic, TVALID low in reset, whole packets after it
+   * - ``slow_chunk``
+     - Feed held for 300 slots inside a chunk, so that it spans 810 slots, no drops

@@ -52,8 +52,13 @@ def run_row(row):
     source = os.path.join(target, path)
     with open(source) as handle:
         lines = handle.readlines()
+    # Follow the line if edits above it moved it, as long as it is unique
     if number > len(lines) or lines[number - 1].strip() != old:
-        return ident, "FAIL", f"line {path}:{number} no longer reads '{old}'"
+        places = [index + 1 for index, line in enumerate(lines) if line.strip() == old]
+        if len(places) != 1:
+            return ident, "FAIL", f"line {path}:{number} is gone ('{old}' found {len(places)} times)"
+        print(f"mutants: {ident} line moved from {number} to {places[0]}", flush=True)
+        number = places[0]
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + new + "\n"
     with open(source, "w") as handle:

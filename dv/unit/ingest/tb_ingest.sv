@@ -108,6 +108,8 @@ module tb_ingest;
   int              gw_beat = 0;
   longint          gw_packet_delay = 0;
   longint unsigned gw_next = 0;
+  longint unsigned gw_rewind = 0;
+  longint unsigned gw_shift = 0;
   longint unsigned gw_resume_count = 0;
   longint unsigned gw_skipped_counts = 0;
   int              gw_late_skips = 0;
@@ -147,7 +149,7 @@ module tb_ingest;
 
   task automatic present_beat();
     longint unsigned count;
-    count = gw_next + ucount_t'(gw_beat);
+    count = gw_next + ucount_t'(gw_beat) - gw_shift;
     tvalid <= 1'b1;
     tdata  <= sample_of(count);
     tuser  <= (gw_beat == 0) ? count : ~count;
@@ -208,7 +210,7 @@ module tb_ingest;
       mirror_held = 1'b0;
     end
     if (handshake) begin
-      count = gw_next + ucount_t'(gw_beat);
+      count = gw_next + ucount_t'(gw_beat) - gw_shift;
       first = !mirror_in_packet;
       keep  = first ? !mirror_held : !mirror_discard;
       if (first) begin
@@ -271,6 +273,7 @@ module tb_ingest;
       gw_next = count_due_now(gw_cycle);
       gw_resume_count = gw_next;
       gw_packet_delay = gw_delay;
+      gw_shift = 0;
       gw_in_packet = 1'b1;
       gw_beat = 0;
       present_beat();
@@ -297,6 +300,10 @@ module tb_ingest;
         if (gw_burst_packets > 0) begin
           gw_burst_packets--;
         end
+
+        // Send a requested packet with counts from the past
+        gw_shift = gw_rewind;
+        gw_rewind = 0;
         gw_in_packet = 1'b1;
         gw_beat = 0;
         present_beat();
@@ -954,6 +961,46 @@ module tb_ingest;
     expect_range("held packets", held_starts.size(), 0, 0);
   endtask
 
+  // One packet carries counts 2^20 samples in the past, far outside the head's exact range
+  task automatic test_far_stale();
+    start_up(32, 256, 64);
+    wait_samples(1500);
+    wait_beat(10, 1'b0);
+    gw_rewind = 64'd1 << 20;
+    $display("[%0t] next packet rewound by 2^20 samples", $time);
+    wait_beat(0, 1'b1);
+    wait_samples(1000);
+    stop_gateway();
+    report(1'b1);
+    check_lock(0, 0);
+    expect_range("stale", stale_pulses, 64, 64);
+    expect_range("out of window", window_pulses, 0, 0);
+    expect_range("fills", fills_seen, 32 + 64, 32 + 64);
+    expect_range("loss of lock", lol_pulses, 0, 0);
+  endtask
+
+  // Relock twice in a gap, the second time while the flush pops, and lock on the packet after it
+  task automatic test_relock_gap();
+    start_up(48, 256, 64);
+    wait_samples(1500);
+    wait_beat(10, 1'b0);
+    gw_skip = 1;
+    wait_beat(0, 1'b1);
+    wait_samples(12);
+    relock_pulse();
+    wait_core(2);
+    relock_pulse();
+    wait_locked(4000);
+    wait_samples(1500);
+    stop_gateway();
+    report(1'b0);
+    check_lock(0, 0);
+    check_lock(1, 0);
+    expect_range("lock runs", runs.size(), 2, 2);
+    expect_range("loss of lock", lol_pulses, 0, 0);
+    expect_range("stale", stale_pulses, 0, 0);
+  endtask
+
   initial begin
     errors = 0;
     occupancy_check = 1'b0;
@@ -978,6 +1025,8 @@ module tb_ingest;
           "held_beat": test_core_reset(1'b1);
           "first_cycle_core": test_first_cycle(1'b1);
           "first_cycle_ingest": test_first_cycle(1'b0);
+          "far_stale": test_far_stale();
+          "relock_gap": test_relock_gap();
           default: fail({"unknown test ", test_name});
         endcase
       end

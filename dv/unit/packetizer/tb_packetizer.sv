@@ -101,6 +101,12 @@ module tb_packetizer;
   int                            cut_after;
   bit                            cut_pending;
   bit                            cut_done;
+  bit                            pause_request;
+  bit                            pause_done;
+  int                            pause_at;
+  int                            pause_slots;
+  int                            pause_left;
+  longint                        feed_shift;
 
   // Output side
   int                            ready_percent;
@@ -165,9 +171,20 @@ module tb_packetizer;
     longint timestamp;
     int     position;
     chan_valid <= '0;
-    if (time_base.slot) begin
-      offset = (longint'(time_base.count) - FeedLatency) % ChunkSamples;
-      timestamp = longint'(time_base.count) - FeedLatency - offset;
+
+    // Hold the feed for a number of slots and resume where it stopped
+    if (time_base.slot && pause_left > 0) begin
+      pause_left--;
+      feed_shift++;
+    end else if (time_base.slot) begin
+      offset = (longint'(time_base.count) - FeedLatency - feed_shift) % ChunkSamples;
+      timestamp = longint'(time_base.count) - FeedLatency - feed_shift - offset;
+      if (pause_request && feeding && offset == pause_at) begin
+        pause_request = 1'b0;
+        pause_done = 1'b1;
+        pause_left = pause_slots;
+        $display("  feed held for %0d slots after chunk offset %0d", pause_slots, pause_at);
+      end
       if (offset == 0) begin
         if (stop_request) begin
           feeding = 1'b0;
@@ -543,6 +560,25 @@ module tb_packetizer;
     end_case("single_bit", 1'b1, sec_events > 0);
   endtask
 
+  // A chunk that takes 810 slots from its first to its last channel is still whole
+  task automatic case_slow_chunk();
+    begin_case("slow_chunk");
+    set_streams(FmtC8, FmtC4, FmtC8, FmtC8, 13, 12, 11, 10);
+    ready_percent = 100;
+    pause_at = 200;
+    pause_slots = 300;
+    pause_done = 1'b0;
+    fork
+      run_chunks(4);
+      begin
+        repeat (ChunkPeriodCycles + 100) @(posedge clk);
+        pause_request = 1'b1;
+      end
+    join
+    drain();
+    end_case("slow_chunk", 1'b1, pause_done);
+  endtask
+
   task automatic case_reset();
     bit ok;
     begin_case("reset");
@@ -575,6 +611,12 @@ module tb_packetizer;
     cut_pending = 1'b0;
     cut_stream = 0;
     cut_after = 0;
+    pause_request = 1'b0;
+    pause_done = 1'b0;
+    pause_at = 0;
+    pause_slots = 0;
+    pause_left = 0;
+    feed_shift = 0;
     ready_percent = 100;
     ready_hold_low = 1'b0;
     tready = 1'b0;
@@ -603,6 +645,7 @@ module tb_packetizer;
     case_cut_chunk();
     case_single_bit();
     case_reset();
+    case_slow_chunk();
 
     if (errors != 0) begin
       $fatal(1, "packetizer: %0d cases failed", errors);

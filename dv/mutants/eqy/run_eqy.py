@@ -1,0 +1,121 @@
+#!/usr/bin/env python3
+"""Prove surviving deliberate test bugs equivalent with eqy, each on a copy of the RTL."""
+
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+
+sys.path.insert(0, "scripts")
+import mutant_run  # noqa: E402
+
+CONFIG_DIR = "dv/mutants/eqy"
+TIME_LIMIT = 1800
+
+
+def find_row(ident):
+    for row in mutant_run.load_rows():
+        if row[0] == ident:
+            return row
+    return None
+
+
+def prepare(ident, row, root):
+    # Link the product as gold and copy the RTL as gate
+    work = os.path.join(root, ident)
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    os.symlink(os.path.abspath("."), os.path.join(work, "gold"))
+    shutil.copytree("rtl", os.path.join(work, "gate", "rtl"))
+
+    # Apply the fault to the gate copy only
+    path, number, old, new = row[3], row[4], row[5], row[6]
+    source = os.path.join(work, "gate", path)
+    with open(source) as handle:
+        lines = handle.readlines()
+    if number > len(lines) or lines[number - 1].strip() != old:
+        return None, f"line {path}:{number} no longer reads '{old}'"
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + new + "\n"
+    with open(source, "w") as handle:
+        handle.writelines(lines)
+    return work, None
+
+
+def prove(config, work, jobs):
+    command = ["eqy", "-f", "-j", str(jobs), "-d", "proof", os.path.abspath(config)]
+    try:
+        result = subprocess.run(command, cwd=work, capture_output=True, text=True,
+                                timeout=TIME_LIMIT)
+    except FileNotFoundError:
+        return None, "eqy is not installed"
+    except subprocess.TimeoutExpired:
+        return None, f"no answer within {TIME_LIMIT} s"
+    output = result.stdout + result.stderr
+    with open(os.path.join(work, "eqy.log"), "w") as handle:
+        handle.write(output)
+    return result.returncode, output
+
+
+def run_one(name, ident, config, root, jobs, expect_equivalent):
+    row = find_row(ident)
+    if row is None:
+        return f"row {ident} is not in the table or its unit is not enabled", False
+    if not os.path.isfile(config):
+        return f"{config} is missing", False
+    work, problem = prepare(name, row, root)
+    if problem:
+        return problem, False
+    print(f"eqy: {name} proving {row[3]}:{row[4]} against the product", flush=True)
+    status, output = prove(config, work, jobs)
+    if status is None:
+        return output, False
+    proved = status == 0 and "Successfully proved designs equivalent" in output \
+        and "DONE (PASS" in output
+    refuted = "partitions not equivalent" in output and "DONE (FAIL" in output
+    if expect_equivalent:
+        if proved:
+            return "proved equivalent", True
+        return f"not proved, see {work}/eqy.log", False
+    if refuted:
+        return "eqy found the control fault", True
+    return f"eqy did not refute the control fault, see {work}/eqy.log", False
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("ids", nargs="*")
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--control", action="append", default=[],
+                        help="FAULT:CONFIG, a row that eqy must refute with another row's config")
+    parser.add_argument("--controls-only", action="store_true")
+    args = parser.parse_args()
+
+    root = os.path.join(args.build, "mutants-eqy")
+    os.makedirs(root, exist_ok=True)
+    ids = args.ids or sorted(name[:-4] for name in os.listdir(CONFIG_DIR) if name.endswith(".eqy"))
+    if args.controls_only:
+        ids = []
+    runs = [(f"eqy_{ident}", ident, os.path.join(CONFIG_DIR, f"{ident}.eqy"), True)
+            for ident in ids]
+    for control in args.control:
+        fault, config = control.split(":")
+        runs.append((f"eqy_control_{fault}", fault, os.path.join(CONFIG_DIR, f"{config}.eqy"),
+                     False))
+    if not runs:
+        print("TEST eqy_configs FAIL")
+        return 1
+
+    failures = 0
+    for name, ident, config, expect_equivalent in runs:
+        reason, passed = run_one(name, ident, config, root, args.jobs, expect_equivalent)
+        print(f"eqy: {name} {reason}", flush=True)
+        print(f"TEST {name} {'PASS' if passed else 'FAIL'}", flush=True)
+        failures += not passed
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
