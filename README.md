@@ -93,6 +93,8 @@ tree. `.ci/run` installs what is missing, runs the test command and
 | Rotator worst spur, constant tone | lower with dither | -72.2 dBc without, -100.7 dBc with | `make test-rotator` |
 | Output FIFO, four streams at 8+8, TREADY low without loss | (none stated) | 2,560 cycles (5.85 us) | `make test-packetizer` |
 | Ingest at the largest playout delay (48) | no TREADY drop | 20,224 samples, none, FIFO peak 44 of 64 | `make test-ingest` |
+| Ingest beat to output header, constant per stream | fixed | 2,799 samples (4,899 core cycles) at 1,024 points, 17,149 samples (30,012 cycles) at 8,192 points | `make test-top` |
+| Output against the reference model | bit-exact | every compared packet equal, four streams on one node and on each node of the four-node harness | `make test-top`, `make test-ring` |
 
 The throughput, resampler accuracy and reconfiguration targets are not measured
 yet, because the units they need are not built.
@@ -111,6 +113,16 @@ Features not built yet:
 - Spectrometer, background scrubber.
 - `make pnr`, `make synth`, coverage, formal.
 
+Deliberate test bugs that survive (listed in `dv/known_failures.txt`, so that
+CI reports them as known failures):
+
+- M05 and M08 are waived. Each reads one element past a packed port, which
+  gives X in four-state simulation and 0 in the two-state testbench.
+- M26 is open. It changes an elaboration check on constants and looks
+  equivalent, but its eqy proof has not been run to completion.
+- M16 is proved equivalent only on the cycles where the reorder output is
+  valid (see `dv/mutants/survivors.rst`).
+
 Weaknesses found and not fixed:
 
 - Ingest: draining stale beats at one per slot instead of one per core cycle is
@@ -127,3 +139,10 @@ Weaknesses found and not fixed:
   only that drops are whole and counted exactly.
 - Model evaluator: no test drives a time-base jump, and the 10 s segment runs
   only in `make test-model-eval-long`.
+- Control: the playout register accepts values below 2, which the ingest needs
+  at least.
+- Top level: the testbench loads only part of the prototype and gain tables,
+  because the table window takes about 26 cycles per word. Ring links are
+  checked only for staying idle.
+- `make mutants-eqy` (the equivalence proofs of the survivors) takes over an
+  hour and is not part of CI.
