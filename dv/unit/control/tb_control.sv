@@ -1041,6 +1041,20 @@ module tb_control #(
     stop_stream(1 % NumStreams, 64'd200000);
     wait_drain(1 % NumStreams, expected_start(64'd200000));
 
+    // Start every stream while the others are busy
+    t  = 64'd300000;
+    at = expected_start(t);
+    for (int other = 0; other < NumStreams; other++) begin
+      start_stream(other, t);
+      check_switch(other, 1'b1, at, 1'b0, 1'b1, "start beside busy streams");
+    end
+    wait_drain(NumStreams - 1, at);
+    t = at + Drain;
+    for (int other = 0; other < NumStreams; other++) begin
+      stop_stream(other, t);
+    end
+    wait_drain(NumStreams - 1, expected_start(t));
+
     // Length other than MaxLog2N
     for (int b = 0; b < 2; b++) begin
       wr(16'(addr_of($sformatf("STREAM_CTRL[0][%0d]", b))), 32'(MaxLog2N - 1) << 1, 1'b1);
