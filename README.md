@@ -82,7 +82,10 @@ top-level tests. `make elab` reads each build into Yosys and fails on a latch,
 a combinational loop, or an undriven or multiply driven net. `make mutants`
 runs the deliberate test bugs of `dv/mutants/table.tsv`, each on a copy of the
 tree. `.ci/run` installs what is missing, runs the test command and
-`make mutants`, and ends with a line `N passed, N failed`.
+`make mutants`, and ends with a line `N passed, N failed`. Known failures
+(`dv/known_failures.txt`) are reported on their own line and are not counted
+as failed. One run took 13 minutes for the test command and 8 more for the
+mutants on an 8-core machine.
 
 ## Measured results
 
@@ -120,8 +123,9 @@ CI reports them as known failures):
   gives X in four-state simulation and 0 in the two-state testbench.
 - M26 is open. It changes an elaboration check on constants and looks
   equivalent, but its eqy proof has not been run to completion.
-- M16 is proved equivalent only on the cycles where the reorder output is
-  valid (see `dv/mutants/survivors.rst`).
+- M21 and M27 are proved equivalent by eqy, and M16 only on the cycles where
+  the reorder output is valid. The proofs run in `make mutants-eqy`, outside
+  CI (see `dv/mutants/survivors.rst`).
 
 Weaknesses found and not fixed:
 
