@@ -84,8 +84,8 @@ runs the deliberate test bugs of `dv/mutants/table.tsv`, each on a copy of the
 tree. `.ci/run` installs what is missing, runs the test command and
 `make mutants`, and ends with a line `N passed, N failed`. Known failures
 (`dv/known_failures.txt`) are reported on their own line and are not counted
-as failed. One run took 13 minutes for the test command and 8 more for the
-mutants on an 8-core machine.
+as failed. Two runs on an 8-core machine took 21 and 27 minutes, of which the
+mutants took 8 and 12.
 
 ## Measured results
 
