@@ -386,7 +386,7 @@ module ebc_control #(
   always_comb begin
     stream_rdata = '0;
     for (int s = 0; s < NumStreams; s++) begin
-      if (32'(stream_index) == s) begin
+      if (stream_selected[s]) begin
         stream_rdata = stream_rdata_vec[s];
       end
     end
@@ -542,7 +542,7 @@ module ebc_control #(
 
   // Stream banks
   for (genvar s = 0; s < NumStreams; s++) begin : gen_stream
-    assign stream_commit[s] = commit && stream_sel && 32'(stream_index) == s;
+    assign stream_commit[s] = commit && stream_selected[s];
 
     ebc_stream_bank #(
         .MaxLog2N(MaxLog2N)
