@@ -5,7 +5,7 @@ Eburonia-BC is one node of a beamformer-channelizer ring. It takes one
 antenna's two sub-bands in two polarizations as four complex streams of 8+8-bit
 samples at 250 MS/s, tracks delay and fringe phase, channelizes every stream at
 a length chosen at run time and sends the kept channels to the output stream.
-The beams and the ring are described at the end of this document.
+The beams and the ring are described in the ring document.
 
 The core clock is 437.5 MHz, exactly 7/4 of the sample rate. A slot strobe is
 asserted in cycles 0, 2, 4 and 6 of every seven core cycles, and every stream

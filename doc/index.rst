@@ -14,5 +14,6 @@ Eburonia-BC
    fft
    channel
    packetizer
+   ring
    verification
    design_review

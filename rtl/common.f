@@ -7,6 +7,7 @@ rtl/common/ebc_ram_array_1p.sv
 rtl/common/ebc_ram_array_1r1w.sv
 rtl/common/ebc_ram_1p.sv
 rtl/common/ebc_ram_1r1w.sv
+rtl/common/ebc_count_cmp.sv
 rtl/common/ebc_sync_bit.sv
 rtl/common/ebc_sync_reset.sv
 rtl/common/ebc_fifo_async.sv

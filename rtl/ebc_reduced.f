@@ -1,4 +1,4 @@
 -f rtl/ebc_default.f
 -GNumStreams=2
 -GMaxLog2N=10
--GSkewRows=64
+-GSkewRows=256

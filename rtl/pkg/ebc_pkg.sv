@@ -61,7 +61,27 @@ package ebc_pkg;
   // Ring link
   localparam int unsigned FlitWidth = 512;
   localparam int unsigned RingPayloadFlits = 32;
+  localparam int unsigned RingPacketFlits = 33;
   localparam int unsigned BeamWidth = 18;
+  localparam int unsigned NumLinks = 2;
+  localparam int unsigned NumFlows = NumBeams * MaxStreams;
+
+  // Ring timing in samples, a unit is ready at t + 2 Nmax + RingReadyMargin
+  localparam int unsigned RingReadyMargin = 1024;
+  localparam int unsigned DeadlineDefault = 12000;
+  localparam int unsigned DeadlineCap = 15000;
+  localparam int unsigned DeadlineRowMargin = 1384;
+  localparam int unsigned HopLimitDefault = 15;
+
+  // Ring queues
+  localparam int unsigned RxQueuePackets = 4;
+  localparam int unsigned TxQueueFlits = 128;
+
+  // Beam arithmetic
+  localparam int unsigned BeamLanes = 14;
+  localparam int unsigned BeamShift = 12;
+  localparam int unsigned BeamOutShift8 = 10;
+  localparam int unsigned BeamOutShift4 = 14;
 
   // APB
   localparam int unsigned ApbAddrWidth = 16;
@@ -357,6 +377,109 @@ package ebc_pkg;
     logic                 sop;
     logic [FlitWidth-1:0] data;
   } ring_flit_t;
+
+  // Ring header flags beyond the frame flags
+  localparam int unsigned RingFlagBlank = 5;
+  localparam int unsigned RingFlagSaturated = 6;
+  localparam int unsigned RingFlagSkip = 7;
+
+  // One payload row of 14 partial sums
+  typedef cplx18_t [BeamLanes-1:0] beam_row_t;
+  typedef cplx8_t [BeamLanes-1:0] local_row_t;
+
+  // Skew buffer row read, one per engine
+  typedef struct packed {
+    logic                          valid;
+    logic [$clog2(MaxStreams)-1:0] stream;
+    count_t                        count;
+  } skew_rd_req_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic       ok;
+    logic       ded;
+    logic       tag_miss;
+    local_row_t row;
+  } skew_rd_rsp_t;
+
+  // Local chunk state, looked up when a unit is decided
+  typedef struct packed {
+    logic [$clog2(MaxStreams)-1:0] stream;
+    count_t                        timestamp;
+  } skew_stat_req_t;
+
+  typedef struct packed {
+    logic         complete;
+    frame_flags_t flags;
+  } skew_stat_rsp_t;
+
+  // One row into the beam lanes
+  typedef struct packed {
+    logic [$clog2(MaxStreams)-1:0] stream;
+    log2n_t                        log2n;
+    logic [7:0]                    chunk;
+    logic [4:0]                    row;
+    logic [31:0]                   phase;
+    logic [31:0]                   step;
+    logic                          local_ok;
+    local_row_t                    local_row;
+    logic                          up_valid;
+    beam_row_t                     up_row;
+  } lane_in_t;
+
+  // Flit toward the tail output, with the beam's output format
+  typedef struct packed {
+    logic                 valid;
+    logic                 sop;
+    out_fmt_e             fmt;
+    logic [FlitWidth-1:0] data;
+  } tail_flit_t;
+
+  // Ring drop causes, counted per link
+  typedef enum logic [2:0] {
+    DropCrc      = 3'd0,
+    DropLate     = 3'd1,
+    DropEarly    = 3'd2,
+    DropMismatch = 3'd3,
+    DropHops     = 3'd4,
+    DropOverflow = 3'd5
+  } ring_drop_e;
+
+  localparam int unsigned NumDropCauses = 6;
+
+  // Ring event pulses per link, counted by the control block
+  typedef struct packed {
+    logic [NumDropCauses-1:0] drop;
+    logic                     skip_sent;
+    logic                     generated;
+    logic                     tx_flit;
+  } link_events_t;
+
+  // Ring event pulses per stream
+  typedef struct packed {
+    logic blank;
+    logic tag_miss;
+    logic beam_sat;
+  } beam_events_t;
+
+  // Ring settings from the control block
+  typedef struct packed {logic [7:0] hop_limit;} ring_cfg_t;
+
+  // Advance a reflected CRC-32 over the low bits of a word, bit 0 first
+  localparam logic [31:0] Crc32Poly = 32'hEDB8_8320;
+  localparam logic [31:0] Crc32Init = 32'hFFFF_FFFF;
+
+  function automatic logic [31:0] crc32_update(logic [31:0] crc, logic [FlitWidth-1:0] data,
+                                               int unsigned bits);
+    logic [31:0] state;
+    state = crc;
+    for (int unsigned bit_index = 0; bit_index < FlitWidth; bit_index++) begin
+      if (bit_index < bits) begin
+        state = (state >> 1) ^ ((state[0] ^ data[bit_index]) ? Crc32Poly : 32'h0);
+      end
+    end
+    return state;
+  endfunction
 
   // Count of a sample from its low bits and a reference at or after it
   function automatic count_t expand_count(count_t ref_count, index_t low);
