@@ -77,6 +77,11 @@ package ebc_pkg;
   localparam int unsigned RxQueuePackets = 4;
   localparam int unsigned TxQueueFlits = 128;
 
+  // Fixed latencies between the ring units, in cycles
+  localparam int unsigned SkewStatLatency = 2;
+  localparam int unsigned SkewReadLatency = 4;
+  localparam int unsigned BeamLaneLatency = 8;
+
   // Beam arithmetic
   localparam int unsigned BeamLanes = 14;
   localparam int unsigned BeamShift = 12;

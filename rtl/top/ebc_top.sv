@@ -86,6 +86,10 @@ module ebc_top #(
   ecc_event_t     [  NumStreams-1:0] ecc_gain;
   ecc_event_t                        ecc_out_fifo;
   ecc_event_t     [NumRamGroups-1:0] ecc_group;
+  ring_cfg_t                         ring_cfg;
+  link_events_t   [    NumLinks-1:0] link_events;
+  beam_events_t   [  NumStreams-1:0] beam_events;
+  tail_flit_t     [    NumLinks-1:0] tail_flits;
 
   // Synchronize reset release
   ebc_sync_reset u_sync_core_reset (
@@ -261,19 +265,28 @@ module ebc_top #(
     ecc_group[RamOutFifo] = ecc_out_fifo;
   end
 
+  // Ring settings, driven by the control block once it has them
+  assign ring_cfg = ring_cfg_t'{hop_limit: 8'(HopLimitDefault)};
+
+  // Ring results, driven by the ring once it is built
+  assign link_events = '0;
+  assign beam_events = '0;
+  assign tail_flits = '0;
+
   // Hold the ring links idle until the ring transport exists
   assign ring_east_valid_o = 1'b0;
-  assign ring_east_sop_o   = 1'b0;
-  assign ring_east_data_o  = '0;
+  assign ring_east_sop_o = 1'b0;
+  assign ring_east_data_o = '0;
   assign ring_west_valid_o = 1'b0;
-  assign ring_west_sop_o   = 1'b0;
-  assign ring_west_data_o  = '0;
+  assign ring_west_sop_o = 1'b0;
+  assign ring_west_data_o = '0;
 
   // Ring inputs, beam settings and the build switches of the beamformer and
   // spectrometer have no consumer until those units exist.
   logic unused_ring;
   assign unused_ring = ^{ring_east_valid_i, ring_east_sop_i, ring_east_data_i, ring_west_valid_i,
-                         ring_west_sop_i, ring_west_data_i, beam_sw, SkewRows[0]};
+                         ring_west_sop_i, ring_west_data_i, beam_sw, SkewRows[0], ring_cfg,
+                         link_events, beam_events, tail_flits};
 
   `EBC_ASSERT_INIT(streams_in_range_a, NumStreams >= 1 && NumStreams <= MaxStreams)
   `EBC_ASSERT_INIT(length_in_range_a, MaxLog2N >= Log2NMin && MaxLog2N <= Log2NLimit)
