@@ -23,7 +23,9 @@ UNIT_TESTS :=
 # Verilator creates only the last level of -Mdir
 $(shell mkdir -p $(BUILD))
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab mutants clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab mutants clean \
+  $(addprefix lint-verilator-,$(ALL_BUILDS)) $(addprefix lint-slang-,$(ALL_BUILDS)) \
+  $(addprefix elab-,$(ALL_BUILDS))
 
 all: lint test elab
 
@@ -33,24 +35,21 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 
 lint: lint-verilator lint-slang lint-format
 
-# Run Verilator -Wall on every build
-lint-verilator:
-	@for build in $(ALL_BUILDS); do \
-	  echo "lint: verilator $$build"; \
-	  $(VERILATOR) $(VFLAGS_LINT) -f rtl/ebc_$$build.f --top-module ebc_top \
-	    && echo "TEST lint_verilator_$$build PASS" \
-	    || { echo "TEST lint_verilator_$$build FAIL"; exit 1; }; \
-	done
+# Run Verilator -Wall and slang on every build, one target per build for make -j
+lint-verilator: $(addprefix lint-verilator-,$(ALL_BUILDS))
+lint-slang: $(addprefix lint-slang-,$(ALL_BUILDS))
 
-# Run slang on every build
-lint-slang:
-	@for build in $(ALL_BUILDS); do \
-	  echo "lint: slang $$build"; \
-	  $(SLANG) -f rtl/ebc_$$build.f --top ebc_top -Werror \
-	    --error-limit=20 \
-	    && echo "TEST lint_slang_$$build PASS" \
-	    || { echo "TEST lint_slang_$$build FAIL"; exit 1; }; \
-	done
+$(addprefix lint-verilator-,$(ALL_BUILDS)): lint-verilator-%:
+	@echo "lint: verilator $*"
+	@$(VERILATOR) $(VFLAGS_LINT) -f rtl/ebc_$*.f --top-module ebc_top \
+	  && echo "TEST lint_verilator_$* PASS" \
+	  || { echo "TEST lint_verilator_$* FAIL"; exit 1; }
+
+$(addprefix lint-slang-,$(ALL_BUILDS)): lint-slang-%:
+	@echo "lint: slang $*"
+	@$(SLANG) -f rtl/ebc_$*.f --top ebc_top -Werror --error-limit=20 \
+	  && echo "TEST lint_slang_$* PASS" \
+	  || { echo "TEST lint_slang_$* FAIL"; exit 1; }
 
 # Check Verible formatting
 lint-format:
@@ -62,15 +61,15 @@ lint-format:
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
 
-# Elaborate every shipped build in Yosys
-elab:
+# Elaborate every build in Yosys, one target per build for make -j
+elab: $(addprefix elab-,$(ALL_BUILDS))
+
+$(addprefix elab-,$(ALL_BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab
-	@for build in $(ALL_BUILDS); do \
-	  echo "elab: yosys $$build"; \
-	  $(YOSYS) -q -l $(BUILD)/elab/$$build.log -p "read_slang -D SYNTHESIS --unroll-limit=100000 -f rtl/ebc_$$build.f --top ebc_top; tcl syn/elab.tcl" \
-	    && echo "TEST elab_$$build PASS" \
-	    || { echo "TEST elab_$$build FAIL"; tail -20 $(BUILD)/elab/$$build.log; exit 1; }; \
-	done
+	@echo "elab: yosys $*"
+	@$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang -D SYNTHESIS --unroll-limit=100000 -f rtl/ebc_$*.f --top ebc_top; tcl syn/elab.tcl" \
+	  && echo "TEST elab_$* PASS" \
+	  || { echo "TEST elab_$* FAIL"; tail -20 $(BUILD)/elab/$*.log; exit 1; }
 
 # Run the deliberate test bugs of dv/mutants/table.tsv on copies of the tree
 mutants:
