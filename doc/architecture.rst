@@ -353,6 +353,16 @@ Frame flags
 After a length change, ``fill`` and ``delay`` count only samples at or after
 the change, as after a start.
 
+Length change
+   A length change lands at a switch count C that is a multiple of 512 and a
+   frame boundary at both lengths, so no frame straddles C. Every unit takes the
+   settings of a sample from the count of the frame it belongs to, not from the
+   time it is processed. Frames before C are therefore finished at the old
+   length, frames from C on are computed at the new length, and both kinds are
+   in flight together for up to 2 Nmax samples. In the polyphase front end the
+   last old frame ends with count C - 1, and frame C is the first of the seven
+   refill frames at the new length.
+
 FFT
 ---
 
@@ -418,6 +428,16 @@ Any saturation in the polyphase sum, ``bf`` or ``tw`` while computing a frame se
 latency of Nmax samples (8,192) for every length. The kept channels of a frame
 leave in seven of every eight slots, so a row of 14 channels takes 16 slots.
 
+When the length changes at C, the last old frames are still in the FFT delay
+lines and in the reorder buffer while frame C enters. Each stage, twiddle and
+reorder access uses the length, enable and scaling schedule of the frame that
+the word belongs to, so the old frames leave complete with their old settings
+and the new frames follow them. The delay lines and the reorder buffer have the
+same latency at every length, so the output periods of consecutive frames
+abut across C. No frame is dropped, shortened or merged. An old frame and a new
+one share a reorder bank when C is not a multiple of Nmax, and they occupy
+different words of it.
+
 A double-bit error read from an FFT delay line sets ``ecc`` on the frame that
 the word belongs to. A double-bit error on a reorder read sets ``ecc`` on that
 channel and on every later channel of the frame.
@@ -448,6 +468,13 @@ or more has N/512 chunks, and chunk j of frame f holds kept channels 448j to
 448j + 447 and has the timestamp fN + 512j. At N = 256 one chunk holds two
 frames, channels 0 to 223 of frame 2g and then those of frame 2g + 1, and its
 timestamp is 512g. A chunk's flags are the OR of its frames' flags.
+
+The settings of a channel (length, gain bank, format, epoch and enable) are
+those in force at the count fN of its frame. The last old frames reach the
+stage long after frame C has entered the polyphase front end, and they still
+use the old gain bank and the old chunk layout. A switch count is a multiple of
+512, so at N = 256 it always falls between two chunks and a chunk never mixes
+lengths.
 
 Output packetizer
 -----------------
@@ -548,6 +575,11 @@ Latencies
    * - polyphase input of count fN + u + 2 Nmax - 1
      - kept channel in slot u = c + floor(c/7) of frame f
      - 0, plus a fixed pipeline of 95 core cycles (70 in a 1,024-point build)
+   * - kept channel leaving the FFT
+     - the same channel leaving the channel stage
+     - 12 core cycles
+
+Both figures hold for every N of the build and across a length change.
 
 The latencies of the later units are given in their implementation notes.
 

@@ -80,10 +80,16 @@ and the time base. A channel c of frame f arrives about
 
 so the real latency from ingest to this stage may differ from
 ``InputLatency`` by up to 3,900 samples either way. The FFT must keep its latency in
-that window. The count is then compared with ``sw_i.at`` in two halves of 32
-bits, and the next settings apply when ``sw_i.pending`` is set and fN is at or
-above ``sw_i.at``. A channel whose settings are not enabled is dropped before
-the gain read, so a stream starts and stops on whole frames.
+that window. The shared switch-count compare (``ebc_count_cmp``) then compares
+fN with ``sw_i.at`` in two halves of 32 bits, and the next settings apply when
+``sw_i.pending`` is set and fN is at or above ``sw_i.at``. A channel whose
+settings are not enabled is dropped before the gain read, so a stream starts and
+stops on whole frames.
+
+Because the settings follow fN, a length change needs nothing else. The
+channels of the last old frame still arrive after frame C has entered the
+front end, and they keep the old length, gain bank, format and epoch. The
+chunk marks follow the length of the channel's own frame.
 
 Chunk marks
 -----------
@@ -144,11 +150,14 @@ Pipeline
    * - 2
      - Subtract the slot offset from the reference (64 bits). Chunk number.
    * - 3
-     - Distance back to the frame start (13 bits). First channel of the chunk.
+     - Frame count: the reference with its low 13 bits replaced by the frame
+       index, minus 8,192 when the index is above them. First channel of the
+       chunk.
    * - 4
-     - Frame count (64 bits). Chunk marks. Both bank addresses.
+     - Compare with ``sw_i.at``, upper and lower halves. Chunk marks. Both bank
+       addresses.
    * - 5
-     - Compare with ``sw_i.at``, upper and lower halves
+     - Join the halves of the compare
    * - 6
      - Select the settings and the bank. Gain RAM read request.
    * - 7, 8
@@ -189,7 +198,9 @@ Verification
 ``make test-channel`` runs ``dv/unit/channel`` with Nmax = 1,024. A model class
 in the testbench computes every expected output from the equations, and every
 output field is compared. The FFT is modelled with a latency 61 samples above
-the stage's own estimate.
+the stage's own estimate. ``make test-channelizer`` also runs the stage behind
+the real FFT at Nmax = 1,024 and 8,192, over every length and across length
+changes, and compares every output field with its Python model.
 
 .. list-table::
    :header-rows: 1
@@ -208,6 +219,10 @@ the stage's own estimate.
    * - ``lengths``
      - N = 1,024 changing to 256 at a count, then N = 512. Order and chunk
        marks.
+   * - ``length_banks``
+     - N = 1,024 to 256 with a switch from gain bank 0 and 8+8 to bank 1 and
+       4+4, then back, with different random gains in the two banks. Every
+       channel of the 256-point frames is counted.
    * - ``start_stop``
      - Start and stop at counts set in ``sw_i``, exactly eight frames out
    * - ``ecc``

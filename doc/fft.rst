@@ -143,6 +143,33 @@ the buffer. A disabled frame is not sent.
 A double-bit error on a reorder read sets ``ecc`` on that channel and on every
 later channel of the frame, because the earlier channels have already left.
 
+Length change
+-------------
+
+A switch count C is a frame boundary at both lengths, and every word carries
+the settings of its own frame from the bank select onwards. When frame C enters
+stage 1, the stages still hold the last old frames, and each stage keeps
+serving them with their own settings.
+
+* A stage that is active for a word pairs it with a word of the same frame,
+  because its block of two spans is at most one frame long and C is a
+  multiple of the frame length. A stage that is inactive for both lengths
+  passes the words through, so a block that straddles C only delays them.
+* The settings of the word that leaves a stage come from the one pending
+  change of ``ebc_fft_cfg_delay``, which switches exactly one span after the
+  word of count C entered.
+* The reorder buffer writes a frame into the words ``(fN mod Nmax)`` to
+  ``(fN mod Nmax) + N - 1`` of its bank and records the length and enable of
+  every block of 256 tags. The read side looks the length up from the block
+  it reads, so it reads the old frames at the old length and frame C at the
+  new one. When C is not a multiple of Nmax, the last old frame and frame C
+  sit in different words of the same bank.
+
+The channels of the last old frame leave in the slots up to polyphase input
+count ``C + 2 Nmax - 2``, and channel 0 of frame C leaves in the slot of count
+``C + 2 Nmax - 1``. The latency is unchanged, and no slot carries two frames or
+none.
+
 Latency
 -------
 
@@ -157,14 +184,23 @@ two units.
    :header-rows: 1
 
    * - Build
+     - Lengths
      - D (core cycles)
+     - Channel stage output (core cycles)
      - Measured by
    * - ``MaxLog2N = 10``
+     - 256, 512, 1,024
      - 70
+     - D + 12
      - ``make test-channelizer``
    * - ``MaxLog2N = 13``
+     - 256 to 8,192
      - 95
+     - D + 12
      - ``make test-channelizer``
+
+D does not depend on N, and a case fails when any channel of any frame leaves
+at another offset, so the latency is also unchanged across a length change.
 
 Scaling schedule
 ----------------
@@ -183,7 +219,11 @@ Measured results
 Every case below is one line of ``make test-channelizer``. The output is
 compared bit for bit with a reference model written from the numeric
 specification, with random prototypes, random scaling schedules, frames of
-changing level and sparse flagged samples.
+changing level and sparse flagged samples. The testbench also runs the channel
+stage behind the FFT with random gains, and every case checks its outputs, its
+chunk marks and its latency against the same model. In the cases with length
+changes, every length has its own schedule, gain bank, format and epoch, and a
+flagged sample is placed just before every change.
 
 .. list-table::
    :header-rows: 1
@@ -203,9 +243,20 @@ changing level and sparse flagged samples.
    * - Length change from 1,024 to 512 points at an armed count
      - ``MaxLog2N = 10``
      - exact, seven refill frames, latency unchanged
+   * - Length changes 1,024 to 256 to 1,024 (``resize_n1024_n256_n1024``)
+     - ``MaxLog2N = 10``
+     - exact, seven refill frames after every change, latency unchanged
+   * - Length changes 512 to 256 at a count of 512 modulo Nmax, then 1,024
+       (``resize_n512_n256_n1024``)
+     - ``MaxLog2N = 10``
+     - exact, seven refill frames after every change, latency unchanged
    * - N = 8,192, random schedule
      - ``MaxLog2N = 13``
      - exact
+   * - Length changes 8,192, 256, 8,192, 512, 2,048 (at 2,048 modulo Nmax),
+       4,096, 256 (at 4,096 modulo Nmax), 1,024 (``lengths_max8192``)
+     - ``MaxLog2N = 13``
+     - exact, seven refill frames after every change, latency unchanged
    * - Arithmetic noise below the input quantization noise, N = 8,192, schedule ``13'h1555``
      - ``MaxLog2N = 13``
      - 36.8 dB (target at least 20 dB)

@@ -49,11 +49,12 @@ Bank selection
 
 Each sample goes through a three-stage select (``ebc_chan_cfg``, shared with
 the FFT). The first stage rebuilds the 64-bit count from ``time_i`` with
-``expand_count``, the second compares the high and low halves with
-``sw_i.at``, and the third takes the next bank when ``pending`` is set and the
-count is at or above ``at``. Every later decision in the unit uses the bank
-picked for that sample, so a start, a stop or a length change takes effect
-exactly at its count.
+``expand_count``. The shared switch-count compare (``ebc_count_cmp``) then
+compares the high and low halves with ``sw_i.at`` in the second stage and joins
+them in the third, and the next bank is taken when ``pending`` is set and the
+count is at or above ``at``. Both banks ride through the compare with the
+sample. Every later decision in the unit uses the bank picked for that sample,
+so a start, a stop or a length change takes effect exactly at its count.
 
 History and prototype RAMs
 --------------------------
@@ -150,6 +151,19 @@ of the frame saturated.
 
 When the stream is disabled the unit still runs and sends zeros, so the FFT
 pipeline keeps moving and flushes the last frame of a stopped stream.
+
+Length change
+-------------
+
+A frame whose length differs from the one before it restarts the frame count,
+exactly as a start does. The last frame of the old length has left the unit's
+RAM reads by then, and it finishes the pipeline with its own terms and flags.
+The history banks keep rotating on every frame start whatever the length, so
+the bank that receives frame f always holds frame f - 7. A frame of length N
+reads and writes words 0 to N/2 - 1 of each bank, and a word written at the old
+length is never used, because its term is zeroed until the frame count shows
+that the bank has been rewritten at the new length. The eighth frame at the
+new length is the first one without ``refill``.
 
 Errors
 ------

@@ -72,6 +72,11 @@ module ebc_channel #(
   } marks_t;
 
   typedef struct packed {
+    settings_t current;
+    settings_t next;
+  } settings_pair_t;
+
+  typedef struct packed {
     logic signed [ProductWidth-1:0] im_re;
     logic signed [ProductWidth-1:0] re_im;
     logic signed [ProductWidth-1:0] im_im;
@@ -110,17 +115,16 @@ module ebc_channel #(
   bin18_t                          bin1_q;
   count_t                          ref1_q;
   logic        [   ChunkWidth-1:0] chunk1_q;
+  count_t                          frame_count1;
 
   logic                            valid2_q;
   bin18_t                          bin2_q;
-  count_t                          ref2_q;
-  index_t                          back2_q;
+  count_t                          count2_q;
   logic        [   ChunkWidth-1:0] chunk2_q;
   logic        [ ChannelWidth-1:0] base2_q;
 
   logic                            valid3_q;
   bin18_t                          bin3_q;
-  count_t                          count3_q;
   logic        [   ChunkWidth-1:0] chunk3_q;
   logic                            first3_q;
   logic                            last3_q;
@@ -134,12 +138,6 @@ module ebc_channel #(
   logic                            last4_q;
   logic        [GainAddrWidth-1:0] addr_low4_q;
   logic        [GainAddrWidth-1:0] addr_high4_q;
-  logic                            pending4_q;
-  logic                            high_greater4_q;
-  logic                            high_equal4_q;
-  logic                            low_not_less4_q;
-  settings_t                       current4_q;
-  settings_t                       next4_q;
 
   logic                            switched4;
   settings_t                       settings4;
@@ -218,31 +216,71 @@ module ebc_channel #(
     end
   end
 
-  // Find the distance back to the frame start
+  // Rebuild the frame count, the last frame start at or below the reference
+  assign frame_count1 = {
+    ref1_q[CountWidth-1:IndexWidth] -
+        (CountWidth - IndexWidth)'(bin1_q.frame_index > ref1_q[IndexWidth-1:0]),
+    bin1_q.frame_index
+  };
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid2_q <= 1'b0;
       bin2_q   <= '0;
-      ref2_q   <= '0;
-      back2_q  <= '0;
+      count2_q <= '0;
       chunk2_q <= '0;
       base2_q  <= '0;
     end else begin
       valid2_q <= valid1_q;
       bin2_q   <= bin1_q;
-      ref2_q   <= ref1_q;
-      back2_q  <= ref1_q[IndexWidth-1:0] - bin1_q.frame_index;
+      count2_q <= frame_count1;
       chunk2_q <= chunk1_q;
       base2_q  <= ChannelWidth'(chunk1_q) * ChannelWidth'(ChunkChannels);
     end
   end
 
-  // Rebuild the frame count and the chunk marks
+  // Compare the frame count with the switch count
+  settings_pair_t compare_pair;
+  settings_pair_t pair4;
+  logic           valid4_unused;
+
+  assign compare_pair = '{
+          current: '{
+              sw_i.cur.enable,
+              sw_i.cur.log2n,
+              sw_i.cur.out_fmt,
+              sw_i.cur.gain_bank,
+              sw_i.cur.epoch
+          },
+          next: '{
+              sw_i.next.enable,
+              sw_i.next.log2n,
+              sw_i.next.out_fmt,
+              sw_i.next.gain_bank,
+              sw_i.next.epoch
+          }
+      };
+
+  ebc_count_cmp #(
+      .PayloadWidth($bits(settings_pair_t))
+  ) u_cmp (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (valid2_q),
+      .count_i   (count2_q),
+      .pending_i (sw_i.pending),
+      .at_i      (sw_i.at),
+      .payload_i (compare_pair),
+      .valid_o   (valid4_unused),
+      .use_next_o(switched4),
+      .payload_o (pair4)
+  );
+
+  // Mark the first and last channel of each chunk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid3_q <= 1'b0;
       bin3_q <= '0;
-      count3_q <= '0;
       chunk3_q <= '0;
       first3_q <= 1'b0;
       last3_q <= 1'b0;
@@ -251,7 +289,6 @@ module ebc_channel #(
     end else begin
       valid3_q <= valid2_q;
       bin3_q <= bin2_q;
-      count3_q <= ref2_q - count_t'(back2_q);
       chunk3_q <= chunk2_q;
       first3_q <= bin2_q.channel == base2_q;
       last3_q <= bin2_q.channel == base2_q + LastInChunk;
@@ -260,7 +297,7 @@ module ebc_channel #(
     end
   end
 
-  // Compare the count with the switch count, first half
+  // Carry the channel while the compare runs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid4_q <= 1'b0;
@@ -270,12 +307,6 @@ module ebc_channel #(
       last4_q <= 1'b0;
       addr_low4_q <= '0;
       addr_high4_q <= '0;
-      pending4_q <= 1'b0;
-      high_greater4_q <= 1'b0;
-      high_equal4_q <= 1'b0;
-      low_not_less4_q <= 1'b0;
-      current4_q <= '0;
-      next4_q <= '0;
     end else begin
       valid4_q <= valid3_q;
       bin4_q <= bin3_q;
@@ -284,30 +315,11 @@ module ebc_channel #(
       last4_q <= last3_q;
       addr_low4_q <= addr_low3_q;
       addr_high4_q <= addr_high3_q;
-      pending4_q <= sw_i.pending;
-      high_greater4_q <= count3_q[63:32] > sw_i.at[63:32];
-      high_equal4_q <= count3_q[63:32] == sw_i.at[63:32];
-      low_not_less4_q <= count3_q[31:0] >= sw_i.at[31:0];
-      current4_q <= '{
-          sw_i.cur.enable,
-          sw_i.cur.log2n,
-          sw_i.cur.out_fmt,
-          sw_i.cur.gain_bank,
-          sw_i.cur.epoch
-      };
-      next4_q <= '{
-          sw_i.next.enable,
-          sw_i.next.log2n,
-          sw_i.next.out_fmt,
-          sw_i.next.gain_bank,
-          sw_i.next.epoch
-      };
     end
   end
 
   // Pick the settings in force for the frame
-  assign switched4 = pending4_q && (high_greater4_q || (high_equal4_q && low_not_less4_q));
-  assign settings4 = switched4 ? next4_q : current4_q;
+  assign settings4 = switched4 ? pair4.next : pair4.current;
 
   // Mark chunks, two frames per chunk at N = 256
   always_comb begin
@@ -559,7 +571,8 @@ module ebc_channel #(
     sw_i.cur,
     sw_i.next,
     tbl_req_i.streams,
-    marks10_q.frame_index
+    marks10_q.frame_index,
+    valid4_unused
   };
 
   `EBC_ASSERT_INIT(bank_fits_index_a, BankDepth <= (1 << ChannelWidth))

@@ -57,21 +57,40 @@ module ebc_rotator #(
   logic signed [SumWidth-1:0] round_half;
   assign round_half = SumWidth'(1) <<< (RoundShift - 1);
 
-  // Subtract the switch count from the lagged time base, low half first
-  // Keep two borrow bits in the low half. Subtracting both the switch count and the lag
-  // can borrow twice when the switch count is not a multiple of 512.
-  logic        [33:0] gap_low_q;
-  logic        [31:0] count_high_q;
+  // Distance of the switch below the newest count, and the settings around it
+  typedef struct packed {
+    index_t      distance;
+    switch_ctx_t sw;
+  } window_t;
+
+  // Offset the switch count by the lag, and by the lag plus the index range
+  localparam count_t NearOffset = count_t'(ReferenceLag);
+  localparam count_t FarOffset = count_t'(ReferenceLag) + (count_t'(1) << IndexWidth);
+
+  logic        [32:0] near_low_q;
+  logic        [32:0] far_low_q;
   logic        [31:0] at_high_q;
+  count_t             count1_q;
+  index_t             distance1_q;
   index_t             newest1_q;
   switch_ctx_t        sw1_q;
-  logic        [31:0] gap_high_q;
-  logic        [31:0] gap_low2_q;
+  count_t             near_q;
+  count_t             far_q;
+  count_t             count2_q;
+  index_t             distance2_q;
   index_t             newest2_q;
   switch_ctx_t        sw2_q;
-  count_ctx_t         ctx_q;
+  index_t             newest3_q;
   index_t             newest_q;
+  logic               near_valid_unused;
+  logic               far_valid_unused;
+  logic               far_payload_unused;
+  logic               near_reached;
+  logic               far_reached;
+  window_t            window_out;
+  count_ctx_t         ctx;
   switch_ctx_t        sw_now;
+  window_t            window;
 
   assign sw_now = '{
           pending: sw_i.pending,
@@ -81,38 +100,85 @@ module ebc_rotator #(
           next_dither: sw_i.next.dither
       };
 
+  // Add the offsets to the switch count, low half first
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gap_low_q <= '0;
-      count_high_q <= '0;
+      near_low_q <= '0;
+      far_low_q <= '0;
       at_high_q <= '0;
+      count1_q <= '0;
+      distance1_q <= '0;
       newest1_q <= '0;
       sw1_q <= '0;
-      gap_high_q <= '0;
-      gap_low2_q <= '0;
+      near_q <= '0;
+      far_q <= '0;
+      count2_q <= '0;
+      distance2_q <= '0;
       newest2_q <= '0;
       sw2_q <= '0;
-      ctx_q <= '0;
+      newest3_q <= '0;
       newest_q <= '0;
     end else begin
-      gap_low_q <= {2'b0, time_i.count[31:0]} - {2'b0, sw_i.at[31:0]} - 34'(ReferenceLag);
-      count_high_q <= time_i.count[63:32];
+      near_low_q <= {1'b0, sw_i.at[31:0]} + {1'b0, NearOffset[31:0]};
+      far_low_q <= {1'b0, sw_i.at[31:0]} + {1'b0, FarOffset[31:0]};
       at_high_q <= sw_i.at[63:32];
+      count1_q <= time_i.count;
+      distance1_q <= time_i.count[IndexWidth-1:0] - sw_i.at[IndexWidth-1:0] - IndexWidth'(ReferenceLag);
       newest1_q <= time_i.count[IndexWidth-1:0] - IndexWidth'(ReferenceLag);
       sw1_q <= sw_now;
 
-      gap_high_q <= count_high_q - at_high_q + 32'($signed(gap_low_q[33:32]));
-      gap_low2_q <= gap_low_q[31:0];
+      near_q <= {at_high_q + 32'(near_low_q[32]), near_low_q[31:0]};
+      far_q <= {at_high_q + 32'(far_low_q[32]), far_low_q[31:0]};
+      count2_q <= count1_q;
+      distance2_q <= distance1_q;
       newest2_q <= newest1_q;
       sw2_q <= sw1_q;
 
-      ctx_q.early <= gap_high_q[31];
-      ctx_q.passed <= !gap_high_q[31] && ((gap_high_q != '0) || (gap_low2_q[31:IndexWidth] != '0));
-      ctx_q.distance <= gap_low2_q[IndexWidth-1:0];
-      newest_q <= newest2_q;
-      ctx_q.sw <= sw2_q;
+      newest3_q <= newest2_q;
+      newest_q <= newest3_q;
     end
   end
+
+  // Compare the time base with both offset switch counts
+  assign window = '{distance: distance2_q, sw: sw2_q};
+
+  ebc_count_cmp #(
+      .PayloadWidth($bits(window_t))
+  ) u_near_cmp (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (1'b1),
+      .count_i   (count2_q),
+      .pending_i (1'b1),
+      .at_i      (near_q),
+      .payload_i (window),
+      .valid_o   (near_valid_unused),
+      .use_next_o(near_reached),
+      .payload_o (window_out)
+  );
+
+  ebc_count_cmp #(
+      .PayloadWidth(1)
+  ) u_far_cmp (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (1'b1),
+      .count_i   (count2_q),
+      .pending_i (1'b1),
+      .at_i      (far_q),
+      .payload_i (1'b0),
+      .valid_o   (far_valid_unused),
+      .use_next_o(far_reached),
+      .payload_o (far_payload_unused)
+  );
+
+  // Before the near count every sample is ahead of the switch, past the far one none is
+  assign ctx = '{
+          early: !near_reached,
+          passed: far_reached,
+          distance: window_out.distance,
+          sw: window_out.sw
+      };
 
   // Stage 1: register the input and its distance below the newest count
   logic       [  Stages:1] valid_q;
@@ -139,7 +205,7 @@ module ebc_rotator #(
     hit1_q <= in_i.index == step_i.start[IndexWidth-1:0];
     step_phase1_q <= step_i.phase;
     step_inc1_q <= step_i.phase_inc;
-    ctx1_q <= ctx_q;
+    ctx1_q <= ctx;
     for (int stage = 2; stage < Stages; stage++) begin
       meta_q[stage] <= meta_q[stage-1];
     end
@@ -312,7 +378,16 @@ module ebc_rotator #(
 
   // Only the count, the record phase and a few bank fields are used
   logic unused_inputs;
-  assign unused_inputs = ^{time_i.locked, time_i.slot, sw_i, step_i, dithered[31-AddressWidth:0]};
+  assign unused_inputs = ^{
+    time_i.locked,
+    time_i.slot,
+    sw_i,
+    step_i,
+    dithered[31-AddressWidth:0],
+    near_valid_unused,
+    far_valid_unused,
+    far_payload_unused
+  };
 
   `EBC_ASSERT_NEVER(record_missing_a,
                     valid_q[1] && enabled && (meta_q[1].index[ModelStepLog2-1:0] == '0) && !hit1_q,

@@ -152,6 +152,7 @@ module tb_channel;
   int           errors;
   int           case_errors;
   int           outputs;
+  int           epoch_outputs [int];
   int           sat_pulses;
   int           sec_events;
   int           ded_events;
@@ -255,6 +256,11 @@ module tb_channel;
       bit    known;
       chan_t got;
       outputs++;
+      if (epoch_outputs.exists(int'(out.epoch))) begin
+        epoch_outputs[int'(out.epoch)]++;
+      end else begin
+        epoch_outputs[int'(out.epoch)] = 1;
+      end
       if (model.expected.size() == 0) begin
         if (case_errors < 5) begin
           $display("  unexpected output channel %0d chunk %0d", out.channel, out.chunk_index);
@@ -374,6 +380,7 @@ module tb_channel;
   task automatic begin_case();
     case_errors = 0;
     outputs = 0;
+    epoch_outputs.delete();
     sat_pulses = 0;
     sec_events = 0;
     ded_events = 0;
@@ -581,6 +588,41 @@ module tb_channel;
     end_case("lengths");
   endtask
 
+  task automatic case_length_banks();
+    longint first;
+    longint second;
+    begin_case();
+    $display("case length_banks: N = 1024 to 256 and back, gain bank and format switch with it");
+    bin_scale = 14;
+    load_bank(1'b0, 12);
+    load_bank(1'b1, 12);
+
+    // Switch to 256 points, bank 1 and 4+4
+    first = next_boundary(2);
+    set_settings(base_cfg(1'b1, 10, FmtC8, 1'b0, 21), 1'b1, first, base_cfg(1'b1, 8, FmtC4, 1'b1, 22
+                 ));
+    begin
+      longint now;
+      now = longint'(time_base.count) - FeedLatency;
+      frame_start = now - (now % 1024) + 1024;
+      frame_log2n = length_at(frame_start);
+      feeding = 1'b1;
+      wait (longint'(time_base.count) - FeedLatency >= first + 4096);
+    end
+
+    // Land it, then switch back to 1,024 points, bank 0 and 8+8
+    second = first + 8192;
+    set_settings(base_cfg(1'b1, 8, FmtC4, 1'b1, 22), 1'b1, second, base_cfg(1'b1, 10, FmtC8, 1'b0, 23
+                 ));
+    wait (longint'(time_base.count) - FeedLatency >= second + 4096);
+    feeding = 1'b0;
+    repeat (40) @(posedge clk);
+    $display("  %0d, %0d and %0d outputs in epochs 21, 22 and 23", epoch_outputs[21],
+             epoch_outputs[22], epoch_outputs[23]);
+    end_case("length_banks", epoch_outputs[21] >= 896 && epoch_outputs[22] == 8192 / 256 * 224 &&
+             epoch_outputs[23] >= 4 * 896);
+  endtask
+
   task automatic case_start_stop();
     longint start;
     longint stop;
@@ -720,6 +762,7 @@ module tb_channel;
     case_saturation(FmtC8);
     case_saturation(FmtC4);
     case_lengths();
+    case_length_banks();
     case_start_stop();
     case_ecc();
     case_reset();

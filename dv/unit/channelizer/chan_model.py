@@ -144,19 +144,21 @@ def pfb_frame(proto, samples_re, samples_im, first_count, start, frame, points, 
 def expected_frames(stim, segments):
     """Kept channels and flags of each frame, in order.
 
-    A segment is a start count, a length and a number of frames. Terms and
-    sample flags from before the segment start do not count."""
+    A segment is a start count, a length, a number of frames and a scaling
+    schedule. Terms and sample flags from before the segment start do not count."""
     max_points = 1 << stim["max_log2n"]
     first_count = stim["first_count"]
     flags = stim["flags"]
     result = []
-    for start, log2n, frames in segments:
+    for segment in segments:
+        start = segment["at"]
+        log2n = segment["log2n"]
         points = 1 << log2n
         first_frame = start // points
-        for frame in range(first_frame, first_frame + frames):
+        for frame in range(first_frame, first_frame + segment["frames"]):
             v_re, v_im, pfb_overflow = pfb_frame(stim["proto"], stim["re"], stim["im"], first_count,
                                                  start, frame, points, max_points)
-            fft = Fft(log2n, stim["scale"])
+            fft = Fft(log2n, segment["scale"])
             x_re, x_im = fft.run(v_re, v_im)
             bins = kept_bins(points)
             low = max(start, (frame - 7) * points) - first_count
@@ -174,9 +176,36 @@ def expected_frames(stim, segments):
             result.append({
                 "frame": frame,
                 "points": points,
+                "segment": segment,
                 "index": (frame * points) % 8192,
                 "flags": frame_flags,
                 "re": x_re[bins],
                 "im": x_im[bins],
             })
     return result
+
+
+def requantize(x_re, x_im, gain_re, gain_im):
+    """Channel stage product, rounded to 8+8 and 4+4, and the 8+8 saturation."""
+    z_re = x_re * gain_re - x_im * gain_im
+    z_im = x_re * gain_im + x_im * gain_re
+    c8_re, clip_re = np.clip(rnd(z_re, 18), -127, 127), np.abs(rnd(z_re, 18)) > 127
+    c8_im, clip_im = np.clip(rnd(z_im, 18), -127, 127), np.abs(rnd(z_im, 18)) > 127
+    c4_re = np.clip(rnd(z_re, 22), -7, 7)
+    c4_im = np.clip(rnd(z_im, 22), -7, 7)
+    return c8_re, c8_im, c4_re, c4_im, clip_re | clip_im
+
+
+def chunk_marks(frame_count, points):
+    """Chunk index, first and last mark of every kept channel of one frame."""
+    channels = np.arange(7 * points // 8)
+    if points == 256:
+        index = np.full(channels.shape, (frame_count - frame_count % 512) % 8192)
+        even = frame_count % 512 == 0
+        first = (channels == 0) & even
+        last = (channels == 223) & (not even)
+    else:
+        index = (frame_count + 512 * (channels // 448)) % 8192
+        first = channels % 448 == 0
+        last = channels % 448 == 447
+    return index, first, last

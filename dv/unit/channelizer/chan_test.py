@@ -19,17 +19,32 @@ GAUSS_SIGMA = 32.0
 RECOMMENDED_SCHEDULE = 0x1555
 READBACKS = 24
 INJECT_BITS = (3, 20)
+GAIN_LIMIT = 1024
+CHANNEL_PIPELINE = 12
 
+# A switch is armed only after the previous one has left the channel stage,
+# which sees frame fN about 2 Nmax samples after the polyphase input does.
+ARM_MARGIN = 512
+ARM_LEAD = 64
+
+# Each plan entry is (log2 N, frames) or (log2 N, frames, count modulo Nmax of the switch)
 CASES = {
-    "exact_n1024": dict(max_log2n=10, log2n=10, frames=14, kind="random", seed=11),
-    "saturate_n1024": dict(max_log2n=10, log2n=10, frames=10, kind="loud", seed=12),
-    "exact_n512_max1024": dict(max_log2n=10, log2n=9, frames=12, kind="random", seed=13),
-    "exact_n256_max1024": dict(max_log2n=10, log2n=8, frames=12, kind="random", seed=14),
-    "ecc_history_n1024": dict(max_log2n=10, log2n=10, frames=18, kind="random", seed=17, inject=8),
-    "resize_n1024_n512": dict(max_log2n=10, log2n=10, frames=8, kind="random", seed=18,
-                              resize=(9, 10)),
-    "exact_n8192": dict(max_log2n=13, log2n=13, frames=9, kind="random", seed=15),
-    "accuracy_n8192": dict(max_log2n=13, log2n=13, frames=10, kind="gauss", seed=16),
+    "exact_n1024": dict(max_log2n=10, plan=[(10, 14)], kind="random", seed=11),
+    "saturate_n1024": dict(max_log2n=10, plan=[(10, 10)], kind="loud", seed=12),
+    "exact_n512_max1024": dict(max_log2n=10, plan=[(9, 12)], kind="random", seed=13),
+    "exact_n256_max1024": dict(max_log2n=10, plan=[(8, 12)], kind="random", seed=14),
+    "ecc_history_n1024": dict(max_log2n=10, plan=[(10, 18)], kind="random", seed=17, inject=8),
+    "resize_n1024_n512": dict(max_log2n=10, plan=[(10, 8), (9, 10)], kind="random", seed=18),
+    "resize_n1024_n256_n1024": dict(max_log2n=10, plan=[(10, 8), (8, 8), (10, 9)], kind="random",
+                                    seed=19),
+    "resize_n512_n256_n1024": dict(max_log2n=10, plan=[(9, 8), (8, 8, 512), (10, 9)], kind="random",
+                                   seed=20),
+    "exact_n8192": dict(max_log2n=13, plan=[(13, 9)], kind="random", seed=15),
+    "accuracy_n8192": dict(max_log2n=13, plan=[(13, 10)], kind="gauss", seed=16),
+    "lengths_max8192": dict(max_log2n=13,
+                            plan=[(13, 8), (8, 8), (13, 8), (9, 8), (11, 8, 2048), (12, 8),
+                                  (8, 8, 4096), (10, 8)],
+                            kind="random", seed=21),
 }
 
 
@@ -42,27 +57,57 @@ def windowed_sinc(points):
     return np.round(shape).astype(np.int64)
 
 
-def segments(case):
-    """Start count, length and frame count of each run of one length."""
-    points = 1 << case["log2n"]
-    result = [(START, case["log2n"], case["frames"])]
-    if "resize" in case:
-        log2n, frames = case["resize"]
-        result.append((START + case["frames"] * points, log2n, frames))
+def plan_segments(case, rng):
+    """Switch count, arm count, length, frames and settings of each run of one length."""
+    max_points = 1 << case["max_log2n"]
+    result = []
+    at = START
+    arm = -1
+    for number, entry in enumerate(case["plan"]):
+        log2n, frames = entry[0], entry[1]
+        points = 1 << log2n
+        if number > 0:
+            previous = result[-1]
+            old_points = 1 << previous["log2n"]
+            arm = previous["at"] + 2 * max_points + ARM_MARGIN
+            lowest = max(previous["at"] + previous["frames"] * old_points, arm + ARM_LEAD)
+            step = max(512, old_points, points)
+            at = -(-lowest // step) * step
+            while len(entry) > 2 and at % max_points != entry[2]:
+                at += step
+            previous["frames"] = (at - previous["at"]) // old_points
+        if case["kind"] == "gauss":
+            schedule = RECOMMENDED_SCHEDULE
+        elif case["kind"] == "loud":
+            schedule = 0
+        else:
+            schedule = int(rng.integers(0, 1 << 13) | rng.integers(0, 1 << 13))
+        result.append({
+            "at": at,
+            "arm": arm,
+            "log2n": log2n,
+            "frames": frames,
+            "scale": schedule,
+            "fmt": int(rng.integers(0, 2)),
+            "bank": number % 2,
+            "epoch": int(rng.integers(0, 1 << 16)),
+        })
     return result
 
 
-def make_stimulus(case, rng):
-    points = 1 << case["log2n"]
+def make_stimulus(case, rng, settings_rng):
     max_points = 1 << case["max_log2n"]
+    segments = plan_segments(case, settings_rng)
     first_count = START - PRE_START
-    span = sum(frames << log2n for _, log2n, frames in segments(case))
+    last = segments[-1]
+    span = last["at"] + (last["frames"] << last["log2n"]) - START
     total = PRE_START + span + 2 * max_points + TAIL
     counts = first_count + np.arange(total)
     live = counts >= START
 
     if case["kind"] == "gauss":
         # Take 8-bit Gaussian samples, as the resampler scales them
+        points = 1 << segments[0]["log2n"]
         proto = np.zeros(chan_model.TAPS * max_points, dtype=np.int64)
         shape = windowed_sinc(points)
         stride = max_points // points
@@ -72,64 +117,75 @@ def make_stimulus(case, rng):
         re = raw[0] * 256
         im = raw[1] * 256
         flags = np.zeros(total, dtype=np.int64)
-        schedule = RECOMMENDED_SCHEDULE
     else:
-        # Take random coefficients and a level that changes every frame
+        # Take random coefficients and a level that changes every 256 samples
         proto = rng.integers(-chan_model.LIMIT, chan_model.LIMIT + 1, chan_model.TAPS * max_points)
         levels = np.array([1 << 4, 1 << 7, 1 << 10, (1 << 15) - 1])
         if case["kind"] == "loud":
             levels = np.array([1 << 14, (1 << 15) - 1])
-            schedule = 0
-        else:
-            schedule = int(rng.integers(0, 1 << 13) | rng.integers(0, 1 << 13))
-        frame_of = (counts - first_count) // points
-        level = rng.choice(levels, size=frame_of.max() + 1)[frame_of]
+        block_of = (counts - first_count) // 256
+        level = rng.choice(levels, size=block_of.max() + 1)[block_of]
         re = np.round(rng.uniform(-1.0, 1.0, total) * level).astype(np.int64)
         im = np.round(rng.uniform(-1.0, 1.0, total) * level).astype(np.int64)
 
-        # Flag many samples before the start and a few after it
+        # Flag many samples before the start, a few in every segment, and one just before each switch
         flags = np.where(live, 0, rng.integers(0, 4, total))
-        live_frames = case["frames"]
-        for bit, first_flagged in ((1, 3), (2, live_frames - 4)):
-            frame = int(rng.integers(first_flagged, first_flagged + 2))
-            flags[PRE_START + frame * points + int(rng.integers(0, points))] |= bit
-        if "resize" in case:
-            flags[PRE_START + span - 3 * points + int(rng.integers(0, points))] |= 1
+        for number, segment in enumerate(segments):
+            points = 1 << segment["log2n"]
+            frames = segment["frames"]
+            for bit, first_flagged in ((1, 3), (2, frames - 4)):
+                frame = int(rng.integers(max(first_flagged, 0), max(first_flagged, 0) + 2))
+                flags[segment["at"] - first_count + frame * points + int(rng.integers(0, points))] |= bit
+            if number > 0:
+                flags[segment["at"] - first_count - 1 - int(rng.integers(0, 16))] |= int(rng.integers(1, 4))
 
     # Corrupt history writes in the middle quarter of one frame
     inject = (-1, -1)
     if "inject" in case:
+        points = 1 << segments[0]["log2n"]
         frame_start = START + case["inject"] * points
         inject = (frame_start + points // 4, frame_start + points // 2)
 
-    # Change the length once the start has passed every unit
-    resize = (-1, -1, -1)
-    if "resize" in case:
-        change = segments(case)[1]
-        resize = (START + max_points, change[0], change[1])
+    # Gains of both banks, loaded for the banks in use
+    banks = sorted({segment["bank"] for segment in segments})
+    kept = 7 * max_points // 8
+    gains = settings_rng.integers(-GAIN_LIMIT, GAIN_LIMIT + 1, (2, 2, kept))
 
     return {
-        "resize": resize,
+        "segments": segments,
         "inject": inject,
         "max_log2n": case["max_log2n"],
-        "log2n": case["log2n"],
-        "scale": schedule,
+        "scale": segments[0]["scale"],
         "start": START,
         "first_count": first_count,
         "proto": proto,
         "re": re,
         "im": im,
         "flags": flags,
+        "gains": gains,
+        "banks": banks,
         "readback": rng.integers(0, chan_model.TAPS * max_points, READBACKS),
     }
 
 
 def write_stimulus(stim, folder):
+    kept = stim["gains"].shape[2]
     with open(os.path.join(folder, "cfg.txt"), "w", encoding="ascii") as handle:
-        handle.write(f"{stim['log2n']} {stim['scale']} {stim['start']} {stim['first_count']} "
-                     f"{len(stim['re'])} {LEAD} {len(stim['readback'])} "
+        handle.write(f"{stim['first_count']} {len(stim['re'])} {LEAD} {len(stim['readback'])} "
                      f"{stim['inject'][0]} {stim['inject'][1]} {INJECT_BITS[0]} {INJECT_BITS[1]} "
-                     f"{stim['resize'][0]} {stim['resize'][1]} {stim['resize'][2]}\n")
+                     f"{len(stim['segments'])} {len(stim['banks']) * kept}\n")
+    with open(os.path.join(folder, "segments.txt"), "w", encoding="ascii") as handle:
+        for segment in stim["segments"]:
+            handle.write(f"{segment['arm']} {segment['at']} {segment['log2n']} {segment['scale']} "
+                         f"{segment['fmt']} {segment['bank']} {segment['epoch']}\n")
+    with open(os.path.join(folder, "gains.txt"), "w", encoding="ascii") as handle:
+        for bank in stim["banks"]:
+            for channel in range(kept):
+                word = ((int(stim["gains"][bank, 1, channel]) & 0xFFFF) << 16) | \
+                    (int(stim["gains"][bank, 0, channel]) & 0xFFFF)
+                if word >= 1 << 31:
+                    word -= 1 << 32
+                handle.write(f"{bank} {channel} {word}\n")
     np.savetxt(os.path.join(folder, "proto.txt"), stim["proto"], fmt="%d")
     np.savetxt(os.path.join(folder, "samples.txt"),
                np.stack([stim["re"], stim["im"], stim["flags"]], axis=1), fmt="%d")
@@ -137,7 +193,8 @@ def write_stimulus(stim, folder):
 
 
 def parse_output(path):
-    result = {"input_cycle": None, "bins": [], "overflow": [], "end": None, "readback": []}
+    result = {"input_cycle": None, "bins": [], "channels": [], "overflow": [], "end": None,
+              "readback": []}
     with open(path, encoding="ascii") as handle:
         for line in handle:
             fields = line.split()
@@ -149,6 +206,8 @@ def parse_output(path):
                 result["input_cycle"] = values[0]
             elif kind == "B":
                 result["bins"].append(values)
+            elif kind == "C":
+                result["channels"].append(values)
             elif kind == "V":
                 result["overflow"].append(values[0])
             elif kind == "R":
@@ -170,10 +229,10 @@ def check(stim, case, out, log):
 
     if out["end"] is None:
         return ["testbench did not reach its end"], None
-    pfb_events, fft_events = out["end"]
+    pfb_events, fft_events, chan_events = out["end"]
     injected = "inject" in case
-    if fft_events or (pfb_events == 0) == injected:
-        errors.append(f"RAM error events: pfb {pfb_events}, fft {fft_events}")
+    if fft_events or chan_events or (pfb_events == 0) == injected:
+        errors.append(f"RAM error events: pfb {pfb_events}, fft {fft_events}, channel {chan_events}")
     log(f"check: {pfb_events} RAM error events in the polyphase front end")
 
     # Table read-back
@@ -184,16 +243,24 @@ def check(stim, case, out, log):
         if rdata != want or ded:
             errors.append(f"table read {index}: got {rdata} ded {ded}, want {want}")
 
-    # Group the bins by frame
+    # Group the bins and the channels by frame
     groups = []
-    for cycle, frame_index, channel, flags, re, im in out["bins"]:
-        if channel == 0:
+    for values in out["bins"]:
+        if values[2] == 0:
             groups.append([])
         if not groups:
-            errors.append("output starts in the middle of a frame")
+            errors.append("FFT output starts in the middle of a frame")
             break
-        groups[-1].append((cycle, frame_index, channel, flags, re, im))
-    expected = chan_model.expected_frames(stim, segments(case))
+        groups[-1].append(values)
+    channel_groups = []
+    for values in out["channels"]:
+        if values[7] == 0:
+            channel_groups.append([])
+        if not channel_groups:
+            errors.append("channel output starts in the middle of a frame")
+            break
+        channel_groups[-1].append(values)
+    expected = chan_model.expected_frames(stim, stim["segments"])
 
     # Frames that read the corrupted history words, one to seven frames later
     if injected:
@@ -208,6 +275,7 @@ def check(stim, case, out, log):
         errors.append(f"only {len(groups)} frames came out, {len(expected)} expected")
 
     latencies = set()
+    channel_latencies = set()
     overflow_cycles = set(out["overflow"])
     for number, want in enumerate(expected):
         if number >= len(groups):
@@ -240,18 +308,77 @@ def check(stim, case, out, log):
         source = frame * points + slots + 2 * max_points - 1 - stim["first_count"]
         latencies.update((group[:, 0] - out["input_cycle"] - slot_cycle(source)).tolist())
 
+        # Channel stage: settings of the frame's own segment, chunk marks and requantized values
+        if number >= len(channel_groups):
+            errors.append(f"{label}: missing at the channel stage output")
+            continue
+        chans = np.array(channel_groups[number], dtype=np.int64)
+        if len(chans) != kept:
+            errors.append(f"{label}: {len(chans)} channel stage outputs, want {kept}")
+            continue
+        segment = want["segment"]
+        chunk_index, chunk_first, chunk_last = chan_model.chunk_marks(frame * points, points)
+        gain_re = stim["gains"][segment["bank"], 0, :kept]
+        gain_im = stim["gains"][segment["bank"], 1, :kept]
+        c8_re, c8_im, c4_re, c4_im, clipped = chan_model.requantize(want["re"], want["im"], gain_re,
+                                                                    gain_im)
+        marks = {
+            "chunk index": (chans[:, 1], chunk_index),
+            "length": (chans[:, 2], np.full(kept, segment["log2n"])),
+            "format": (chans[:, 3], np.full(kept, segment["fmt"])),
+            "epoch": (chans[:, 4], np.full(kept, segment["epoch"])),
+            "chunk first": (chans[:, 5], chunk_first.astype(np.int64)),
+            "chunk last": (chans[:, 6], chunk_last.astype(np.int64)),
+            "channel": (chans[:, 7], np.arange(kept)),
+            "flags": (chans[:, 8], np.full(kept, want["flags"])),
+        }
+        if not want.get("corrupt"):
+            marks.update({
+                "saturation": (chans[:, 9], clipped.astype(np.int64)),
+                "8+8 value": (np.stack([chans[:, 10], chans[:, 11]]), np.stack([c8_re, c8_im])),
+                "4+4 value": (np.stack([chans[:, 12], chans[:, 13]]), np.stack([c4_re, c4_im])),
+                "saturation pulse": (chans[:, 14], clipped.astype(np.int64)),
+            })
+        for name, (got, wanted) in marks.items():
+            if np.any(got != wanted):
+                place = int(np.nonzero(np.any(np.atleast_2d(got != wanted), axis=0))[0][0])
+                errors.append(f"{label}: channel stage {name} differs from channel {place} on")
+        channel_latencies.update((chans[:, 0] - out["input_cycle"] - slot_cycle(source)).tolist())
+
     if len(latencies) > 1:
         errors.append(f"latency is not fixed: {sorted(latencies)[:8]} cycles")
+    if len(channel_latencies) > 1:
+        errors.append(f"channel stage latency is not fixed: {sorted(channel_latencies)[:8]} cycles")
     latency = min(latencies) if latencies else None
+    if channel_latencies and latency is not None and min(channel_latencies) != latency + CHANNEL_PIPELINE:
+        errors.append(f"channel stage output {min(channel_latencies) - latency} cycles after the FFT, "
+                      f"want {CHANNEL_PIPELINE}")
+
+    # First valid frame after every start or switch
+    for segment in stim["segments"]:
+        points = 1 << segment["log2n"]
+        frames = [(number, want) for number, want in enumerate(expected) if want["segment"] is segment]
+        valid = [want["frame"] for number, want in frames
+                 if number < len(groups) and not groups[number][0][3] & 1]
+        if not valid:
+            errors.append(f"no valid frame after the switch at {segment['at']} (N = {points})")
+            continue
+        end = (valid[0] + 1) * points - segment["at"]
+        log(f"check: N = {points} from count {segment['at']} (modulo Nmax {segment['at'] % max_points}), "
+            f"first valid frame is number {valid[0] - segment['at'] // points + 1}, "
+            f"complete {end // points} frames after the switch")
+        if end > 9 * points:
+            errors.append(f"first valid frame after the switch at {segment['at']} ends {end} samples later")
     return errors, (groups, expected, latency)
 
 
 def accuracy(stim, case, groups, expected, log):
     """Arithmetic noise against a floating-point PFB of the same 8-bit input."""
-    points = 1 << case["log2n"]
+    log2n = stim["segments"][0]["log2n"]
+    points = 1 << log2n
     max_points = 1 << case["max_log2n"]
     stride = max_points // points
-    shift = bin(stim["scale"] & ((1 << 13) - 1) & ~((1 << (13 - case["log2n"])) - 1)).count("1")
+    shift = bin(stim["scale"] & ((1 << 13) - 1) & ~((1 << (13 - log2n)) - 1)).count("1")
     proto = stim["proto"].astype(np.float64)
     x = (stim["re"] + 1j * stim["im"]).astype(np.complex128)
     first_frame = stim["start"] // points
@@ -301,8 +428,10 @@ def main():
 
     os.makedirs(args.dir, exist_ok=True)
     rng = np.random.default_rng(case["seed"])
-    log(f"writing stimulus, N = {1 << case['log2n']}, build Nmax = {1 << case['max_log2n']}")
-    stim = make_stimulus(case, rng)
+    settings_rng = np.random.default_rng(case["seed"] + 1000)
+    lengths = " then ".join(str(1 << entry[0]) for entry in case["plan"])
+    log(f"writing stimulus, N = {lengths}, build Nmax = {1 << case['max_log2n']}")
+    stim = make_stimulus(case, rng, settings_rng)
     write_stimulus(stim, args.dir)
 
     out_path = os.path.join(args.dir, "out.txt")

@@ -10,6 +10,13 @@ module tb_channelizer;
   localparam int unsigned TableWords = PfbTaps * Nmax;
   localparam longint unsigned WatchdogCycles = 64'd4_000_000;
 
+  // One run of settings, armed when the input reaches arm_count
+  typedef struct {
+    longint      arm_count;
+    longint      at;
+    stream_cfg_t cfg;
+  } segment_t;
+
   logic              clk;
   logic              rst_n;
   timebase_t         time_base;
@@ -28,13 +35,17 @@ module tb_channelizer;
   logic              fft_valid;
   bin18_t            fft_out;
   logic              fft_overflow;
+  logic              chan_init_done;
+  ecc_event_t        chan_ecc;
+  logic              chan_valid;
+  chan_t             chan_out;
+  logic              chan_sat;
+  tbl_rsp_t          pfb_tbl_rsp;
+  tbl_rsp_t          chan_tbl_rsp;
 
   string             folder;
   int                out_file;
   longint            cycle;
-  int                log2n;
-  int                scale;
-  longint            start;
   longint            first_count;
   int                sample_count;
   int                lead;
@@ -43,15 +54,17 @@ module tb_channelizer;
   longint            inject_last;
   int                inject_bit_a;
   int                inject_bit_b;
-  longint            resize_when;
-  longint            resize_at;
-  int                resize_log2n;
+  int                segment_count;
+  int                gain_count;
+  segment_t          segments      [];
+  int                next_segment;
   int                proto         [];
   int                sample_re     [];
   int                sample_im     [];
   int                sample_flags  [];
   int                pfb_events;
   int                fft_events;
+  int                chan_events;
   logic              running;
   int                next_sample;
   int                phase;
@@ -67,7 +80,7 @@ module tb_channelizer;
       .in_valid_i (in_valid),
       .in_i       (in_smp),
       .tbl_req_i  (tbl_req),
-      .tbl_rsp_o  (tbl_rsp),
+      .tbl_rsp_o  (pfb_tbl_rsp),
       .inject_i   (inject),
       .init_done_o(pfb_init_done),
       .ecc_o      (pfb_ecc),
@@ -93,6 +106,28 @@ module tb_channelizer;
       .overflow_o (fft_overflow)
   );
 
+  ebc_channel #(
+      .Stream  (0),
+      .MaxLog2N(MaxLog2N)
+  ) u_channel (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .time_i       (time_base),
+      .sw_i         (sw),
+      .in_valid_i   (fft_valid),
+      .in_i         (fft_out),
+      .tbl_req_i    (tbl_req),
+      .tbl_rsp_o    (chan_tbl_rsp),
+      .inject_i     (inject),
+      .init_done_o  (chan_init_done),
+      .ecc_o        (chan_ecc),
+      .out_valid_o  (chan_valid),
+      .out_o        (chan_out),
+      .requant_sat_o(chan_sat)
+  );
+
+  assign tbl_rsp = pfb_tbl_rsp | chan_tbl_rsp;
+
   // Core clock, 16 time units
   initial begin
     clk = 1'b0;
@@ -111,10 +146,7 @@ module tb_channelizer;
     if (handle == 0) $fatal(1, "tb_channelizer: cannot open cfg.txt");
     status = $fscanf(
         handle,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d",
-        log2n,
-        scale,
-        start,
+        "%d %d %d %d %d %d %d %d %d %d",
         first_count,
         sample_count,
         lead,
@@ -123,11 +155,10 @@ module tb_channelizer;
         inject_last,
         inject_bit_a,
         inject_bit_b,
-        resize_when,
-        resize_at,
-        resize_log2n
+        segment_count,
+        gain_count
     );
-    if (status != 14) $fatal(1, "tb_channelizer: cfg.txt has %0d fields", status);
+    if (status != 10) $fatal(1, "tb_channelizer: cfg.txt has %0d fields", status);
     $fclose(handle);
 
     proto  = new[TableWords];
@@ -148,18 +179,52 @@ module tb_channelizer;
       if (status != 3) $fatal(1, "tb_channelizer: samples.txt is short");
     end
     $fclose(handle);
-    $display("tb_channelizer: N = %0d, %0d samples, schedule %h", 1 << log2n, sample_count, scale);
+
+    segments = new[segment_count];
+    handle   = $fopen({folder, "/segments.txt"}, "r");
+    if (handle == 0) $fatal(1, "tb_channelizer: cannot open segments.txt");
+    for (index = 0; index < segment_count; index++) begin
+      int log2n;
+      int scale;
+      int fmt;
+      int bank;
+      int epoch;
+      status = $fscanf(
+          handle,
+          "%d %d %d %d %d %d %d",
+          segments[index].arm_count,
+          segments[index].at,
+          log2n,
+          scale,
+          fmt,
+          bank,
+          epoch
+      );
+      if (status != 7) $fatal(1, "tb_channelizer: segments.txt is short");
+      segments[index].cfg = '0;
+      segments[index].cfg.enable = 1'b1;
+      segments[index].cfg.log2n = log2n_t'(log2n);
+      segments[index].cfg.fft_scale = 13'(scale);
+      segments[index].cfg.out_fmt = out_fmt_e'(fmt);
+      segments[index].cfg.gain_bank = 1'(bank);
+      segments[index].cfg.epoch = 16'(epoch);
+      $display("tb_channelizer: segment %0d, N = %0d from count %0d, schedule %h, armed at %0d",
+               index, 1 << log2n, segments[index].at, scale, segments[index].arm_count);
+    end
+    $fclose(handle);
+    $display("tb_channelizer: %0d samples", sample_count);
   endtask
 
   // Hold one table request until it is acknowledged
-  task automatic table_access(input logic write, input logic [15:0] index, input int data,
-                              output int rdata, output logic ded);
+  task automatic table_access(input table_e table_id, input logic bank, input logic write,
+                              input logic [15:0] index, input int data, output int rdata,
+                              output logic ded);
     tbl_req <= '{
         req: 1'b1,
         write: write,
-        table_id: TblPrototype,
+        table_id: table_id,
         streams: 4'b0001,
-        bank: 1'b0,
+        bank: bank,
         index: index,
         wdata: 32'(data)
     };
@@ -179,7 +244,7 @@ module tb_channelizer;
     int   rdata;
     logic ded;
     for (index = 0; index < TableWords; index++) begin
-      table_access(1'b1, 16'(index), proto[index], rdata, ded);
+      table_access(TblPrototype, 1'b0, 1'b1, 16'(index), proto[index], rdata, ded);
       if (index % 8192 == 8191) begin
         $display("tb_channelizer: %0d of %0d coefficients written", index + 1, TableWords);
       end
@@ -188,10 +253,30 @@ module tb_channelizer;
     if (handle == 0) $fatal(1, "tb_channelizer: cannot open readback.txt");
     repeat (readbacks) begin
       if ($fscanf(handle, "%d", index) != 1) $fatal(1, "tb_channelizer: readback.txt is short");
-      table_access(1'b0, 16'(index), 0, rdata, ded);
+      table_access(TblPrototype, 1'b0, 1'b0, 16'(index), 0, rdata, ded);
       $fwrite(out_file, "R %0d %0d %0d\n", index, rdata, ded);
     end
     $fclose(handle);
+  endtask
+
+  // Load the gain words of the banks that the segments use
+  task automatic load_gains();
+    int handle;
+    int bank;
+    int index;
+    int value;
+    int rdata;
+    logic ded;
+    handle = $fopen({folder, "/gains.txt"}, "r");
+    if (handle == 0) $fatal(1, "tb_channelizer: cannot open gains.txt");
+    for (int word = 0; word < gain_count; word++) begin
+      if ($fscanf(handle, "%d %d %d", bank, index, value) != 3) begin
+        $fatal(1, "tb_channelizer: gains.txt is short");
+      end
+      table_access(TblGain, 1'(bank), 1'b1, 16'(index), value, rdata, ded);
+    end
+    $fclose(handle);
+    $display("tb_channelizer: %0d gain words written", gain_count);
   endtask
 
   // Present one sample per slot, four slots in seven cycles
@@ -209,11 +294,13 @@ module tb_channelizer;
         next_sample <= next_sample + 1;
         inject <= '0;
 
-        // Land the start, then arm a length change as the commit engine would
-        if (first_count + longint'(next_sample) == resize_when) begin
+        // Land the last switch and arm the next one, as the control block would
+        if (next_segment < segment_count &&
+            first_count + longint'(next_sample) == segments[next_segment].arm_count) begin
           sw.cur <= sw.next;
-          sw.at <= count_t'(resize_at);
-          sw.next.log2n <= log2n_t'(resize_log2n);
+          sw.at <= count_t'(segments[next_segment].at);
+          sw.next <= segments[next_segment].cfg;
+          next_segment <= next_segment + 1;
         end
 
         if (first_count + longint'(next_sample) >= inject_first &&
@@ -252,6 +339,16 @@ module tb_channelizer;
       if (fft_overflow) begin
         $fwrite(out_file, "V %0d\n", cycle);
       end
+      if (chan_valid) begin
+        $fwrite(out_file, "C %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle,
+                chan_out.chunk_index, chan_out.log2n, chan_out.fmt, chan_out.epoch,
+                chan_out.chunk_first, chan_out.chunk_last, chan_out.channel, chan_out.flags,
+                chan_out.saturated, int'(chan_out.c8.re), int'(chan_out.c8.im), int'(chan_out.c4.re),
+                int'(chan_out.c4.im), chan_sat);
+      end
+      if (chan_ecc.sec || chan_ecc.ded) begin
+        chan_events <= chan_events + 1;
+      end
       if (pfb_ecc[0].sec || pfb_ecc[0].ded || pfb_ecc[1].sec || pfb_ecc[1].ded) begin
         pfb_events <= pfb_events + 1;
       end
@@ -275,6 +372,8 @@ module tb_channelizer;
     phase = 0;
     pfb_events = 0;
     fft_events = 0;
+    chan_events = 0;
+    next_segment = 1;
     in_valid = 1'b0;
     in_smp = '0;
     time_base = '0;
@@ -284,14 +383,12 @@ module tb_channelizer;
     out_file = $fopen({folder, "/out.txt"}, "w");
     if (out_file == 0) $fatal(1, "tb_channelizer: cannot write out.txt");
 
-    // Start the stream at its count with the chosen length and schedule
+    // Start the stream at the first segment
     sw = '0;
     sw.pending = 1'b1;
-    sw.at = count_t'(start);
-    sw.cur.log2n = log2n_t'(log2n);
-    sw.next.enable = 1'b1;
-    sw.next.log2n = log2n_t'(log2n);
-    sw.next.fft_scale = 13'(scale);
+    sw.at = count_t'(segments[0].at);
+    sw.cur.log2n = segments[0].cfg.log2n;
+    sw.next = segments[0].cfg;
     time_base.locked = 1'b1;
 
     // Reset and wait for the RAMs to clear
@@ -300,10 +397,11 @@ module tb_channelizer;
     $display("tb_channelizer: reset released");
     do begin
       @(posedge clk);
-    end while (!(pfb_init_done && fft_init_done));
+    end while (!(pfb_init_done && fft_init_done && chan_init_done));
     $display("tb_channelizer: RAMs cleared after %0d cycles", cycle);
 
     load_table();
+    load_gains();
     $display("tb_channelizer: table loaded and read back at cycle %0d", cycle);
 
     running <= 1'b1;
@@ -312,7 +410,7 @@ module tb_channelizer;
     end while (next_sample < sample_count);
     repeat (64) @(posedge clk);
     $display("tb_channelizer: %0d samples sent, ended at cycle %0d", sample_count, cycle);
-    $fwrite(out_file, "E %0d %0d\n", pfb_events, fft_events);
+    $fwrite(out_file, "E %0d %0d %0d\n", pfb_events, fft_events, chan_events);
     $fclose(out_file);
     $finish;
   end

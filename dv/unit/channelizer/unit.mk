@@ -1,4 +1,4 @@
-# Channelizer testbench: polyphase front end and FFT against the reference
+# Channelizer testbench: polyphase front end, FFT and channel stage against the reference
 
 UNIT_TESTS += test-channelizer
 
@@ -11,16 +11,17 @@ CHAN_DIR := dv/unit/channelizer
 CHAN_RTL := rtl/pkg/ebc_pkg.sv rtl/pkg/ebc_secded_pkg.sv \
   rtl/common/ebc_secded_enc.sv rtl/common/ebc_secded_dec.sv \
   rtl/common/ebc_ram_array_1p.sv rtl/common/ebc_ram_array_1r1w.sv \
-  rtl/common/ebc_ram_1p.sv rtl/common/ebc_ram_1r1w.sv \
+  rtl/common/ebc_ram_1p.sv rtl/common/ebc_ram_1r1w.sv rtl/common/ebc_count_cmp.sv \
   rtl/pfb/ebc_chan_cfg.sv rtl/pfb/ebc_pfb_mac.sv rtl/pfb/ebc_pfb.sv \
   rtl/fft/ebc_fft_twiddle_rom.sv rtl/fft/ebc_fft_cfg_delay.sv rtl/fft/ebc_fft_stage.sv \
-  rtl/fft/ebc_fft_twiddle.sv rtl/fft/ebc_fft_reorder.sv rtl/fft/ebc_fft.sv
-CHAN_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Irtl/include -O2 \
+  rtl/fft/ebc_fft_twiddle.sv rtl/fft/ebc_fft_reorder.sv rtl/fft/ebc_fft.sv \
+  rtl/channel/ebc_channel.sv
+CHAN_FLAGS := --binary --timing --assert -j $(or $(JOBS),2) -Wall -Wno-fatal -Irtl/include -O2 \
   -CFLAGS -O1 --x-assign unique --x-initial unique
 
 CHAN_CASES_10 := exact_n1024 saturate_n1024 exact_n512_max1024 exact_n256_max1024 \
-  ecc_history_n1024 resize_n1024_n512
-CHAN_CASES_13 := exact_n8192 accuracy_n8192
+  ecc_history_n1024 resize_n1024_n512 resize_n1024_n256_n1024 resize_n512_n256_n1024
+CHAN_CASES_13 := exact_n8192 accuracy_n8192 lengths_max8192
 
 $(CHAN_BUILD)/m%/Vtb_channelizer: $(CHAN_RTL) $(CHAN_DIR)/tb_channelizer.sv
 	@mkdir -p $(CHAN_BUILD)/m$*
