@@ -1,8 +1,9 @@
 Output packetizer
 =================
 
-``ebc_packetizer`` turns the channels of every stream into antenna packets on
-the 512-bit output AXI4-Stream. Each stream assembles its own chunk into beats.
+``ebc_packetizer`` turns the channels of every stream into antenna packets, and
+the units that the tail engines finish into beam packets, on the 512-bit output
+AXI4-Stream. Each stream assembles its own chunk into beats.
 When a chunk begins, space for its whole packet is reserved in the output FIFO,
 and the beats are written straight into that space as they fill. The header is
 written last, once the chunk's flags are known. Packets then leave whole, one
@@ -36,6 +37,10 @@ Ports
      - in
      - one per stream, ``chan_t``
      - Channels from the channel stages
+   * - ``tail_i``
+     - in
+     - one per engine, ``tail_flit_t``
+     - Finished units of tail beams, index 0 from the eastward engine
    * - ``m_axis_tvalid_o``, ``m_axis_tready_i``, ``m_axis_tdata_o``,
        ``m_axis_tlast_o``
      - out, in, out, out
@@ -57,6 +62,10 @@ Ports
      - out
      - one per stream
      - Pulse for each dropped packet of that stream
+   * - ``beam_drop_o``
+     - out
+     - one per engine
+     - Pulse for each dropped beam packet of that engine
 
 The parameters are ``NumStreams`` and ``MaxLog2N``. ``MaxLog2N`` must match the
 channel stages, because the timestamp is rebuilt from the latency that it
@@ -97,15 +106,52 @@ so the real latency may differ from the estimate by about 3,500 samples either
 way. The chunk field is ``chunk_index[12:9]`` limited to the chunks of one
 frame, which gives 0 for N of 512 or less.
 
+Beam packets
+------------
+
+Each engine delivers a unit on ``tail_i`` as a ring packet, a header flit with
+``sop`` and 32 payload flits of 14 partial sums, or the header alone for a skip
+unit. It can deliver one flit in every cycle, and both engines can do so in the
+same cycle. Each engine has its own assembly path. The header flit becomes the
+output header at once: kind 1, the format of ``tail_i.fmt``, the stream, beam,
+log2n, timestamp and chunk of the ring header, the beam epoch in the epoch
+field, the stream epoch in bits 207:192, the ring flags, the contributor count
+and the node identifier. Every partial sum is requantized by the beam's format
+and placed in kept-channel order, as in an antenna packet:
+
+.. code-block:: text
+
+   c8 = sat8(rnd(sum, 10))
+   c4 = sat4(rnd(sum, 14))
+
+A row of 14 channels does not fill a beat, so the rows are packed into a
+register and a beat leaves at every 32 channels (8+8) or 64 channels (4+4).
+The header and the beats wait in a queue of six entries per engine. A packet
+reserves its 15 or 8 beats when its header reaches the head of that queue, and
+its beats are written as they leave the queue. A skip unit writes its header
+only, and the reader sends zeros for its payload.
+
+A beam packet is dropped whole and counted on ``beam_drop_o`` in these cases:
+
+* its header finds more than three entries in the engine's queue,
+* its reservation finds too little space in the beam region of the FIFO,
+* it is cut short by the next header, in which case that header is dropped too.
+
+A cut packet keeps its place in the order of its region and is skipped by the
+reader like a void antenna packet.
+
 Output FIFO
 -----------
 
 The FIFO is an ``ebc_ram_1r1w`` of 256 words of 512 bits (523 stored bits with
-SECDED). Reservations advance a write pointer, and reads advance a read pointer,
+SECDED). Beam packets use a second ``ebc_ram_1r1w`` of the same size, with its own
+write port, pointers and order, so they never hold up an antenna reservation.
+Reservations advance a write pointer, and reads advance a read pointer,
 both modulo 256. A packet whose header has been written becomes complete, and
 packets are released to the reader in the order of their reservations, so a
-complete packet waits behind an older packet that is still filling. The reader
-issues one read per cycle. A stage of six beats in flops covers the two-cycle
+complete packet waits behind an older packet that is still filling. When both
+regions have a complete packet, the reader takes them in turn, a whole packet
+at a time, and issues one read per cycle. A stage of six beats in flops covers the two-cycle
 read latency and drives TDATA, which stays stable while TVALID is high and
 TREADY low. With TREADY high, packets leave back to back at one beat per cycle.
 
@@ -124,6 +170,10 @@ TREADY low. With TREADY high, packets leave back to back at one beat per cycle.
    * - TREADY low without loss, four streams in 8+8, no beams, any phase
      - 2,560 cycles (5.85 us)
      - ``make test-packetizer``, case ``absorb``
+   * - Two engines with back-to-back data units next to four streams in 8+8,
+       TREADY high
+     - no drops
+     - ``make test-packetizer``, case ``beam_both``
 
 The TREADY-low figure follows from the reservation. Once TREADY falls, the
 FIFO still takes the reservations of three chunk boundaries (180 beats) on top
@@ -149,15 +199,18 @@ Errors
 ------
 
 A single-bit error in a FIFO word is corrected. A double-bit error is reported
-on ``ecc_o`` with its address, and the word is sent as read. The packet has
+on ``ecc_o`` with its address, and the word is sent as read. Addresses 256 to
+511 belong to the beam RAM. When both RAMs report in one cycle, the antenna
+RAM's address is given. The packet has
 already started, so it cannot be flagged.
 
 Reset
 -----
 
 A core reset drops every packet in the FIFO and in assembly, holds TVALID low,
-and starts the 256-cycle clear of the FIFO RAM. Channels are ignored until the
-clear ends, and each stream then starts on its next ``chunk_first``.
+and starts the 256-cycle clear of both FIFO RAMs. Channels and tail flits are
+ignored until the clear ends, and each stream then starts on its next
+``chunk_first``.
 
 Verification
 ------------
@@ -167,7 +220,9 @@ class in the testbench builds each expected packet from the channels it feeds.
 Every packet on the output must be whole, correctly framed by TLAST, and equal to
 the next expected packet of its stream. An expected packet that never appears
 must be matched by exactly one ``drop_o`` pulse of its stream. The testbench
-does not predict which packets a full FIFO drops.
+does not predict which packets a full FIFO drops. Beam packets are checked in
+the same way per engine against packets that the testbench builds from the
+flits it sends, with its own requantization.
 
 .. list-table::
    :header-rows: 1
@@ -194,3 +249,13 @@ does not predict which packets a full FIFO drops.
      - Reset in mid-traffic, TVALID low in reset, whole packets after it
    * - ``slow_chunk``
      - Feed held for 300 slots inside a chunk, so that it spans 810 slots, no drops
+   * - ``beam_both``
+     - Both engines busy in the same cycles, back to back and with gaps, 8+8 and
+       4+4, spaced skip units, four antenna streams, no drops
+   * - ``beam_full``
+     - TREADY low for 3,000 cycles while both engines deliver, beam drops counted
+       exactly, nothing cut or interleaved
+   * - ``beam_skip``
+     - Runs of skip units on both engines, zero payloads, drops counted exactly
+   * - ``beam_cut``
+     - A header that cuts a packet short, exactly two drops on that engine

@@ -4,20 +4,22 @@ module ebc_packetizer #(
     parameter int unsigned NumStreams = 4,
     parameter int unsigned MaxLog2N   = 13
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  ebc_pkg::timebase_t                    time_i,
-    input  logic                 [          15:0] node_id_i,
-    input  logic                 [NumStreams-1:0] chan_valid_i,
-    input  ebc_pkg::chan_t       [NumStreams-1:0] chan_i,
-    output logic                                  m_axis_tvalid_o,
-    input  logic                                  m_axis_tready_i,
-    output logic                 [         511:0] m_axis_tdata_o,
-    output logic                                  m_axis_tlast_o,
-    input  ebc_pkg::ecc_inject_t                  inject_i,
-    output logic                                  init_done_o,
-    output ebc_pkg::ecc_event_t                   ecc_o,
-    output logic                 [NumStreams-1:0] drop_o
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  ebc_pkg::timebase_t                           time_i,
+    input  logic                 [                 15:0] node_id_i,
+    input  logic                 [       NumStreams-1:0] chan_valid_i,
+    input  ebc_pkg::chan_t       [       NumStreams-1:0] chan_i,
+    input  ebc_pkg::tail_flit_t  [ebc_pkg::NumLinks-1:0] tail_i,
+    output logic                                         m_axis_tvalid_o,
+    input  logic                                         m_axis_tready_i,
+    output logic                 [                511:0] m_axis_tdata_o,
+    output logic                                         m_axis_tlast_o,
+    input  ebc_pkg::ecc_inject_t                         inject_i,
+    output logic                                         init_done_o,
+    output ebc_pkg::ecc_event_t                          ecc_o,
+    output logic                 [       NumStreams-1:0] drop_o,
+    output logic                 [ebc_pkg::NumLinks-1:0] beam_drop_o
 );
 
   `include "ebc_assert.svh"
@@ -170,6 +172,31 @@ module ebc_packetizer #(
   logic           [          StageLevelWidth-1:0] stage_level;
   logic           [            StageLevelWidth:0] stage_claimed;
   logic                                           stage_write_ready;
+
+  // Beam region
+  logic                                           beam_init_done;
+  ecc_event_t                                     beam_ecc;
+  ecc_event_t                                     antenna_ecc;
+  logic                                           beam_read_valid;
+  logic           [                 OutWidth-1:0] beam_read_data;
+  logic           [                          1:0] tag_beam_q;
+  logic                                           beam_desc_valid;
+  logic                                           beam_desc_pop;
+  logic                                           beam_desc_void;
+  logic                                           beam_desc_zero;
+  logic           [                SizeWidth-1:0] beam_desc_size;
+  logic           [                  SizeWidth:0] beam_free;
+  logic                                           read_beam_q;
+  logic           [                 OutWidth-1:0] stage_data;
+  logic                                           last_beam_q;
+  logic                                           pick_beam;
+  logic                                           pick_any;
+  logic                                           pick_void;
+  logic           [                SizeWidth-1:0] pick_size;
+  logic                                           read_zero_q;
+  logic                                           read_first_q;
+  logic                                           read_blank;
+  logic           [                          1:0] tag_zero_q;
   logic           [$clog2(DescriptorDepth+1)-1:0] descriptor_level;
 
   assign used = alloc_ptr_q - read_ptr_q;
@@ -507,12 +534,47 @@ module ebc_packetizer #(
       .wr_en_i    (write_valid_q),
       .wr_addr_i  (write_addr_q),
       .wr_data_i  (write_data_q),
-      .rd_en_i    (read_issue),
+      .rd_en_i    (read_issue && !read_blank && !read_beam_q),
       .rd_addr_i  (read_ptr_q[SlotWidth-1:0]),
       .rd_valid_o (ram_rd_valid),
       .rd_data_o  (ram_rd_data),
-      .err_o      (ecc_o)
+      .err_o      (antenna_ecc)
   );
+
+  ebc_packetizer_beams #(
+      .NumLinks (NumLinks),
+      .SlotWidth(SlotWidth),
+      .SizeWidth(SizeWidth)
+  ) u_beams (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enable_i    (ram_init_done),
+      .node_id_i   (node_id_i),
+      .tail_i      (tail_i),
+      .inject_i    (inject_i),
+      .init_done_o (beam_init_done),
+      .ecc_o       (beam_ecc),
+      .desc_valid_o(beam_desc_valid),
+      .desc_pop_i  (beam_desc_pop),
+      .desc_void_o (beam_desc_void),
+      .desc_zero_o (beam_desc_zero),
+      .desc_size_o (beam_desc_size),
+      .read_en_i   (read_issue && !read_blank && read_beam_q),
+      .read_free_i (beam_free),
+      .read_valid_o(beam_read_valid),
+      .read_data_o (beam_read_data),
+      .drop_o      (beam_drop_o)
+  );
+
+  // Report the antenna RAM's address first, beam RAM addresses above it
+  always_comb begin
+    ecc_o = antenna_ecc;
+    ecc_o.sec = antenna_ecc.sec || beam_ecc.sec;
+    ecc_o.ded = antenna_ecc.ded || beam_ecc.ded;
+    if (!(antenna_ecc.sec || antenna_ecc.ded)) begin
+      ecc_o.addr = beam_ecc.addr + 20'(OutFifoBeats);
+    end
+  end
 
   // Finished packets in output order
   ebc_fifo_sync #(
@@ -531,9 +593,21 @@ module ebc_packetizer #(
       .level_o   (descriptor_level)
   );
 
-  // Read whole packets, skip void ones
-  assign descriptor_pop = descriptor_valid && (!read_active_q || (read_issue && read_last));
+  // Read whole packets from either region, taking turns, and skip void ones
+  assign pick_any = (descriptor_valid || beam_desc_valid) && (!read_active_q || (read_issue && read_last));
+  assign pick_beam = beam_desc_valid && (!descriptor_valid || !last_beam_q);
+  assign descriptor_pop = pick_any && !pick_beam;
+  assign beam_desc_pop = pick_any && pick_beam;
+  assign pick_void = pick_beam ? beam_desc_void : descriptor[SizeWidth];
+  assign pick_size = pick_beam ? beam_desc_size : descriptor[SizeWidth-1:0];
   assign skip_size = descriptor_pop && descriptor[SizeWidth] ? descriptor[SizeWidth-1:0] : '0;
+  // Widen the freed count, because a void skip can come with the last read
+  // of the packet before it
+  assign beam_free = (SizeWidth + 1)'(beam_desc_pop && beam_desc_void ? beam_desc_size : '0) +
+      (SizeWidth + 1)'(read_issue && read_beam_q);
+
+  // A skip unit's payload is sent as zeros without reading its beats
+  assign read_blank = read_zero_q && !read_first_q;
   assign stage_claimed = (StageLevelWidth + 1)'(stage_level) + (StageLevelWidth + 1)'(tag_valid_q[0]) +
       (StageLevelWidth + 1)'(tag_valid_q[1]);
   assign read_issue = read_active_q && 32'(stage_claimed) < StageDepth;
@@ -546,20 +620,45 @@ module ebc_packetizer #(
       read_left_q <= '0;
       tag_valid_q <= '0;
       tag_last_q <= '0;
+      tag_zero_q <= '0;
+      tag_beam_q <= '0;
+      read_beam_q <= 1'b0;
+      last_beam_q <= 1'b0;
+      read_zero_q <= 1'b0;
+      read_first_q <= 1'b0;
     end else begin
-      read_ptr_q <= read_ptr_q + pointer_t'(read_issue) + pointer_t'(skip_size);
+      read_ptr_q <= read_ptr_q + pointer_t'(read_issue && !read_beam_q) + pointer_t'(skip_size);
       if (read_issue) begin
-        read_left_q <= read_left_q - 1'b1;
+        read_left_q  <= read_left_q - 1'b1;
+        read_first_q <= 1'b0;
         if (read_last) begin
           read_active_q <= 1'b0;
         end
       end
-      if (descriptor_pop && !descriptor[SizeWidth]) begin
+      if (pick_any) begin
+        last_beam_q <= pick_beam;
+      end
+      if (pick_any && !pick_void) begin
         read_active_q <= 1'b1;
-        read_left_q   <= descriptor[SizeWidth-1:0];
+        read_left_q   <= pick_size;
+        read_beam_q   <= pick_beam;
+        read_zero_q   <= pick_beam && beam_desc_zero;
+        read_first_q  <= 1'b1;
       end
       tag_valid_q <= {tag_valid_q[0], read_issue};
       tag_last_q  <= {tag_last_q[0], read_issue && read_last};
+      tag_zero_q  <= {tag_zero_q[0], read_issue && read_blank};
+      tag_beam_q  <= {tag_beam_q[0], read_issue && read_beam_q};
+    end
+  end
+
+  always_comb begin
+    if (tag_zero_q[1]) begin
+      stage_data = '0;
+    end else if (tag_beam_q[1]) begin
+      stage_data = beam_read_data;
+    end else begin
+      stage_data = ram_rd_data;
     end
   end
 
@@ -571,9 +670,9 @@ module ebc_packetizer #(
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .clear_i   (1'b0),
-      .wr_valid_i(ram_rd_valid),
+      .wr_valid_i(tag_valid_q[1]),
       .wr_ready_o(stage_write_ready),
-      .wr_data_i ({tag_last_q[1], ram_rd_data}),
+      .wr_data_i ({tag_last_q[1], stage_data}),
       .rd_valid_o(m_axis_tvalid_o),
       .rd_ready_i(stage_ready),
       .rd_data_o (stage_head),
@@ -584,7 +683,7 @@ module ebc_packetizer #(
   assign m_axis_tlast_o = stage_head[OutWidth];
   assign m_axis_tdata_o = stage_head[OutWidth-1:0];
 
-  assign init_done_o = ram_init_done;
+  assign init_done_o = ram_init_done && beam_init_done;
 
   // Fields this unit does not read
   logic unused_fields;
@@ -595,13 +694,17 @@ module ebc_packetizer #(
                         m_axis_tdata_o, m_axis_tlast_o}, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(tvalid_known_a, m_axis_tvalid_o, clk_i, rst_ni)
   `EBC_ASSERT(occupancy_bound_a, used <= pointer_t'(OutFifoBeats), clk_i, rst_ni)
-  `EBC_ASSERT(read_behind_alloc_a, read_ptr_q != alloc_ptr_q || !read_issue, clk_i, rst_ni)
-  `EBC_ASSERT(tag_matches_ram_a, tag_valid_q[1] == ram_rd_valid, clk_i, rst_ni)
+  `EBC_ASSERT(read_behind_alloc_a, read_ptr_q != alloc_ptr_q || !read_issue || read_beam_q, clk_i,
+              rst_ni)
+  `EBC_ASSERT(tag_matches_ram_a,
+              (tag_valid_q[1] && !tag_zero_q[1] && !tag_beam_q[1]) == ram_rd_valid, clk_i, rst_ni)
+  `EBC_ASSERT(tag_matches_beam_a,
+              (tag_valid_q[1] && !tag_zero_q[1] && tag_beam_q[1]) == beam_read_valid, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(
       descriptor_overflow_a,
       queue_head_q != queue_tail_q && queue_done_q[queue_head_index] && !descriptor_ready, clk_i,
       rst_ni)
-  `EBC_ASSERT_NEVER(stage_overflow_a, ram_rd_valid && !stage_write_ready, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(stage_overflow_a, tag_valid_q[1] && !stage_write_ready, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(write_before_init_a, !ram_init_done && write_valid_q, clk_i, rst_ni)
 
 endmodule

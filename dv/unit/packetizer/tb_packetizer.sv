@@ -84,6 +84,8 @@ module tb_packetizer;
   logic                          init_done;
   ecc_event_t                    ecc;
   logic         [NumStreams-1:0] drop;
+  tail_flit_t   [  NumLinks-1:0] tail;
+  logic         [  NumLinks-1:0] beam_drop;
 
   packet_model                   model;
 
@@ -140,6 +142,7 @@ module tb_packetizer;
       .node_id_i      (node_id),
       .chan_valid_i   (chan_valid),
       .chan_i         (chan),
+      .tail_i         (tail),
       .m_axis_tvalid_o(tvalid),
       .m_axis_tready_i(tready),
       .m_axis_tdata_o (tdata),
@@ -147,7 +150,8 @@ module tb_packetizer;
       .inject_i       (inject),
       .init_done_o    (init_done),
       .ecc_o          (ecc),
-      .drop_o         (drop)
+      .drop_o         (drop),
+      .beam_drop_o    (beam_drop)
   );
 
   // Advance the time base in cycles 0, 2, 4 and 6 of every seven
@@ -260,11 +264,165 @@ module tb_packetizer;
     end
   end
 
+  // Beam packets of the two tail engines, one timestamp per packet
+  packet_t beam_expected [NumLinks][$];
+  int      beam_missing  [NumLinks];
+  int      beam_drops    [NumLinks];
+  int      beam_seen;
+  int      beam_made;
+  longint  beam_stamp;
+
+  // Round half up and saturate a partial sum to width bits
+  function automatic logic [7:0] beam_requant(logic signed [17:0] value, int shift, int width);
+    longint rounded;
+    longint limit;
+    rounded = (longint'(value) + (longint'(1) << (shift - 1))) >>> shift;
+    limit = (longint'(1) << (width - 1)) - 1;
+    if (rounded > limit) rounded = limit;
+    if (rounded < -limit) rounded = -limit;
+    return 8'(rounded);
+  endfunction
+
+  // Send one unit on a tail input and queue the packet it must become
+  task automatic beam_packet(int engine, bit skip, out_fmt_e beam_fmt, int gap_percent,
+                             int rows = ChunkRows);
+    ring_hdr_t    header;
+    packet_t      packet;
+    logic [511:0] flit;
+    int           beats;
+    beats = beam_fmt == FmtC8 ? AntennaBeatsC8 : AntennaBeatsC4;
+    header = ring_hdr_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+    header.kind = skip ? 8'd1 : 8'd0;
+    header.timestamp = count_t'(beam_stamp + 512 * engine);
+    beam_stamp += 1024;
+    if (skip) begin
+      header.contributors = '0;
+      header.flags = header.flags | 8'h80;
+    end
+    packet.header = '0;
+    packet.header.kind = PktBeam;
+    packet.header.format = beam_fmt == FmtC8 ? 4'd0 : 4'd1;
+    packet.header.stream = header.stream;
+    packet.header.beam = header.beam;
+    packet.header.log2n = header.log2n;
+    packet.header.timestamp = header.timestamp;
+    packet.header.epoch = header.beam_epoch;
+    packet.header.node = node_id;
+    packet.header.chunk = header.chunk;
+    packet.header.flags = header.flags;
+    packet.header.contributors = header.contributors;
+    packet.header.payload_beats = 8'(beats);
+    packet.header.reserved[15:0] = header.stream_epoch;
+    for (int beat = 0; beat < beats; beat++) begin
+      packet.payload.push_back('0);
+    end
+    @(posedge clk);
+    tail[engine] <= '{valid: 1'b1, sop: 1'b1, fmt: beam_fmt, data: 512'(header)};
+    if (!skip) begin
+      for (int row = 0; row < rows; row++) begin
+        flit = '0;
+        for (int lane = 0; lane < BeamLanes; lane++) begin
+          cplx18_t value;
+          int      position;
+          value = cplx18_t'({$urandom, $urandom});
+          if ($urandom_range(7, 0) == 0) begin
+            value.re = $urandom_range(1, 0) ? 18'sd131071 : -18'sd131071;
+          end
+          flit[36*lane+:36] = value;
+          position = RowChannels * row + lane;
+          if (beam_fmt == FmtC8) begin
+            packet.payload[position/32][16*(position%32)+:16] = {
+              beam_requant(value.im, BeamOutShift8, 8), beam_requant(value.re, BeamOutShift8, 8)
+            };
+          end else begin
+            packet.payload[position/64][8*(position%64)+:8] = {
+              4'(beam_requant(value.im, BeamOutShift4, 4)),
+              4'(beam_requant(value.re, BeamOutShift4, 4))
+            };
+          end
+        end
+        while ($urandom_range(99, 0) < gap_percent) begin
+          @(posedge clk);
+          tail[engine] <= '{valid: 1'b0, sop: 1'b0, fmt: beam_fmt, data: flit};
+        end
+        @(posedge clk);
+        tail[engine] <= '{valid: 1'b1, sop: 1'b0, fmt: beam_fmt, data: flit};
+      end
+    end
+    beam_expected[engine].push_back(packet);
+    beam_made++;
+  endtask
+
+  task automatic beam_idle(int engine, int cycles);
+    @(posedge clk);
+    tail[engine] <= '0;
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // A stream of units on one engine, a share of them skip units
+  task automatic beam_run(int engine, int packets, int skip_percent, int gap_percent,
+                          int idle_max);
+    for (int packet = 0; packet < packets; packet++) begin
+      beam_packet(engine, $urandom_range(99, 0) < skip_percent,
+                  out_fmt_e'($urandom_range(3, 0) == 0), gap_percent);
+      if (idle_max > 0 && $urandom_range(1, 0) == 0) begin
+        beam_idle(engine, $urandom_range(idle_max, 1));
+      end
+    end
+    beam_idle(engine, 1);
+  endtask
+
+  task automatic check_beam_packet(packet_t packet);
+    int      engine;
+    bit      found;
+    packet_t want;
+    engine = int'(packet.header.timestamp[9]);
+    beam_seen++;
+    found = 1'b0;
+    while (beam_expected[engine].size() > 0 && !found) begin
+      want = beam_expected[engine].pop_front();
+      if (want.header.timestamp == packet.header.timestamp) begin
+        found = 1'b1;
+      end else begin
+        beam_missing[engine]++;
+      end
+    end
+    if (!found) begin
+      $display("  engine %0d: unexpected beam packet at %h", engine, packet.header.timestamp);
+      case_errors++;
+      return;
+    end
+    if (packet.header !== want.header) begin
+      if (case_errors < 5) begin
+        $display("  engine %0d beam header %h, want %h", engine, packet.header, want.header);
+      end
+      case_errors++;
+    end
+    if (packet.payload.size() != want.payload.size()) begin
+      $display("  engine %0d: %0d beam payload beats, want %0d", engine, packet.payload.size(),
+               want.payload.size());
+      case_errors++;
+    end else begin
+      for (int beat = 0; beat < want.payload.size(); beat++) begin
+        if (packet.payload[beat] !== want.payload[beat]) begin
+          if (case_errors < 5) begin
+            $display("  engine %0d beam payload beat %0d differs", engine, beat);
+          end
+          case_errors++;
+        end
+      end
+    end
+  endtask
+
   // Collect packets and match them with the model
   task automatic check_packet(packet_t packet);
     int      stream;
     bit      found;
     packet_t want;
+    if (packet.header.kind == PktBeam) begin
+      check_beam_packet(packet);
+      return;
+    end
     stream = int'(packet.header.stream);
     if (stream >= NumStreams || packet.header.kind != PktAntenna) begin
       $display("  packet with stream %0d kind %0d", stream, packet.header.kind);
@@ -364,6 +522,9 @@ module tb_packetizer;
       for (int s = 0; s < NumStreams; s++) begin
         drops[s] += int'(drop[s]);
       end
+      for (int engine = 0; engine < NumLinks; engine++) begin
+        beam_drops[engine] += int'(beam_drop[engine]);
+      end
       sec_events += int'(ecc.sec);
     end
   end
@@ -380,6 +541,13 @@ module tb_packetizer;
       model.expected[s].delete();
       model.is_open[s] = 1'b0;
     end
+    for (int engine = 0; engine < NumLinks; engine++) begin
+      beam_expected[engine].delete();
+      beam_missing[engine] = 0;
+      beam_drops[engine] = 0;
+    end
+    beam_seen = 0;
+    beam_made = 0;
   endtask
 
   // Feed whole chunks, then drain the output
@@ -414,6 +582,19 @@ module tb_packetizer;
       total_drops += drops[s];
       total_seen += packets_seen[s];
       total_made += model.made[s];
+    end
+    for (int engine = 0; engine < NumLinks; engine++) begin
+      beam_missing[engine] += beam_expected[engine].size();
+      if (beam_missing[engine] != beam_drops[engine]) begin
+        $display("  engine %0d: %0d beam packets missing, %0d drops counted", engine,
+                 beam_missing[engine], beam_drops[engine]);
+        case_errors++;
+      end
+      total_drops += beam_drops[engine];
+    end
+    if (beam_made > 0) begin
+      $display("  %0d beam packets made, %0d received, %0d and %0d dropped", beam_made, beam_seen,
+               beam_drops[0], beam_drops[1]);
     end
     if (in_packet) begin
       $display("  output ends inside a packet");
@@ -603,6 +784,113 @@ module tb_packetizer;
     end_case("reset", 1'b1, ok);
   endtask
 
+  // Both engines deliver back-to-back units while the antenna streams run
+  task automatic case_beam_both();
+    begin_case("beam_both");
+    set_streams(FmtC8, FmtC8, FmtC8, FmtC8, 13, 12, 11, 10);
+    ready_percent = 100;
+    fork
+      run_chunks(6);
+      begin
+        repeat (ChunkPeriodCycles / 2) @(posedge clk);
+        fork
+          beam_run(0, 20, 0, 0, 0);
+          beam_run(1, 20, 0, 0, 0);
+        join
+        repeat (ChunkPeriodCycles) @(posedge clk);
+        fork
+          beam_run(0, 30, 0, 5, 40);
+          beam_run(1, 30, 0, 5, 40);
+        join
+
+        // Skip units spaced by more than their 15 output beats
+        fork
+          for (int packet = 0; packet < 15; packet++) begin
+            beam_packet(0, 1'b1, FmtC8, 0);
+            beam_idle(0, $urandom_range(60, 30));
+          end
+          for (int packet = 0; packet < 15; packet++) begin
+            beam_packet(1, 1'b1, out_fmt_e'(packet % 2), 0);
+            beam_idle(1, $urandom_range(60, 30));
+          end
+        join
+      end
+    join
+    drain();
+    end_case("beam_both", 1'b1, beam_seen == beam_made);
+  endtask
+
+  // TREADY held low while both engines deliver, so the FIFO fills and drops whole packets
+  task automatic case_beam_full();
+    begin_case("beam_full");
+    set_streams(FmtC8, FmtC4, FmtC8, FmtC8, 13, 13, 10, 8);
+    ready_percent = 70;
+    fork
+      run_chunks(10);
+      begin
+        repeat (ChunkPeriodCycles) @(posedge clk);
+        fork
+          beam_run(0, 60, 30, 10, 20);
+          beam_run(1, 60, 30, 10, 20);
+          begin
+            repeat (200) @(posedge clk);
+            ready_hold_low = 1'b1;
+            repeat (3000) @(posedge clk);
+            ready_hold_low = 1'b0;
+          end
+        join
+      end
+    join
+    drain();
+    end_case("beam_full", 1'b0, beam_drops[0] + beam_drops[1] > 0 && beam_seen > 0);
+  endtask
+
+  // Long runs of skip units from both engines, zero payloads
+  task automatic case_beam_skip();
+    begin_case("beam_skip");
+    set_streams(FmtC4, FmtC8, FmtC4, FmtC8, 9, 13, 12, 8);
+    ready_percent = 100;
+    fork
+      run_chunks(4);
+      begin
+        repeat (ChunkPeriodCycles) @(posedge clk);
+        fork
+          beam_run(0, 40, 90, 0, 0);
+          beam_run(1, 40, 90, 0, 3);
+        join
+      end
+    join
+    drain();
+    end_case("beam_skip", 1'b0, beam_seen > 0);
+  endtask
+
+  // A header that arrives before the packet in progress is complete voids
+  // that packet and is itself dropped, the packet after it is whole
+  task automatic case_beam_cut();
+    begin_case("beam_cut");
+    set_streams(FmtC8, FmtC8, FmtC4, FmtC8, 13, 11, 10, 9);
+    ready_percent = 100;
+    fork
+      run_chunks(3);
+      begin
+        repeat (ChunkPeriodCycles) @(posedge clk);
+        fork
+          begin
+            beam_packet(0, 1'b0, FmtC8, 0);
+            beam_packet(0, 1'b0, FmtC8, 0, 12);
+            beam_packet(0, 1'b0, FmtC4, 0);
+            beam_idle(0, 50);
+            beam_packet(0, 1'b0, FmtC8, 0);
+            beam_idle(0, 1);
+          end
+          beam_run(1, 6, 0, 0, 10);
+        join
+      end
+    join
+    drain();
+    end_case("beam_cut", 1'b0, beam_drops[0] == 2 && beam_drops[1] == 0);
+  endtask
+
   initial begin
     errors = 0;
     feeding = 1'b0;
@@ -622,6 +910,8 @@ module tb_packetizer;
     tready = 1'b0;
     chan_valid = '0;
     chan = '0;
+    tail = '0;
+    beam_stamp = 64'h0000_0123_4560_0000;
     inject = '0;
     node_id = 16'hbeef;
     in_packet = 1'b0;
@@ -646,6 +936,10 @@ module tb_packetizer;
     case_single_bit();
     case_reset();
     case_slow_chunk();
+    case_beam_both();
+    case_beam_full();
+    case_beam_skip();
+    case_beam_cut();
 
     if (errors != 0) begin
       $fatal(1, "packetizer: %0d cases failed", errors);

@@ -1,0 +1,224 @@
+// Ring transmit queue
+
+module ebc_ring_tx #(
+    parameter int unsigned Depth = ebc_pkg::TxQueueFlits
+) (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  ebc_pkg::ecc_inject_t inject_i,
+    output logic                 init_done_o,
+    input  ebc_pkg::ring_flit_t  wr_i,
+    output ebc_pkg::ring_flit_t  link_o,
+    output logic                 tx_flit_o,
+    output ebc_pkg::ecc_event_t  ecc_o
+);
+
+  `include "ebc_assert.svh"
+
+  import ebc_pkg::*;
+
+  localparam int unsigned AddrWidth = $clog2(Depth);
+  localparam int unsigned PointerWidth = AddrWidth + 1;
+  localparam int unsigned CrcBits = 32;
+  localparam int unsigned HeaderBits = FlitWidth - CrcBits;
+  localparam int unsigned LengthWidth = $clog2(RingPacketFlits + 1);
+  localparam int unsigned RamLatency = 2;
+  localparam int unsigned MaxQueued = 2 * RingPacketFlits;
+
+  // Skip packets can queue up one per flit behind a packet that is being sent
+  localparam int unsigned PacketQueueDepth = MaxQueued;
+
+  typedef logic [PointerWidth-1:0] pointer_t;
+
+  // Finished packet, its CRC and whether it is a lone header
+  typedef struct packed {
+    logic               skip;
+    logic [CrcBits-1:0] crc;
+  } packet_t;
+
+  logic                                        ram_ready;
+  pointer_t                                    write_ptr_q;
+  pointer_t                                    start_ptr_q;
+  pointer_t                                    read_ptr_q;
+  pointer_t                                    used;
+  logic                                        open_q;
+  logic       [               LengthWidth-1:0] left_q;
+  logic       [                   CrcBits-1:0] crc_q;
+  logic                                        header_skip;
+  logic       [                   CrcBits-1:0] crc_header;
+  logic       [                   CrcBits-1:0] crc_payload;
+  logic                                        write_en;
+  pointer_t                                    write_at;
+  logic                                        packet_push;
+  packet_t                                     packet_in;
+  logic                                        packet_valid;
+  logic                                        packet_pop;
+  logic                                        packet_ready;
+  logic       [$clog2(PacketQueueDepth+1)-1:0] packet_level;
+  packet_t                                     packet_head;
+  logic                                        reading_q;
+  logic                                        first_q;
+  logic       [               LengthWidth-1:0] read_left_q;
+  logic       [                   CrcBits-1:0] read_crc_q;
+  logic                                        read_issue;
+  logic       [                  RamLatency:1] tag_valid_q;
+  logic       [                  RamLatency:1] tag_first_q;
+  logic       [                   CrcBits-1:0] tag_crc_q    [1:RamLatency];
+  logic                                        ram_valid;
+  logic       [                 FlitWidth-1:0] ram_data;
+  ring_flit_t                                  link_q;
+
+  assign used = write_ptr_q - read_ptr_q;
+  assign header_skip = wr_i.data[7:0] == 8'(RingSkip);
+
+  // Advance the CRC over the header's low bits or a whole payload flit
+  assign crc_header = crc32_update(Crc32Init, wr_i.data, HeaderBits);
+  assign crc_payload = crc32_update(crc_q, wr_i.data, FlitWidth);
+
+  // A header that cuts a packet short takes the cut packet's place
+  assign write_en = wr_i.valid && (wr_i.sop || open_q);
+  assign write_at = wr_i.sop && open_q ? start_ptr_q : write_ptr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q <= '0;
+      start_ptr_q <= '0;
+      open_q <= 1'b0;
+      left_q <= '0;
+      crc_q <= '0;
+    end else if (write_en) begin
+      write_ptr_q <= write_at + 1'b1;
+      if (wr_i.sop) begin
+        start_ptr_q <= write_at;
+        open_q <= !header_skip;
+        left_q <= LengthWidth'(RingPayloadFlits);
+        crc_q <= crc_header;
+      end else begin
+        left_q <= left_q - 1'b1;
+        crc_q  <= crc_payload;
+        if (left_q == LengthWidth'(1)) begin
+          open_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign packet_push = write_en && (wr_i.sop ? header_skip : left_q == LengthWidth'(1));
+  assign packet_in   = '{skip: wr_i.sop, crc: ~(wr_i.sop ? crc_header : crc_payload)};
+
+  // Complete packets in the order they were written
+  ebc_fifo_sync #(
+      .Width($bits(packet_t)),
+      .Depth(PacketQueueDepth)
+  ) u_packets (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (1'b0),
+      .wr_valid_i(packet_push),
+      .wr_ready_o(packet_ready),
+      .wr_data_i (packet_in),
+      .rd_valid_o(packet_valid),
+      .rd_ready_i(packet_pop),
+      .rd_data_o (packet_head),
+      .level_o   (packet_level)
+  );
+
+  // Send each complete packet flit after flit
+  assign read_issue = reading_q;
+  assign packet_pop = packet_valid && (!reading_q || read_left_q == LengthWidth'(1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_ptr_q  <= '0;
+      reading_q   <= 1'b0;
+      first_q     <= 1'b0;
+      read_left_q <= '0;
+      read_crc_q  <= '0;
+    end else begin
+      if (read_issue) begin
+        read_ptr_q  <= read_ptr_q + 1'b1;
+        read_left_q <= read_left_q - 1'b1;
+        first_q     <= 1'b0;
+        if (read_left_q == LengthWidth'(1)) begin
+          reading_q <= 1'b0;
+        end
+      end
+      if (packet_pop) begin
+        reading_q   <= 1'b1;
+        first_q     <= 1'b1;
+        read_left_q <= packet_head.skip ? LengthWidth'(1) : LengthWidth'(RingPacketFlits);
+        read_crc_q  <= packet_head.crc;
+      end
+    end
+  end
+
+  ebc_ram_1r1w #(
+      .DataWidth(FlitWidth),
+      .Depth    (Depth),
+      .Group    (RamTxQueue)
+  ) u_ram (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inject_i   (inject_i),
+      .init_done_o(ram_ready),
+      .wr_en_i    (write_en),
+      .wr_addr_i  (write_at[AddrWidth-1:0]),
+      .wr_data_i  (wr_i.data),
+      .rd_en_i    (read_issue),
+      .rd_addr_i  (read_ptr_q[AddrWidth-1:0]),
+      .rd_valid_o (ram_valid),
+      .rd_data_o  (ram_data),
+      .err_o      (ecc_o)
+  );
+
+  // Follow each read to the RAM output
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_valid_q <= '0;
+      tag_first_q <= '0;
+      for (int unsigned stage = 1; stage <= RamLatency; stage++) begin
+        tag_crc_q[stage] <= '0;
+      end
+    end else begin
+      tag_valid_q  <= {tag_valid_q[RamLatency-1:1], read_issue};
+      tag_first_q  <= {tag_first_q[RamLatency-1:1], read_issue && first_q};
+      tag_crc_q[1] <= read_crc_q;
+      for (int unsigned stage = 2; stage <= RamLatency; stage++) begin
+        tag_crc_q[stage] <= tag_crc_q[stage-1];
+      end
+    end
+  end
+
+  // Put the CRC into the header on its way out
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_q <= '0;
+    end else begin
+      link_q.valid <= ram_valid;
+      link_q.sop   <= ram_valid && tag_first_q[RamLatency];
+      if (!ram_valid) begin
+        link_q.data <= '0;
+      end else if (tag_first_q[RamLatency]) begin
+        link_q.data <= {tag_crc_q[RamLatency], ram_data[HeaderBits-1:0]};
+      end else begin
+        link_q.data <= ram_data;
+      end
+    end
+  end
+
+  assign link_o = link_q;
+  assign tx_flit_o = link_q.valid;
+  assign init_done_o = ram_ready;
+
+  logic unused_packets;
+  assign unused_packets = ^{packet_ready, packet_level};
+
+  `EBC_ASSERT_INIT(depth_pow2_a, (1 << AddrWidth) == Depth && Depth >= MaxQueued)
+  `EBC_ASSERT(queue_bound_a, 32'(used) <= MaxQueued, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(write_before_init_a, wr_i.valid && !ram_ready, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(payload_without_header_a, wr_i.valid && !wr_i.sop && !open_q, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(cut_packet_a, wr_i.valid && wr_i.sop && open_q, clk_i, rst_ni)
+  `EBC_ASSERT(read_in_step_a, tag_valid_q[RamLatency] == ram_valid, clk_i, rst_ni)
+  `EBC_ASSERT_KNOWN(link_valid_known_a, link_o.valid, clk_i, rst_ni)
+
+endmodule
