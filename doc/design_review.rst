@@ -66,14 +66,20 @@ Plan review
      - serious
      - A segment has a load bit. A released bank is made a copy of the active
        bank.
-     - ``test-model_eval`` (``model_eval_switch_continuity``: a switch without the load bit keeps the model
-       continuous). The bank copy is open until the commit engine exists.
+     - ``test-model_eval`` (``model_eval_switch_continuity``,
+       ``model_eval_gain_only_arm``: a gain-only arm mid-segment keeps the
+       model continuous, a load arm restarts it) and ``test-commit``
+       (``commit_default.landings``: the released bank is a copy, and the
+       model evaluator stays continuous across a gain-only arm)
    * - 8
      - A beam arm pending at a multiple of 256 lands mid-frame after a later
        arm lengthens one of its streams.
      - serious
      - Beam arms land on multiples of 8,192 and every arm on a multiple of 512.
-     - Open. Needs the commit engine.
+     - ``test-commit`` (``commit_default.beam_length``: a stream at 256
+       points, a beam arm off 8,192 refused, a beam arm on 8,192 and a later
+       length arm to 8,192 points of a member stream, and
+       ``commit_default.reasons``)
    * - 9
      - At N = 256 a ring link is loaded to 75.9 %, and six beams in one
        direction overload it.
@@ -142,13 +148,15 @@ Second review
        gain-only arm restarts an old delay segment.
      - serious
      - The copy clears the load bit.
-     - Open. The rule is in the specification. The test needs the commit
-       engine.
+     - ``test-commit`` (``commit_default.landings``: an arm with the load bit,
+       then a gain-only arm whose bank is the copy, with the model
+       evaluator's delay checked continuous)
    * - S4
      - A shadow bank can still be written after its arm was checked, so a
        length the check never saw lands mid-frame.
      - serious
      - The shadow banks of every named target are locked from the arm check
        until the landing has drained and the copy is done.
-     - Open. The rule is in the specification. The test needs the commit
-       engine.
+     - ``test-commit`` (``commit_default.lock``: writes refused while pending,
+       draining and in the copy cycle, accepted after it, and
+       ``commit_default.same_cycle``: a write committed during the check)

@@ -8,6 +8,7 @@ Eburonia-BC
    interface
    ingest
    model_eval
+   commit
    resampler
    rotator
    pfb

@@ -225,7 +225,8 @@ out as follows, bit 0 first.
      - Sample count of the chunk's first sample, a multiple of 512
    * - 111:96
      - epoch
-     - Epoch of the stream's settings for the chunk
+     - Epoch of the stream's settings for the chunk, the beam epoch in a beam
+       chunk
    * - 127:112
      - node
      - Node identifier register
@@ -234,7 +235,9 @@ out as follows, bit 0 first.
      - Chunk index within the frame, 0 at N = 256
    * - 143:136
      - flags
-     - bit 0 refill, 1 fill, 2 delay, 3 overflow, 4 RAM error
+     - bit 0 refill, 1 fill, 2 delay, 3 overflow, 4 RAM error. A beam chunk
+       carries the ring flags, which add bit 5 (a member's local contribution
+       was missing), 6 (a sum saturated) and 7 (skip unit).
    * - 151:144
      - contributors
      - Contributing antennas of a beam chunk, else 0
@@ -244,19 +247,23 @@ out as follows, bit 0 first.
    * - 191:160
      - frames
      - Frames accumulated in a spectrometer dump, else 0
-   * - 511:192
+   * - 207:192
+     - stream epoch
+     - Epoch of the stream's settings in a beam chunk, else 0
+   * - 511:208
      - reserved
      - Zero
 
-An antenna chunk has 14 payload beats in 8+8 and 7 in 4+4. The payload layout
-is given in the architecture document.
+An antenna chunk or a beam chunk has 14 payload beats in 8+8 and 7 in 4+4. The
+payload layout is given in the architecture document. A beam chunk of a skip
+unit has a zero payload.
 
 Ring links
 ----------
 
-The ring transport is not built yet, so every ring output is held at zero and
-every ring input is ignored. The link format below is fixed so that the
-testbench and the package agree on it.
+The default and reduced builds send and receive ring packets as the ring
+document describes. The correlator build holds every ring output at zero and
+ignores every ring input.
 
 A link carries one 512-bit flit per core cycle with a valid bit and a
 start-of-packet bit, and has no backpressure. A packet is one header flit and
@@ -360,9 +367,24 @@ Transfers
 Every transfer has one wait state. PREADY is low in the first access cycle and
 high in the second, so a register transfer takes three cycles including the
 setup phase. You can start the next setup phase in the cycle after PREADY is
-high, and no idle cycle is needed between transfers. A TBL_DATA transfer keeps
-PREADY low until the table answers. PPROT is ignored, and PSTRB is ignored on
-reads.
+high, and no idle cycle is needed between transfers. PPROT is ignored, and
+PSTRB is ignored on reads. A few transfers wait longer, as the table below
+gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transfer
+     - PREADY is held low until
+   * - TBL_DATA write
+     - the write buffer has room (it holds 4 writes)
+   * - TBL_DATA read
+     - every earlier table write has been answered, and then the table answers
+       the read
+   * - ARM_CMD write
+     - no check is running and the write buffer is empty
+   * - ARM_RESULT read, RELOCK write
+     - no check is running
 
 The access types behave as follows:
 
@@ -384,16 +406,20 @@ setup phase in the first cycle after ``rst_core_ni`` rises completes with
 PREADY high in the fifth cycle at the latest. Registers do not wait for the
 RAMs to clear.
 
-TBL_DATA transfers and writes to a stream's CTRL register are different. They
-hold PREADY low until every RAM has finished its clear after reset
-(LOCK.ram_ready). A write with a strobe low and an address that is not mapped
-are answered at once. Every other check is made when the wait ends.
+TBL_DATA transfers and ARM_CMD writes are different. They hold PREADY low
+until every RAM has finished its clear after reset (LOCK.ram_ready). A write
+with a strobe low and an address that is not mapped are answered at once.
+Every other check is made when the wait ends.
+
+A core reset clears every arm, pending or draining, and every bank returns to
+its reset value with bank 0 active. Nothing of an arm survives it.
 
 Error responses
 ~~~~~~~~~~~~~~~
 
 A transfer that returns PSLVERR changes nothing, except the TBL_DATA read with
-a double-bit error noted in the table.
+a double-bit error noted in the table. An arm that is refused does not return
+PSLVERR. Its reason is given in ARM_RESULT.
 
 .. list-table::
    :header-rows: 1
@@ -401,100 +427,226 @@ a double-bit error noted in the table.
    * - Case
      - Transfer
    * - Address not in the register map, or not word aligned. This includes the
-       stream windows of streams at or above NumStreams and the beam windows
-       when BeamEnable is clear.
+       stream windows of streams at or above NumStreams, and the beam windows
+       and the ring counters when BeamEnable is clear.
      - read or write
    * - Any PSTRB bit low
      - write
-   * - INGEST_CFG.playout above 48
+   * - INGEST_CFG.playout below 2 or above 48
      - write
-   * - RELOCK.relock set while any stream is enabled, running or has a change
-       pending
+   * - RELOCK.relock set while it is refused (see Relock)
      - write
-   * - CTRL.log2n other than MaxLog2N, in either bank
+   * - ARM_CMD with both arm and cancel set
      - write
-   * - A register of the active bank of a stream that is enabled, running or
-       has a change pending, unless the write is a stop
+   * - Any register of the active bank of a stream or beam
      - write
-   * - A start or a stop while the time base is not locked
+   * - A register of the shadow bank of a target that is locked (see Locks)
      - write
-   * - TBL_DATA with TBL_SEL.table other than 0 (gain) or 2 (prototype).
-       Tables 1 and 3 are not built in this release.
+   * - CTRL.log2n below 8 or above MaxLog2N
+     - write
+   * - Beam DEADLINE above ``min(15,000, 16 SkewRows - 1,384)``
+     - write
+   * - TBL_DATA with TBL_SEL.table 3 (beam). It is not built in this release.
      - read or write
    * - TBL_DATA with TBL_INDEX at or above the table size (7 Nmax / 8 gain
-       entries per bank, 8 Nmax prototype entries)
+       entries per bank, 24,576 resampler coefficients, 8 Nmax prototype
+       entries)
      - read or write
    * - TBL_DATA with an empty stream mask, or a mask bit at or above NumStreams
      - read or write
-   * - TBL_DATA to the prototype of a selected stream that is enabled, running
-       or has a change pending
+   * - TBL_DATA to the resampler coefficients or the prototype of a selected
+       stream that is running or has an arm in check, pending or draining
      - write
-   * - TBL_DATA to the gain bank that is active for a selected stream that is
-       enabled, running or has a change pending
+   * - TBL_DATA to a locked gain bank of a selected stream (see Locks)
      - write
+   * - TBL_DATA read that no unit answers within 64 cycles. PRDATA is 0 and
+       TBL_INDEX does not step.
+     - read
    * - TBL_DATA read that hits a double-bit error. PRDATA still carries the
        word and TBL_INDEX still steps.
      - read
 
+Banks and arms
+~~~~~~~~~~~~~~
+
+Every run-time setting belongs to a target, which is one of the streams or one
+of the ten beams. A target has two banks of registers. One is active and is
+used by the datapath, the other is the shadow that you write. ACTIVE_BANKS and
+STREAM_STATUS.active_bank tell you which is which. Bank 0 is active after
+reset. The active bank can never be written, and a write to it returns
+PSLVERR. Both banks can always be read.
+
+A change takes effect through an arm. You write the new settings into the
+shadow banks of the targets, give every target of one arm the same epoch,
+write the targets to ARM_TARGETS and the landing count C to ARM_COUNT_LO and
+ARM_COUNT_HI, and write 1 to ARM_CMD.arm. The commit engine checks the arm
+and writes the result to ARM_RESULT. A read of ARM_RESULT waits for a running
+check, so the read that follows the ARM_CMD write returns this arm's result.
+
+If the arm is accepted, every unit uses the shadow bank for data with counts
+at or above C and the active bank for data below C. The arm is pending while
+T is below C and draining from the cycle in which T reaches C. When T reaches
+C + 8 Nmax (65,536 in the default build) the landing has left every unit,
+including the ring's deadline, and the arm is released. The shadow bank
+becomes the active bank, and the old active bank is overwritten with a copy of
+the new active bank in which CTRL.model_load is clear. The copy takes one
+cycle. The release sets STATUS.arm_landed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - First cycle in which it shows
+   * - ARM_PENDING clears and ARM_DRAINING sets
+     - k + 4, where k is the first cycle in which T >= C
+   * - Release: ARM_DRAINING clears, ACTIVE_BANKS flips, the released bank
+       holds the copy, STATUS.arm_landed is set
+     - k + 4, where k is the first cycle in which T >= C + 8 Nmax
+
+The copy is written at the end of cycle k + 3 of the release, and the target
+is still locked in that cycle.
+
+Because the copy keeps every setting, you only write what changes before the
+next arm, and a later arm never reverts a setting. Only a segment that you
+write with CTRL.model_load set restarts the delay and phase model, so an arm
+that changes only a gain, a length or an epoch leaves the model continuous.
+The gain tables are not copied. A stream bank selects its gain table bank with
+CTRL.gain_bank, and the copy keeps that bit, so both register banks use the
+same gain table bank after a release. To change gains, write the other gain
+table bank and arm a shadow bank whose gain_bank selects it.
+
+The ARM_CMD transfer is committed in the cycle before its PREADY rises, and
+T in the rules below is the time base in that cycle. The check decides four
+cycles later. From the fifth cycle after the commit, ARM_RESULT holds the
+result and an accepted arm shows in ARM_PENDING and in the settings that the
+units see. The arm is refused when any of these holds, and ARM_RESULT.reason
+gives the lowest code that applies:
+
+#. The time base is not locked.
+#. ARM_TARGETS is empty, or names a stream at or above NumStreams, or a beam
+   when BeamEnable is clear.
+#. C is at or before T + 1,024 (the guard).
+#. A named target already has an arm pending or draining.
+#. C equals the count of another pending arm.
+#. A beam is named and C is not a multiple of 8,192.
+#. C is not a multiple of 512 and of the frame length of every named stream,
+   both at the length of its active bank and at the length of its shadow bank.
+
+A beam spans every stream, and only a multiple of 8,192 is a frame boundary at
+every length. So a later arm that changes a stream's length can never move a
+pending beam arm off a frame boundary. A refused arm changes nothing, sets
+STATUS.arm_reject and its reason code, and its targets are unlocked again when
+the check ends.
+
+A cancel removes a pending arm. You write the arm's count to ARM_COUNT and 1
+to ARM_CMD.cancel. ARM_TARGETS is not used. The cancel is refused with reason
+``NO_ARM`` when no arm is pending or draining at that count, and with reason
+``TOO_LATE`` when C is at or before T + 256, because the landing may already
+have reached a unit. A cancel that is accepted returns every target of that
+arm to idle, and the shadow banks keep what you wrote. A refused cancel sets
+STATUS.arm_reject. ARM_RESULT.cancel is set for the result of a cancel.
+
+Locks
+~~~~~
+
+A target is locked from the cycle after its ARM_CMD transfer is committed
+until the check refuses the arm, the arm is cancelled, or the release has
+made its copy. While a stream is locked, these writes return PSLVERR:
+
+* any register of its shadow bank,
+* the gain table bank selected by its shadow bank's gain_bank,
+* its resampler coefficients and prototype.
+
+While a beam is locked, every register of its shadow bank returns PSLVERR.
+Without the lock, a write made after the check could land a length that the
+check never saw, or reach two units that meet count C thousands of samples
+apart with different values. A gain table write to the bank selected by the
+active bank returns PSLVERR while the stream is running or locked.
+
 Stream start and stop
 ~~~~~~~~~~~~~~~~~~~~~
 
-Bank 0 of every stream is active, and the commit engine that switches banks
-is not built yet. Until it is, you write the active bank of a stopped stream
-and then start the stream with a CTRL write that sets enable. A start is
-accepted only when the stream is stopped with nothing pending and the time
-base is locked. The stream then starts at count S, the first multiple of
-8,192 that is at or above T + 1,024. T is the time base in the cycle before
-PREADY rises.
+A stream starts and stops by an arm that changes CTRL.enable. The enable bit
+switches at C like every other setting. To start stream s after reset:
 
-A stop is a CTRL write to the active bank that clears enable and leaves every
-other CTRL field unchanged. It is accepted only when the stream is running
-with nothing pending and the time base is locked. It stops the stream at S,
-computed the same way.
+#. Load the gain table bank that you select in CTRL.gain_bank, the resampler
+   coefficients and the prototype while the stream is stopped.
+#. Write the shadow bank, which is bank 1 after reset: EPOCH, FFT_SCALE, the
+   delay and phase differences, and CTRL with enable, log2n and model_load
+   set.
+#. Write ARM_TARGETS with bit s, ARM_COUNT with a count C that is a multiple
+   of 8,192 and later than T + 1,024, and 1 to ARM_CMD.arm. The stream is
+   stopped, but the rule of both lengths still applies, and bank 0 holds
+   log2n = MaxLog2N after reset.
+#. Read ARM_RESULT and check that the reason is 0.
 
-Count S is the first count that every unit processes with the new enable.
-The change stays pending until it has left every unit, which is when T reaches
-S + 8 Nmax (65,536 in the default build). STREAM_STATUS stops showing it as pending two cycles after the
-first cycle in which T is at or above S + 8 Nmax (65,536 in the default build).
+The stream starts at C. After the release (STATUS.arm_landed, or
+STREAM_STATUS.arm_draining clear) the shadow bank is a copy of the running
+settings with model_load clear. To stop the stream, write CTRL of the shadow
+bank with enable clear and arm it. Streams named in one arm start or stop
+together at C.
 
-While a stream is enabled, running or pending, every other write to its active
-bank returns PSLVERR. Writes to the other bank are always accepted, and in this
-release they are only stored. Run-time FFT lengths come with the commit
-engine, so CTRL.log2n must be MaxLog2N for now. FFT_SCALE resets to 0x1FFF,
-which halves the output of every stage.
-
-Beam banks are stored in the same way, with bank 0 active. No unit uses them
-yet, and writes to either bank are always accepted.
-
-STREAM_STATUS shows the state of the switch:
+STREAM_STATUS shows the state of the switch. Bit 3 is the active bank, which
+changes at every release, so mask it when you compare.
 
 .. list-table::
    :header-rows: 1
 
    * - State
-     - STREAM_STATUS
-   * - Stopped
+     - STREAM_STATUS bits 2:0
+     - Bits 5:4
+   * - Stopped, no arm
      - 0x0
-   * - Start pending
+     - 0
+   * - Start pending or draining
      - 0x2
-   * - Running
+     - 1 while pending, 2 while draining
+   * - Running, no arm
      - 0x1
-   * - Stop pending
+     - 0
+   * - Stop pending or draining
      - 0x5
+     - 1 while pending, 2 while draining
+   * - Running or stopped with another arm
+     - 0x1 or 0x0
+     - 1 while pending, 2 while draining
 
-A relock moves T. It is refused while any stream is enabled, running or
-pending, and an accepted write of 1 to RELOCK gives a one-cycle relock pulse to
-the ingest.
+A stream is running while its active bank has enable set. A start or stop
+shows as pending from the check until the release.
+
+Relock
+~~~~~~
+
+A relock moves T. A write of 1 to RELOCK.relock is refused with PSLVERR while
+any of these holds:
+
+* a stream is running,
+* an arm would change a stream's enable,
+* an arm has C at or before T + 256, where T is the time base four cycles
+  before the RELOCK write is committed. This covers every draining arm.
+
+An accepted relock gives a one-cycle relock pulse to the ingest and cancels
+every pending arm (a beam arm, or a stream arm that keeps the stream
+stopped). The arms are gone from the second cycle after the RELOCK write is
+committed. When the relock cancels at least one arm, ARM_RESULT reads reason
+``RELOCK`` with cancel set, and STATUS.arm_reject is set.
 
 Table window
 ~~~~~~~~~~~~
 
-You reach the gain and prototype tables through TBL_SEL, TBL_INDEX and
-TBL_DATA. Each TBL_DATA access becomes one table transfer per selected stream.
-A write goes to every stream in the mask, one stream after the other from the
-lowest. A read uses the lowest stream in the mask. TBL_INDEX steps by one
-after every TBL_DATA access that reached the tables, and wraps at 16 bits. It
-does not step after an access that was refused.
+You reach the tables through TBL_SEL, TBL_INDEX and TBL_DATA. Each TBL_DATA
+access becomes one table transfer per selected stream. A write goes to every
+stream in the mask, one stream after the other from the lowest. A read uses
+the lowest stream in the mask. TBL_INDEX steps by one after every TBL_DATA
+access that is accepted, and wraps at 16 bits. It does not step after an
+access that was refused.
+
+Table writes are posted. An accepted TBL_DATA write enters a buffer of four
+writes and completes at once, so a table loads at about one APB transfer per
+word. The buffer sends its writes in order. A table read waits until the
+buffer is empty, so it always returns what was written before it. A table
+transfer that no unit answers within 64 cycles is ended. A posted write that
+ends this way is dropped and sets STATUS.table_timeout.
 
 .. list-table::
    :header-rows: 1
@@ -502,21 +654,31 @@ does not step after an access that was refused.
    * - Table
      - TBL_INDEX
      - TBL_DATA
+     - Written
    * - 0, gain
      - kept channel c, in the bank TBL_SEL.bank
      - imaginary part in bits 31:16, real part in bits 15:0
+     - outside its locks
+   * - 1, resampler coefficients
+     - 24 p + i for tap i of phase p (1,024 phases of 24 taps)
+     - bits 15:0, signed, sign-extended on reads
+     - only while every selected stream is stopped with no arm
    * - 2, prototype
      - k Nmax + j for coefficient P[k][j]
      - bits 17:0, sign-extended on reads
+     - only while every selected stream is stopped with no arm
+
+Every table can be read at any time.
 
 Status, interrupt and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 STATUS bits are sticky. ``irq_o`` is a register that is high while any STATUS
 bit with its IRQ_MASK bit set is 1. It follows STATUS by one cycle. Every
-counter saturates at 0xFFFFFFFF and adds at most one per cycle. The STATUS
-bits of several streams or RAM groups share one bit, so events that arrive
-together set it once.
+counter is 32 bits wide, saturates at 0xFFFFFFFF and adds at most one per
+cycle. The STATUS bits of several streams or RAM groups share one bit, so
+events that arrive together set it once. The link counters TX_FLITS and
+CYCLES give the load of a link, and a write to either clears both.
 
 Where a register write and a hardware event meet in one cycle, the outcome is
 fixed:
@@ -530,6 +692,8 @@ fixed:
      - The bit stays set
    * - Write to a counter and its event
      - The counter reads 1
+   * - Write to TX_FLITS or CYCLES and a flit
+     - TX_FLITS reads 1, CYCLES reads 1
    * - Write to ECC_CAPTURE and a double-bit error
      - The new error is captured
    * - Double-bit errors in several RAM groups
@@ -542,8 +706,8 @@ fixed:
 Shared tables and banks
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Software and the datapath meet on the tables and the settings banks. The
-outcome is fixed in every case:
+Software and the datapath meet on the tables and the settings banks, and
+arms meet each other. The outcome is fixed in every case:
 
 .. list-table::
    :header-rows: 1
@@ -551,28 +715,28 @@ outcome is fixed in every case:
    * - Requests that meet
      - Outcome
    * - A TBL_DATA access and the datapath on one RAM
-     - The datapath has priority. The access waits for a free RAM cycle, which
-       comes within a few cycles, and PREADY stays low meanwhile.
-   * - A write to the prototype of a stream that is enabled, running or has a
-       change pending
-     - PSLVERR, nothing is written
-   * - A write to the gain bank that is active for a stream that is enabled,
-       running or pending
-     - PSLVERR, nothing is written. The other gain bank can be written.
-   * - A write to a register of the active bank of such a stream
-     - PSLVERR, except the CTRL write that only clears the enable bit (a stop)
-   * - A write to the shadow bank
-     - Accepted. It takes effect when the commit engine lands it.
-   * - A start or stop while another change of the same stream is pending
-     - PSLVERR. Changes of different streams are independent.
-   * - Starts of several streams written before the same start count
-     - The streams start together at that count
-   * - A relock while any stream is enabled, running or pending
-     - PSLVERR, no relock
+     - The datapath has priority. The table transfer waits for a free RAM
+       cycle, which comes within a few cycles.
+   * - A bank write committed in the four cycles after an ARM_CMD that names
+       the target, or in cycle k + 3 of the release
+     - PSLVERR, because the target is locked in all of these cycles, also
+       when the check then refuses the arm. A write to another target's
+       shadow bank in those cycles is accepted.
+   * - A posted gain table write and an arm that locks its bank
+     - The ARM_CMD write waits until the buffer is empty, so the table write
+       lands before the check starts.
+   * - Two arms at one count
+     - The second is refused with ``DUPLICATE``
+   * - Two arms that name one target
+     - The second is refused with ``BUSY`` until the first is released
+   * - A stream length arm and a pending beam arm
+     - Independent. The beam arm stays on a multiple of 8,192, which is a
+       frame boundary at every length.
+   * - A cancel and its own landing
+     - Refused with ``TOO_LATE`` once C is at or before T + 256
+   * - A relock and pending arms
+     - The pending arms are cancelled, see Relock
+   * - A core reset and pending or draining arms
+     - Every arm is gone and bank 0 is active
    * - A broadcast table write
      - Goes to the selected streams one after another, lowest first
-
-The commit engine, the background scrubber and the arms are not built yet. Their
-rules (two arms at one count, an arm racing its own landing, a scrubber write
-after a software write) are given in the architecture document under "Arms and
-landings" and will be added here with those units.

@@ -136,7 +136,7 @@ operation that never happens, because the engine finishes within 35 cycles.
 After a jump of the time base (lock or relock) the records in flight are
 dropped, and up to two records can carry a ``start`` that does not match the
 count. Relock is allowed only while every stream is stopped, so these records
-are zero. No test drives a jump of the time base yet.
+are zero. The ``relock_jump`` case drives such a jump.
 
 The engine asserts that it never writes the shown register outside a flip, and
 that a pending switch count is a multiple of 64.
@@ -144,7 +144,7 @@ that a pending switch count is a multiple of 64.
 Verification
 ------------
 
-``make test-model_eval`` builds the testbench for four streams and drives it
+``make test-model-eval`` (also ``test-model_eval``) builds the testbench for four streams and drives it
 with a real-time time base, four slots in seven cycles. A Python model computes
 every expected record in closed form, from the binomial sums
 ``D0 C(k,0) + D1 C(k,1) + D2 C(k,2) + D3 C(k,3)`` in exact integers, and not
@@ -171,6 +171,15 @@ never changes inside its window.
      - 1,600, 0 mismatches
    * - ``all_streams``
      - Load, continue, stop and start of the four streams at one count
+     - 1,600, 0 mismatches
+   * - ``gain_only_arm``
+     - An arm mid-segment whose bank is the released copy with only a setting
+       outside the model changed, then a load arm with a new segment
+     - 1,600, 0 mismatches
+   * - ``relock_jump``
+     - A stream runs and stops, the time base jumps forward by 1,000,037
+       samples, and two streams start after the jump. The two records after
+       the jump may keep an old ``start`` and must be zero.
      - 1,600, 0 mismatches
    * - ``long_1s``
      - One second of a geometric delay and fringe phase

@@ -12,6 +12,25 @@ DOC = ROOT / "doc" / "registers.inc.rst"
 ID_VALUE = 0xEBC00100
 NUM_BEAMS = 10
 NUM_RAM_GROUPS = 11
+NUM_LINKS = 2
+ARM_GUARD = 1024
+CANCEL_MARGIN = 256
+TABLE_TIMEOUT = 64
+
+ARM_REASONS = [
+    ("OK", "Accepted"),
+    ("UNLOCKED", "The time base is not locked"),
+    ("TARGETS", "The mask is empty, or names a stream at or above NumStreams, or a beam when BeamEnable is clear"),
+    ("PAST", "C is at or before T + 1,024"),
+    ("BUSY", "A named target already has an arm pending or draining"),
+    ("DUPLICATE", "C equals the count of another pending arm"),
+    ("BEAM_ALIGN", "A beam is named and C is not a multiple of 8,192"),
+    ("STREAM_ALIGN", "C is not a multiple of 512 and a frame boundary of every named stream at its active and "
+                     "its shadow length"),
+    ("NO_ARM", "Cancel: no arm is pending or draining at count C"),
+    ("TOO_LATE", "Cancel: C is at or before T + 256, so the arm lands"),
+    ("RELOCK", "A relock cancelled the pending arms"),
+]
 DEFAULT_BUILD = {"streams": 4, "max_log2n": 13, "beams": 1, "spectrometer": 1}
 
 RAM_GROUPS = [
@@ -65,21 +84,22 @@ class Reg:
 
 
 class Block:
-    def __init__(self, name, prefix, base, indices, regs, text):
+    def __init__(self, name, prefix, base, indices, regs, text, directed=False):
         self.name = name
         self.prefix = prefix
         self.base = base
         self.indices = indices
         self.regs = regs
         self.text = text
+        self.directed = directed
 
 
 def one(name, reset, text):
     return [Field(name, 31, 0, reset, text)]
 
 
-def counter(name, offset, text, index=None):
-    return Reg(name, offset, "RC", text, one("count", 0, "Saturating event count"), index)
+def counter(name, offset, text, index=None, directed=False):
+    return Reg(name, offset, "RC", text, one("count", 0, "Saturating event count"), index, directed)
 
 
 def diff_regs(name, base, text):
@@ -100,7 +120,23 @@ STATUS_FIELDS = [
     Field("delay_clamp", 6, 6, 0, "A stream's delay was clamped"),
     Field("delay_jump", 7, 7, 0, "A stream's delay jumped"),
     Field("ingest_overflow", 8, 8, 0, "The ingest FIFO was full with TVALID high"),
+    Field("arm_reject", 9, 9, 0, "An arm or a cancel was refused, or a relock cancelled arms"),
+    Field("arm_landed", 10, 10, 0, "An arm was released after its landing"),
+    Field("table_timeout", 11, 11, 0, "A posted table write got no answer and was dropped"),
 ]
+
+TARGET_FIELDS = [
+    Field("streams", 3, 0, 0, "Bit s names stream s"),
+    Field("beams", 25, 16, 0, "Bit 16 + n names beam n"),
+]
+
+
+def targets(what):
+    return [
+        Field("streams", 3, 0, 0, f"Streams {what}, bit s for stream s"),
+        Field("beams", 25, 16, 0, f"Beams {what}, bit 16 + n for beam n"),
+    ]
+
 
 MASK_FIELDS = [Field(f.name, f.msb, f.lsb, 0, "Enables the interrupt of STATUS." + f.name)
                for f in STATUS_FIELDS]
@@ -116,7 +152,7 @@ GLOBAL = Block("Node registers", "", 0x0000, [], [
         Field("spectrometer", 9, 9, lambda b: b["spectrometer"], "SpectrometerEnable"),
     ]),
     Reg("INGEST_CFG", 0x00C, "RW", "Ingest settings", [
-        Field("playout", 5, 0, 32, "Playout delay in samples, at most 48"),
+        Field("playout", 5, 0, 32, "Playout delay in samples, 2 to 48"),
         Field("lol_limit", 31, 16, 256, "Loss-of-lock run limit"),
     ], directed=True),
     Reg("RELOCK", 0x010, "WO", "Relock the time base",
@@ -143,7 +179,26 @@ GLOBAL = Block("Node registers", "", 0x0000, [], [
         Field("group", 23, 20, 0, "RAM group"),
         Field("valid", 31, 31, 0, "A double-bit error was captured"),
     ], directed=True),
-], "Identification, ingest settings, status, interrupt, time base readout and error injection.")
+    Reg("RING_CFG", 0x030, "RW", "Ring settings",
+        [Field("hop_limit", 7, 0, 15, "Packets with this many hops or more are dropped")]),
+    Reg("ARM_TARGETS", 0x040, "RW", "Targets of the next arm or cancel", TARGET_FIELDS),
+    Reg("ARM_COUNT_LO", 0x044, "RW", "Landing count C bits 31:0", one("count_lo", 0, "C bits 31:0")),
+    Reg("ARM_COUNT_HI", 0x048, "RW", "Landing count C bits 63:32", one("count_hi", 0, "C bits 63:32")),
+    Reg("ARM_CMD", 0x04C, "WO", "Arm or cancel command", [
+        Field("arm", 0, 0, 0, "Writing 1 arms ARM_TARGETS at ARM_COUNT"),
+        Field("cancel", 1, 1, 0, "Writing 1 cancels the arm at ARM_COUNT"),
+    ], directed=True),
+    Reg("ARM_RESULT", 0x050, "RO", "Result of the last command, waits for a running check", [
+        Field("reason", 3, 0, 0, "0 accepted, else the reason code"),
+        Field("cancel", 4, 4, 0, "The result belongs to a cancel or a relock"),
+    ], directed=True),
+    Reg("ARM_PENDING", 0x054, "RO", "Targets with an arm before its count", targets("with an arm pending"), directed=True),
+    Reg("ARM_DRAINING", 0x058, "RO", "Targets with an arm past its count and not yet released",
+        targets("with an arm draining"), directed=True),
+    Reg("ACTIVE_BANKS", 0x05C, "RO", "Active bank of every target", targets("whose bank 1 is active"),
+        directed=True),
+], "Identification, ingest settings, status, interrupt, time base readout, error injection, ring settings "
+   "and arms.")
 
 NODE_COUNTERS = Block("Node counters", "CNT_", 0x0100, [], [
     counter("FILLED", 0x00, "Slots filled with flagged zeros"),
@@ -161,6 +216,26 @@ STREAM_COUNTERS = Block("Stream counters", "CNT_", 0x0140, [("s", "streams", 0x2
     counter("OUT_DROP", 0x10, "Output packets dropped"),
 ], "Counters of stream s.")
 
+STREAM_RING_COUNTERS = Block("Stream ring counters", "CNT_", 0x0154, [("s", "ring_streams", 0x20)], [
+    counter("BLANK", 0x00, "Beam rows blanked"),
+    counter("TAG_MISS", 0x04, "Skew-buffer reads with a tag miss"),
+    counter("BEAM_SAT", 0x08, "Beam rows with a saturated sum"),
+], "Ring counters of stream s. Present when BeamEnable is set.")
+
+LINK_COUNTERS = Block("Link counters", "CNT_LINK_", 0x0400, [("l", "links", 0x40)], [
+    counter("DROP_CRC", 0x00, "Packets dropped, CRC"),
+    counter("DROP_LATE", 0x04, "Packets dropped, late"),
+    counter("DROP_EARLY", 0x08, "Packets dropped, early"),
+    counter("DROP_MISMATCH", 0x0C, "Packets dropped, mismatch"),
+    counter("DROP_HOPS", 0x10, "Packets dropped, hop limit"),
+    counter("DROP_RX_FULL", 0x14, "Packets dropped, receive queue full"),
+    counter("SKIP_SENT", 0x18, "Skip packets sent"),
+    counter("GENERATED", 0x1C, "Packets generated"),
+    counter("TX_FLITS", 0x20, "Valid flits sent, cleared together with CYCLES"),
+    counter("CYCLES", 0x24, "Core cycles, cleared together with TX_FLITS", directed=True),
+    counter("BEAM_OUT_DROP", 0x28, "Tail beam packets dropped at the output"),
+], "Counters of link l (0 east, 1 west). Present when BeamEnable is set.")
+
 RAM_COUNTERS = Block("RAM error counters", "CNT_", 0x0300, [("g", "groups", 0x8)], [
     counter("SEC", 0x0, "Corrected single-bit errors"),
     counter("DED", 0x4, "Detected double-bit errors"),
@@ -175,7 +250,7 @@ TABLE = Block("Table window", "", 0x0200, [], [
     Reg("TBL_INDEX", 0x4, "RW", "Table word index, steps after every TBL_DATA transfer",
         [Field("index", 15, 0, 0, "Word index")]),
     Reg("TBL_DATA", 0x8, "TBL", "Table word at TBL_INDEX", one("data", 0, "Table word"), directed=True),
-], "Indirect access to the gain and prototype tables.")
+], "Indirect access to the gain, resampler coefficient and prototype tables.")
 
 STREAM = Block("Stream state", "STREAM_", 0x1000, [("s", "streams", 0x200)], [
     Reg("STATUS", 0x000, "RO", "Start and stop state", [
@@ -183,23 +258,26 @@ STREAM = Block("Stream state", "STREAM_", 0x1000, [("s", "streams", 0x200)], [
         Field("start_pending", 1, 1, 0, "A start is pending"),
         Field("stop_pending", 2, 2, 0, "A stop is pending"),
         Field("active_bank", 3, 3, 0, "Active bank"),
+        Field("arm_pending", 4, 4, 0, "An arm is pending"),
+        Field("arm_draining", 5, 5, 0, "An arm is draining"),
     ], directed=True),
 ], "State of stream s.")
 
 STREAM_BANK = Block("Stream banks", "STREAM_", 0x1100, [("s", "streams", 0x200), ("b", "banks", 0x80)], [
     Reg("CTRL", 0x00, "RW", "Stream control", [
         Field("enable", 0, 0, 0, "Stream enable"),
-        Field("log2n", 4, 1, lambda b: b["max_log2n"], "log2 of the FFT length, MaxLog2N only"),
+        Field("log2n", 4, 1, lambda b: b["max_log2n"], "log2 of the FFT length, 8 to MaxLog2N"),
         Field("out_fmt", 5, 5, 0, "Output format, 0 for 8+8, 1 for 4+4"),
         Field("dither", 6, 6, 0, "Rotator dither"),
         Field("model_load", 7, 7, 0, "Restart the delay and phase model from this bank"),
+        Field("gain_bank", 8, 8, 0, "Gain table bank"),
     ], directed=True),
     Reg("EPOCH", 0x04, "RW", "Configuration epoch", [Field("epoch", 15, 0, 0, "Epoch")]),
     Reg("FFT_SCALE", 0x08, "RW", "FFT scaling schedule",
         [Field("scale", 12, 0, 0x1FFF, "Bit s-1 halves the output of stage s")]),
 ] + diff_regs("DELAY_DIFF", 0x10, "Delay forward difference i,")
   + diff_regs("PHASE_DIFF", 0x30, "Phase forward difference i,"),
-    "Bank b of stream s. Bank 0 is active.")
+    "Bank b of stream s. Bank 0 is active after reset.", directed=True)
 
 BEAM_BANK = Block("Beam banks", "BEAM_", 0x2000, [("n", "beams", 0x100), ("b", "banks", 0x80)], [
     Reg("CTRL", 0x00, "RW", "Beam control", [
@@ -209,14 +287,16 @@ BEAM_BANK = Block("Beam banks", "BEAM_", 0x2000, [("n", "beams", 0x100), ("b", "
     ]),
     Reg("EPOCH", 0x04, "RW", "Configuration epoch", [Field("epoch", 15, 0, 0, "Epoch")]),
     Reg("LAUNCH_DELAY", 0x08, "RW", "Launch delay", [Field("delay", 15, 0, 0, "Launch delay")]),
-    Reg("DEADLINE", 0x0C, "RW", "Deadline", [Field("deadline", 15, 0, 0, "Deadline")]),
+    Reg("DEADLINE", 0x0C, "RW", "Deadline in samples",
+        [Field("deadline", 15, 0, 12000, "Deadline, at most min(15,000, 16 SkewRows - 1,384)")], directed=True),
     Reg("PHASE_STEP", 0x10, "RW", "Channel phase step for stream i at N = 8,192",
         one("step", 0, "Phase step"), ("i", "streams", 8)),
     Reg("PHASE", 0x14, "RW", "Phase of kept channel 0 for stream i",
         one("phase", 0, "Phase"), ("i", "streams", 8)),
-], "Bank b of beam n. Bank 0 is active. Present when BeamEnable is set.")
+], "Bank b of beam n. Bank 0 is active after reset. Present when BeamEnable is set.", directed=True)
 
-BLOCKS = [GLOBAL, NODE_COUNTERS, STREAM_COUNTERS, TABLE, RAM_COUNTERS, STREAM, STREAM_BANK, BEAM_BANK]
+BLOCKS = [GLOBAL, NODE_COUNTERS, STREAM_COUNTERS, STREAM_RING_COUNTERS, TABLE, RAM_COUNTERS,
+          LINK_COUNTERS, STREAM, STREAM_BANK, BEAM_BANK]
 
 
 def counts(build):
@@ -225,6 +305,8 @@ def counts(build):
         "banks": 2,
         "beams": NUM_BEAMS if build["beams"] else 0,
         "groups": NUM_RAM_GROUPS,
+        "links": NUM_LINKS if build["beams"] else 0,
+        "ring_streams": build["streams"] if build["beams"] else 0,
     }
 
 
@@ -248,7 +330,7 @@ def expand(build):
                 for k, stride in inner:
                     suffix = "" if k is None else f"[{k}]"
                     rows.append((base + reg.offset + (0 if k is None else k * stride),
-                                 block.prefix + reg.name + label + suffix, reg))
+                                 block.prefix + reg.name + label + suffix, reg, block.directed))
     rows.sort(key=lambda row: row[0])
     return rows
 
@@ -288,7 +370,14 @@ def header():
         "#define EBC_TBL_PROTOTYPE 2u",
         "#define EBC_TBL_BEAM 3u",
         "",
-    ]
+        f"#define EBC_NUM_LINKS {NUM_LINKS}u",
+        f"#define EBC_ARM_GUARD {ARM_GUARD}u",
+        f"#define EBC_CANCEL_MARGIN {CANCEL_MARGIN}u",
+        f"#define EBC_TABLE_TIMEOUT {TABLE_TIMEOUT}u",
+        "#define EBC_PLAYOUT_MIN 2u",
+        "",
+        "/* ARM_RESULT reason codes */",
+    ] + [f"#define EBC_ARM_REASON_{name} {code}u" for code, (name, _) in enumerate(ARM_REASONS)] + [""]
     for block in BLOCKS:
         out.append(f"/* {block.name} */")
         for reg in block.regs:
@@ -358,6 +447,10 @@ def doc():
                 fields.append([reg.name, bits_text(field), field.name, field_reset(field), field.text])
         if fields:
             out += table(fields, ["Register", "Bits", "Field", "Reset", "Meaning"])
+    out.append("Reason codes in ARM_RESULT.reason. When several apply, the lowest nonzero code is given.")
+    out.append("")
+    out += table([[code, name, text] for code, (name, text) in enumerate(ARM_REASONS)],
+                  ["Code", "Name", "Meaning"])
     out.append("RAM groups, as numbered in ECC_INJECT, ECC_CAPTURE and the RAM error counters:")
     out.append("")
     out += table([[k, name] for k, name in enumerate(RAM_GROUPS)], ["Group", "RAM"])
@@ -367,9 +460,9 @@ def doc():
 def tb_table(build):
     out = [f"# Generated by scripts/gen_regs.py for streams={build['streams']} "
            f"max_log2n={build['max_log2n']} beams={build['beams']} spectrometer={build['spectrometer']}"]
-    for address, name, reg in expand(build):
+    for address, name, reg, directed in expand(build):
         out.append(f"{address:08x} {reg.access} {reg.reset(build):08x} {reg.mask():08x} "
-                   f"{int(reg.directed)} {name}")
+                   f"{int(reg.directed or directed)} {name}")
     return "\n".join(out) + "\n"
 
 

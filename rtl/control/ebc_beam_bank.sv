@@ -1,7 +1,8 @@
 // Beam settings banks
 
 module ebc_beam_bank #(
-    parameter int unsigned NumStreams = 4
+    parameter int unsigned NumStreams = 4,
+    parameter int unsigned SkewRows   = 1024
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -9,7 +10,14 @@ module ebc_beam_bank #(
     input  logic                     write_i,
     input  logic              [31:0] wdata_i,
     input  logic                     commit_i,
+    input  logic                     active_i,
+    input  logic                     armed_i,
+    input  logic                     draining_i,
+    input  logic                     locked_i,
+    input  logic                     release_i,
+    input  ebc_pkg::count_t          at_i,
     output logic                     hit_o,
+    output logic                     error_o,
     output logic              [31:0] rdata_o,
     output ebc_pkg::beam_sw_t        sw_o
 );
@@ -18,7 +26,9 @@ module ebc_beam_bank #(
 
   import ebc_pkg::*;
 
-  localparam logic ActiveBank = 1'b0;
+  localparam int unsigned RowLimit = RowSamples * SkewRows - DeadlineRowMargin;
+  localparam int unsigned DeadlineLimit = (RowLimit < DeadlineCap) ? RowLimit : DeadlineCap;
+  localparam int unsigned DeadlineReset = (DeadlineLimit < DeadlineDefault) ? DeadlineLimit : DeadlineDefault;
 
   localparam logic [4:0] WordCtrl = 5'd0;
   localparam logic [4:0] WordEpoch = 5'd1;
@@ -27,13 +37,16 @@ module ebc_beam_bank #(
   localparam logic [4:0] WordPhaseFirst = 5'd4;
   localparam logic [4:0] WordPhaseLast = 5'd11;
 
-  beam_cfg_t       bank_q         [2];
+  beam_cfg_t       bank_q          [2];
   beam_cfg_t       read_cfg;
   logic            bank_sel;
   logic      [4:0] word;
   logic            is_phase;
   logic      [1:0] phase_stream;
   logic            is_phase_value;
+  logic            deadline_bad;
+  logic            do_write;
+  logic            unused_draining;
 
   // Decode the offset
   assign bank_sel = offset_i[7];
@@ -61,12 +74,21 @@ module ebc_beam_bank #(
     endcase
   end
 
-  // Write the selected word
+  // Refuse the active bank, a locked shadow and a deadline above the limit
+  assign deadline_bad = word == WordDeadline && 32'(wdata_i[15:0]) > DeadlineLimit;
+  assign error_o = write_i && hit_o && (bank_sel == active_i || locked_i || deadline_bad);
+  assign do_write = commit_i && write_i;
+
+  // Copy the new active bank into the released one, or write the shadow
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bank_q[0] <= '0;
       bank_q[1] <= '0;
-    end else if (commit_i && write_i) begin
+      bank_q[0].deadline <= 16'(DeadlineReset);
+      bank_q[1].deadline <= 16'(DeadlineReset);
+    end else if (release_i) begin
+      bank_q[active_i] <= bank_q[!active_i];
+    end else if (do_write) begin
       unique case (word)
         WordCtrl: begin
           bank_q[bank_sel].role <= beam_role_e'(wdata_i[1:0]);
@@ -87,15 +109,20 @@ module ebc_beam_bank #(
     end
   end
 
-  // Drive the active bank with nothing pending
-  always_comb begin
-    sw_o.pending = 1'b0;
-    sw_o.at = '0;
-    sw_o.cur = bank_q[ActiveBank];
-    sw_o.next = bank_q[ActiveBank];
-  end
+  // Drive the active and next settings
+  assign sw_o.pending = armed_i;
+  assign sw_o.at = at_i;
+  assign sw_o.cur = bank_q[active_i];
+  assign sw_o.next = bank_q[!active_i];
+  assign unused_draining = draining_i;
 
-  `EBC_ASSERT(WriteHits, commit_i && write_i |-> hit_o, clk_i, rst_ni)
+  `EBC_ASSERT_INIT(DeadlineFits, DeadlineLimit < 65536)
+  `EBC_ASSERT(WriteHits, do_write |-> hit_o, clk_i, rst_ni)
+  `EBC_ASSERT(WriteOnlyShadow, do_write |-> bank_sel != active_i && !locked_i && !release_i, clk_i,
+              rst_ni)
+  `EBC_ASSERT(ReleaseWhileDraining, release_i |-> armed_i && draining_i, clk_i, rst_ni)
+  `EBC_ASSERT(DeadlineInRange, 32'(sw_o.cur.deadline) <= DeadlineLimit, clk_i, rst_ni)
+  `EBC_ASSERT(BeamOnFrame, armed_i |-> at_i[Log2NLimit-1:0] == '0, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(SwKnown, sw_o, clk_i, rst_ni)
 
 endmodule

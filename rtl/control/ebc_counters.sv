@@ -1,7 +1,8 @@
 // Event counters
 
 module ebc_counters #(
-    parameter int unsigned NumStreams = 4
+    parameter int unsigned NumStreams = 4,
+    parameter bit          BeamEnable = 1'b1
 ) (
     input  logic                                                clk_i,
     input  logic                                                rst_ni,
@@ -10,6 +11,9 @@ module ebc_counters #(
     input  ebc_pkg::ingest_status_t                             ingest_status_i,
     input  ebc_pkg::stream_events_t [           NumStreams-1:0] stream_events_i,
     input  ebc_pkg::ecc_event_t     [ebc_pkg::NumRamGroups-1:0] ecc_i,
+    input  ebc_pkg::link_events_t   [    ebc_pkg::NumLinks-1:0] link_events_i,
+    input  ebc_pkg::beam_events_t   [           NumStreams-1:0] beam_events_i,
+    input  logic                    [    ebc_pkg::NumLinks-1:0] beam_drop_i,
     output logic                                                hit_o,
     output logic                    [                     31:0] rdata_o
 );
@@ -21,14 +25,25 @@ module ebc_counters #(
   localparam int unsigned NodeCounters = 5;
   localparam int unsigned StreamCounters = 5;
   localparam int unsigned RamCounters = 2;
+  localparam int unsigned RingStreamCounters = BeamEnable ? 3 : 0;
+  localparam int unsigned LinkCounters = BeamEnable ? 11 : 0;
   localparam int unsigned StreamFirst = NodeCounters;
   localparam int unsigned RamFirst = StreamFirst + StreamCounters * NumStreams;
-  localparam int unsigned NumCounters = RamFirst + RamCounters * NumRamGroups;
+  localparam int unsigned RingStreamFirst = RamFirst + RamCounters * NumRamGroups;
+  localparam int unsigned LinkFirst = RingStreamFirst + RingStreamCounters * NumStreams;
+  localparam int unsigned NumCounters = LinkFirst + LinkCounters * NumLinks;
+  localparam int unsigned RingCounters = RingStreamCounters * NumStreams;
+  localparam int unsigned RingWidth = (NumCounters > RingStreamFirst) ? NumCounters - RingStreamFirst : 1;
   localparam logic [15:0] NodeBase = 16'h0100;
   localparam logic [15:0] StreamBase = 16'h0140;
   localparam logic [15:0] StreamStride = 16'h0020;
+  localparam logic [15:0] RingStreamBase = 16'h0154;
   localparam logic [15:0] RamBase = 16'h0300;
   localparam logic [15:0] RamStride = 16'h0008;
+  localparam logic [15:0] LinkBase = 16'h0400;
+  localparam logic [15:0] LinkStride = 16'h0040;
+  localparam int unsigned TxFlitsOffset = 8;
+  localparam int unsigned CyclesOffset = 9;
 
   // Address of counter k
   function automatic logic [15:0] counter_addr(int unsigned k);
@@ -39,17 +54,64 @@ module ebc_counters #(
       return StreamBase + StreamStride * 16'((k - StreamFirst) / StreamCounters)
              + 16'(4 * ((k - StreamFirst) % StreamCounters));
     end
-    return RamBase + RamStride * 16'((k - RamFirst) / RamCounters) + 16'(4 * ((k - RamFirst) % RamCounters));
+    if (k < RingStreamFirst) begin
+      return RamBase + RamStride * 16'((k - RamFirst) / RamCounters) + 16'(4 * ((k - RamFirst) % RamCounters));
+    end
+    if (k < LinkFirst) begin
+      return RingStreamBase + StreamStride * 16'((k - RingStreamFirst) / RingStreamCounters)
+             + 16'(4 * ((k - RingStreamFirst) % RingStreamCounters));
+    end
+    return LinkBase + LinkStride * 16'((k - LinkFirst) / LinkCounters)
+           + 16'(4 * ((k - LinkFirst) % LinkCounters));
+  endfunction
+
+  // Partner of a counter that clears with it, or the counter itself
+  function automatic int unsigned clear_partner(int unsigned k);
+    if (k >= LinkFirst && (k - LinkFirst) % LinkCounters == TxFlitsOffset) begin
+      return k + 1;
+    end
+    if (k >= LinkFirst && (k - LinkFirst) % LinkCounters == CyclesOffset) begin
+      return k - 1;
+    end
+    return k;
   endfunction
 
   logic [NumCounters-1:0][31:0] count_q;
   logic                         unused_locked;
+  logic                         unused_ring;
+  logic [  RingWidth-1:0]       ring_events;
   logic [NumCounters-1:0]       event_in;
   logic [NumCounters-1:0]       match;
   logic [NumCounters-1:0]       clear;
 
-  // Gather the event pulses
+  // Gather the ring event pulses of the builds that have the ring
+  if (BeamEnable) begin : gen_ring_events
+    always_comb begin
+      for (int s = 0; s < NumStreams; s++) begin
+        ring_events[RingStreamCounters*s+0] = beam_events_i[s].blank;
+        ring_events[RingStreamCounters*s+1] = beam_events_i[s].tag_miss;
+        ring_events[RingStreamCounters*s+2] = beam_events_i[s].beam_sat;
+      end
+      for (int l = 0; l < NumLinks; l++) begin
+        for (int cause = 0; cause < NumDropCauses; cause++) begin
+          ring_events[RingCounters+LinkCounters*l+cause] = link_events_i[l].drop[cause];
+        end
+        ring_events[RingCounters+LinkCounters*l+6] = link_events_i[l].skip_sent;
+        ring_events[RingCounters+LinkCounters*l+7] = link_events_i[l].generated;
+        ring_events[RingCounters+LinkCounters*l+TxFlitsOffset] = link_events_i[l].tx_flit;
+        ring_events[RingCounters+LinkCounters*l+CyclesOffset] = 1'b1;
+        ring_events[RingCounters+LinkCounters*l+10] = beam_drop_i[l];
+      end
+    end
+    assign unused_ring = 1'b0;
+  end else begin : gen_no_ring_events
+    assign ring_events = '0;
+    assign unused_ring = ^{link_events_i, beam_events_i, beam_drop_i};
+  end
+
+  // Gather the event pulses, ring events on top
   always_comb begin
+    event_in = NumCounters'({ring_events, RingStreamFirst'(0)});
     event_in[0] = ingest_status_i.filled;
     event_in[1] = ingest_status_i.stale;
     event_in[2] = ingest_status_i.out_of_window;
@@ -81,7 +143,13 @@ module ebc_counters #(
 
   assign hit_o = |match;
   assign unused_locked = ingest_status_i.locked;
-  assign clear = clear_i ? match : '0;
+
+  // Clear the addressed counter, and the load pair together
+  always_comb begin
+    for (int unsigned k = 0; k < NumCounters; k++) begin
+      clear[k] = clear_i && (match[k] || match[clear_partner(k)]);
+    end
+  end
 
   // Count with saturation, an event in the clearing cycle counts
   always_ff @(posedge clk_i or negedge rst_ni) begin

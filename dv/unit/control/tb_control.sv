@@ -3,6 +3,7 @@
 module tb_control #(
     parameter int unsigned NumStreams         = 4,
     parameter int unsigned MaxLog2N           = 13,
+    parameter int unsigned SkewRows           = 1024,
     parameter bit          BeamEnable         = 1'b1,
     parameter bit          SpectrometerEnable = 1'b1,
     parameter string       Config             = "default"
@@ -13,7 +14,7 @@ module tb_control #(
   localparam int unsigned WatchdogCycles = 2_000_000;
   localparam int unsigned Nmax = 2 ** MaxLog2N;
   localparam longint unsigned Drain = 8 * Nmax;
-  localparam int unsigned TotalCounters = 5 + 5 * NumStreams + 2 * NumRamGroups;
+  localparam int unsigned DedLastCounter = 5 + 5 * NumStreams + 2 * NumRamGroups - 1;
 
   // Clock, reset and ports
   logic                              clk = 1'b0;
@@ -41,12 +42,18 @@ module tb_control #(
   stream_events_t [  NumStreams-1:0] stream_events = '0;
   ecc_event_t     [NumRamGroups-1:0] ecc = '0;
   ecc_inject_t                       inject;
+  ring_cfg_t                         ring_cfg;
+  link_events_t   [    NumLinks-1:0] link_events = '0;
+  beam_events_t   [  NumStreams-1:0] beam_events = '0;
+  logic           [    NumLinks-1:0] beam_drop = '0;
+  bit                                active_bank         [MaxStreams + NumBeams];
 
   always #8 clk = ~clk;
 
   ebc_control #(
       .NumStreams        (NumStreams),
       .MaxLog2N          (MaxLog2N),
+      .SkewRows          (SkewRows),
       .BeamEnable        (BeamEnable),
       .SpectrometerEnable(SpectrometerEnable)
   ) dut (
@@ -74,7 +81,11 @@ module tb_control #(
       .tbl_rsp_i      (tbl_rsp),
       .stream_events_i(stream_events),
       .ecc_i          (ecc),
-      .inject_o       (inject)
+      .inject_o       (inject),
+      .ring_cfg_o     (ring_cfg),
+      .link_events_i  (link_events),
+      .beam_events_i  (beam_events),
+      .beam_drop_i    (beam_drop)
   );
 
   // Register table from the register description
@@ -179,6 +190,9 @@ module tb_control #(
   function automatic void reset_mirror();
     foreach (regs[k]) begin
       mirror[regs[k].addr] = regs[k].reset;
+    end
+    foreach (active_bank[t]) begin
+      active_bank[t] = 1'b0;
     end
   endfunction
 
@@ -341,46 +355,46 @@ module tb_control #(
   endtask
 
   // Expected settings of a stream from the mirror
-  function automatic stream_cfg_t expected_cfg(int s);
+  function automatic stream_cfg_t expected_cfg(int s, int bank);
     stream_cfg_t cfg;
     logic [31:0] ctrl;
-    ctrl = mirror[addr_of($sformatf("STREAM_CTRL[%0d][0]", s))];
+    ctrl = mirror[addr_of($sformatf("STREAM_CTRL[%0d][%0d]", s, bank))];
     cfg = '0;
     cfg.enable = ctrl[0];
     cfg.log2n = ctrl[4:1];
     cfg.out_fmt = out_fmt_e'(ctrl[5]);
     cfg.dither = ctrl[6];
     cfg.model_load = ctrl[7];
-    cfg.gain_bank = 1'b0;
-    cfg.epoch = mirror[addr_of($sformatf("STREAM_EPOCH[%0d][0]", s))][15:0];
-    cfg.fft_scale = mirror[addr_of($sformatf("STREAM_FFT_SCALE[%0d][0]", s))][12:0];
+    cfg.gain_bank = ctrl[8];
+    cfg.epoch = mirror[addr_of($sformatf("STREAM_EPOCH[%0d][%0d]", s, bank))][15:0];
+    cfg.fft_scale = mirror[addr_of($sformatf("STREAM_FFT_SCALE[%0d][%0d]", s, bank))][12:0];
     for (int i = 0; i < 4; i++) begin
       cfg.delay_diff[i] = {
-        mirror[addr_of($sformatf("STREAM_DELAY_DIFF_HI[%0d][0][%0d]", s, i))][15:0],
-        mirror[addr_of($sformatf("STREAM_DELAY_DIFF_LO[%0d][0][%0d]", s, i))]
+        mirror[addr_of($sformatf("STREAM_DELAY_DIFF_HI[%0d][%0d][%0d]", s, bank, i))][15:0],
+        mirror[addr_of($sformatf("STREAM_DELAY_DIFF_LO[%0d][%0d][%0d]", s, bank, i))]
       };
       cfg.phase_diff[i] = {
-        mirror[addr_of($sformatf("STREAM_PHASE_DIFF_HI[%0d][0][%0d]", s, i))][15:0],
-        mirror[addr_of($sformatf("STREAM_PHASE_DIFF_LO[%0d][0][%0d]", s, i))]
+        mirror[addr_of($sformatf("STREAM_PHASE_DIFF_HI[%0d][%0d][%0d]", s, bank, i))][15:0],
+        mirror[addr_of($sformatf("STREAM_PHASE_DIFF_LO[%0d][%0d][%0d]", s, bank, i))]
       };
     end
     return cfg;
   endfunction
 
-  function automatic beam_cfg_t expected_beam(int n);
+  function automatic beam_cfg_t expected_beam(int n, int bank);
     beam_cfg_t cfg;
     logic [31:0] ctrl;
-    ctrl = mirror[addr_of($sformatf("BEAM_CTRL[%0d][0]", n))];
+    ctrl = mirror[addr_of($sformatf("BEAM_CTRL[%0d][%0d]", n, bank))];
     cfg = '0;
     cfg.role = beam_role_e'(ctrl[1:0]);
     cfg.dir = ring_dir_e'(ctrl[2]);
     cfg.out_fmt = out_fmt_e'(ctrl[3]);
-    cfg.epoch = mirror[addr_of($sformatf("BEAM_EPOCH[%0d][0]", n))][15:0];
-    cfg.launch_delay = mirror[addr_of($sformatf("BEAM_LAUNCH_DELAY[%0d][0]", n))][15:0];
-    cfg.deadline = mirror[addr_of($sformatf("BEAM_DEADLINE[%0d][0]", n))][15:0];
+    cfg.epoch = mirror[addr_of($sformatf("BEAM_EPOCH[%0d][%0d]", n, bank))][15:0];
+    cfg.launch_delay = mirror[addr_of($sformatf("BEAM_LAUNCH_DELAY[%0d][%0d]", n, bank))][15:0];
+    cfg.deadline = mirror[addr_of($sformatf("BEAM_DEADLINE[%0d][%0d]", n, bank))][15:0];
     for (int s = 0; s < NumStreams; s++) begin
-      cfg.phase_step[s] = mirror[addr_of($sformatf("BEAM_PHASE_STEP[%0d][0][%0d]", n, s))];
-      cfg.phase[s] = mirror[addr_of($sformatf("BEAM_PHASE[%0d][0][%0d]", n, s))];
+      cfg.phase_step[s] = mirror[addr_of($sformatf("BEAM_PHASE_STEP[%0d][%0d][%0d]", n, bank, s))];
+      cfg.phase[s] = mirror[addr_of($sformatf("BEAM_PHASE[%0d][%0d][%0d]", n, bank, s))];
     end
     return cfg;
   endfunction
@@ -388,12 +402,10 @@ module tb_control #(
   // Check the settings outputs against the mirror
   task automatic check_settings(input string what);
     for (int s = 0; s < NumStreams; s++) begin
-      stream_cfg_t cfg;
-      cfg = expected_cfg(s);
-      if (stream_sw[s].next !== cfg) begin
+      if (stream_sw[s].next !== expected_cfg(s, !active_bank[s])) begin
         fail($sformatf("%s: stream %0d next settings differ", what, s));
       end
-      if (!stream_sw[s].pending && stream_sw[s].cur !== cfg) begin
+      if (stream_sw[s].cur !== expected_cfg(s, active_bank[s])) begin
         fail($sformatf("%s: stream %0d active settings differ", what, s));
       end
     end
@@ -402,8 +414,8 @@ module tb_control #(
         beam_sw_t expected;
         expected.pending = 1'b0;
         expected.at = '0;
-        expected.cur = expected_beam(n);
-        expected.next = expected.cur;
+        expected.cur = expected_beam(n, active_bank[MaxStreams+n]);
+        expected.next = expected_beam(n, !active_bank[MaxStreams+n]);
         if (beam_sw[n] !== expected) begin
           fail($sformatf("%s: beam %0d settings differ", what, n));
         end
@@ -413,6 +425,9 @@ module tb_control #(
     end
     if (node_id !== mirror[addr_of("NODE_ID")][15:0]) begin
       fail($sformatf("%s: node_id_o differs", what));
+    end
+    if (ring_cfg.hop_limit !== mirror[addr_of("RING_CFG")][7:0]) begin
+      fail($sformatf("%s: ring_cfg_o differs", what));
     end
   endtask
 
@@ -448,7 +463,7 @@ module tb_control #(
     begin_test("reset_values");
     reset_mirror();
     foreach (regs[k]) begin
-      if (regs[k].access != "TBL") begin
+      if (regs[k].access != "TBL" && !is_cycle_counter(k)) begin
         check(16'(regs[k].addr), regs[k].reset, regs[k].name);
       end
     end
@@ -535,7 +550,7 @@ module tb_control #(
       end
     end
     foreach (regs[k]) begin
-      if (regs[k].access != "TBL") begin
+      if (regs[k].access != "TBL" && !is_cycle_counter(k)) begin
         check_mirror(regs[k].addr);
       end
     end
@@ -565,7 +580,7 @@ module tb_control #(
       fail("a write with a strobe low reached the table bus");
     end
     foreach (regs[k]) begin
-      if (regs[k].access != "TBL") begin
+      if (regs[k].access != "TBL" && !is_cycle_counter(k)) begin
         check_mirror(regs[k].addr);
       end
     end
@@ -620,7 +635,11 @@ module tb_control #(
       wr(16'(addr), (32'(p) | 32'h0005_0000), 1'b1);
     end
     check_mirror(addr);
-    for (int p = 0; p <= 48; p += 8) begin
+    for (int p = 0; p < 2; p++) begin
+      wr(16'(addr), 32'(p) | 32'h0005_0000, 1'b1);
+    end
+    check_mirror(addr);
+    for (int p = 2; p <= 48; p += 7) begin
       wr(16'(addr), 32'(p) | (32'($urandom_range(0, 65535)) << 16) | 32'hffc0);
       check_mirror(addr);
       if (ingest_cfg.playout !== 6'(p) || ingest_cfg.lol_limit !== mirror[addr][31:16]) begin
@@ -698,9 +717,35 @@ module tb_control #(
   endtask
 
   // Counters
-  function automatic bit is_counter(int k);
-    return regs[k].access == "RC" && regs[k].name != "ECC_CAPTURE";
+  function automatic bit is_cycle_counter(int k);
+    int l;
+    return $sscanf(regs[k].name, "CNT_LINK_CYCLES[%d]", l) == 1;
   endfunction
+
+  function automatic bit is_counter(int k);
+    return regs[k].access == "RC" && regs[k].name != "ECC_CAPTURE" && !is_cycle_counter(k);
+  endfunction
+
+  task automatic pulse_link(input int l, input int which);
+    link_events = '0;
+    if (which < NumDropCauses) begin
+      link_events[l].drop[which] = 1'b1;
+    end else if (which == 6) begin
+      link_events[l].skip_sent = 1'b1;
+    end else if (which == 7) begin
+      link_events[l].generated = 1'b1;
+    end else begin
+      link_events[l].tx_flit = 1'b1;
+    end
+    @(negedge clk);
+    link_events = '0;
+  endtask
+
+  task automatic pulse_beam(input int s, input int which);
+    beam_events[s] = beam_events_t'(3'b100 >> which);
+    @(negedge clk);
+    beam_events = '0;
+  endtask
 
   task automatic fire_counter(input string name);
     int s;
@@ -717,7 +762,23 @@ module tb_control #(
     else if ($sscanf(name, "CNT_OUT_DROP[%d]", s) == 1) pulse_stream(s, 4);
     else if ($sscanf(name, "CNT_SEC[%d]", g) == 1) pulse_ecc(g, 1'b0, '0);
     else if ($sscanf(name, "CNT_DED[%d]", g) == 1) pulse_ecc(g, 1'b1, '0);
-    else fail($sformatf("no event for %s", name));
+    else if ($sscanf(name, "CNT_BLANK[%d]", s) == 1) pulse_beam(s, 0);
+    else if ($sscanf(name, "CNT_TAG_MISS[%d]", s) == 1) pulse_beam(s, 1);
+    else if ($sscanf(name, "CNT_BEAM_SAT[%d]", s) == 1) pulse_beam(s, 2);
+    else if ($sscanf(name, "CNT_LINK_DROP_CRC[%d]", g) == 1) pulse_link(g, 0);
+    else if ($sscanf(name, "CNT_LINK_DROP_LATE[%d]", g) == 1) pulse_link(g, 1);
+    else if ($sscanf(name, "CNT_LINK_DROP_EARLY[%d]", g) == 1) pulse_link(g, 2);
+    else if ($sscanf(name, "CNT_LINK_DROP_MISMATCH[%d]", g) == 1) pulse_link(g, 3);
+    else if ($sscanf(name, "CNT_LINK_DROP_HOPS[%d]", g) == 1) pulse_link(g, 4);
+    else if ($sscanf(name, "CNT_LINK_DROP_RX_FULL[%d]", g) == 1) pulse_link(g, 5);
+    else if ($sscanf(name, "CNT_LINK_SKIP_SENT[%d]", g) == 1) pulse_link(g, 6);
+    else if ($sscanf(name, "CNT_LINK_GENERATED[%d]", g) == 1) pulse_link(g, 7);
+    else if ($sscanf(name, "CNT_LINK_TX_FLITS[%d]", g) == 1) pulse_link(g, 8);
+    else if ($sscanf(name, "CNT_LINK_BEAM_OUT_DROP[%d]", g) == 1) begin
+      beam_drop[g] = 1'b1;
+      @(negedge clk);
+      beam_drop = '0;
+    end else fail($sformatf("no event for %s", name));
   endtask
 
   task automatic test_counters();
@@ -778,20 +839,42 @@ module tb_control #(
     check(16'(first), 32'hffff_ffff, "saturated");
     idle(2);
     check(16'(first), 32'hffff_ffff, "still saturated");
-    force dut.u_counters.count_q[TotalCounters-1] = 32'hffff_fffe;
+    force dut.u_counters.count_q[DedLastCounter] = 32'hffff_fffe;
     @(negedge clk);
-    release dut.u_counters.count_q[TotalCounters-1];
+    release dut.u_counters.count_q[DedLastCounter];
     repeat (3) begin
       pulse_ecc(NumRamGroups - 1, 1'b1, '0);
     end
     check(16'(addr_of($sformatf("CNT_DED[%0d]", NumRamGroups - 1))), 32'hffff_ffff, "saturated");
     wr(16'(first), '0);
     wr(16'(addr_of($sformatf("CNT_DED[%0d]", NumRamGroups - 1))), '0);
-    wr(16'(addr_of("STATUS")), 32'h1ff);
+    wr(16'(addr_of("STATUS")), 32'hfff);
     wr(16'(addr_of("ECC_CAPTURE")), '0);
     foreach (regs[k]) begin
       if (is_counter(k)) begin
         check(16'(regs[k].addr), '0, "final");
+      end
+    end
+
+    // Link load pair, cleared together by a write to either
+    if (BeamEnable) begin
+      for (int l = 0; l < NumLinks; l++) begin
+        int unsigned flits;
+        int unsigned cycles;
+        logic [31:0] value;
+        flits  = addr_of($sformatf("CNT_LINK_TX_FLITS[%0d]", l));
+        cycles = addr_of($sformatf("CNT_LINK_CYCLES[%0d]", l));
+        repeat (3) pulse_link(l, 8);
+        wr(16'(cycles), '0);
+        check(16'(flits), '0, "TX_FLITS after a CYCLES write");
+        rd(16'(cycles), value);
+        if (value < 2 || value > 8) fail($sformatf("CYCLES %0d a few cycles after its clear", value));
+        repeat (2) pulse_link(l, 8);
+        idle(10);
+        wr(16'(flits), '0);
+        rd(16'(cycles), value);
+        if (value < 2 || value > 8) fail($sformatf("CYCLES %0d after a TX_FLITS write", value));
+        check(16'(flits), '0, "TX_FLITS after its clear");
       end
     end
     end_test("counters");
@@ -875,17 +958,19 @@ module tb_control #(
     end
     wr(16'(addr_of("TBL_INDEX")), '0);
     ram_ready = 1'b0;
+    wr(16'(addr_of("ARM_TARGETS")), '0);
     fork
-      apb(1'b1, 16'(addr_of("STREAM_CTRL[0][1]")), regs[by_addr[addr_of("STREAM_CTRL[0][1]"
-          )]].reset, 4'hf, rdata, err, waits);
+      apb(1'b1, 16'(addr_of("ARM_CMD")), 32'h1, 4'hf, rdata, err, waits);
       begin
         idle(25);
         ram_ready = 1'b1;
       end
     join
     if (waits < 25 || err) begin
-      fail($sformatf("CTRL write waited %0d cycles, err %0d", waits, err));
+      fail($sformatf("ARM_CMD write waited %0d cycles, err %0d", waits, err));
     end
+    check(16'(addr_of("ARM_RESULT")), time_base.locked ? 32'h2 : 32'h1, "empty arm after the wait");
+    wr(16'(addr_of("STATUS")), 32'hfff);
     ram_ready = 1'b0;
     apb(1'b0, 16'(addr_of("STREAM_CTRL[0][1]")), '0, 4'h0, rdata, err, waits);
     if (waits != 1 || err) begin
@@ -904,69 +989,96 @@ module tb_control #(
     end_test("ram_wait");
   endtask
 
-  // Stream start and stop
+  // Stream start and stop by arms
   function automatic count_t expected_start(count_t t);
-    return ((t + 1024 + 8191) / 8192) * 8192;
+    return ((t + 1024) / 8192 + 1) * 8192;
   endfunction
 
-  task automatic start_stream(input int s, input count_t t, input bit expect_err = 1'b0);
-    logic [31:0] ctrl;
-    ctrl = mirror[addr_of($sformatf("STREAM_CTRL[%0d][0]", s))];
+  // Arm one stream at the start count for T = t and return the count
+  task automatic arm_stream(input int s, input count_t t, input int reason, output count_t at);
     time_base.count = t;
-    wr(16'(addr_of($sformatf("STREAM_CTRL[%0d][0]", s))), ctrl | 32'h1, expect_err);
+    at = expected_start(t);
+    wr(16'(addr_of("ARM_TARGETS")), 32'(1) << s);
+    wr(16'(addr_of("ARM_COUNT_LO")), at[31:0]);
+    wr(16'(addr_of("ARM_COUNT_HI")), at[63:32]);
+    time_base.count = t;
+    wr(16'(addr_of("ARM_CMD")), 32'h1);
+    check(16'(addr_of("ARM_RESULT")), 32'(reason), "ARM_RESULT");
+    wr(16'(addr_of("STATUS")), 32'h200);
   endtask
 
-  task automatic stop_stream(input int s, input count_t t, input bit expect_err = 1'b0);
-    logic [31:0] ctrl;
-    ctrl = mirror[addr_of($sformatf("STREAM_CTRL[%0d][0]", s))];
-    time_base.count = t;
-    wr(16'(addr_of($sformatf("STREAM_CTRL[%0d][0]", s))), ctrl & ~32'h1, expect_err);
+  // Write the enable bit into the shadow CTRL
+  task automatic set_shadow_enable(input int s, input bit enable, input bit expect_err = 1'b0);
+    int unsigned addr;
+    addr = addr_of($sformatf("STREAM_CTRL[%0d][%0d]", s, !active_bank[s]));
+    wr(16'(addr), (mirror[addr] & ~32'h1) | 32'(enable), expect_err);
+  endtask
+
+  task automatic start_stream(input int s, input count_t t, output count_t at);
+    set_shadow_enable(s, 1'b1);
+    arm_stream(s, t, 0, at);
+  endtask
+
+  task automatic stop_stream(input int s, input count_t t, output count_t at);
+    set_shadow_enable(s, 1'b0);
+    arm_stream(s, t, 0, at);
   endtask
 
   task automatic check_switch(input int s, input bit pending, input count_t at, input bit cur,
                               input bit next, input string what);
-    stream_cfg_t cfg;
-    cfg = expected_cfg(s);
-    cfg.enable = next;
-    if (stream_sw[s].pending !== pending || (pending && stream_sw[s].at !== at) || stream_sw[s].next !== cfg) begin
+    if (stream_sw[s].pending !== pending || (pending && stream_sw[s].at !== at)
+        || stream_sw[s].next !== expected_cfg(s, !active_bank[s])
+        || stream_sw[s].cur !== expected_cfg(s, active_bank[s])
+        || stream_sw[s].cur.enable !== cur || stream_sw[s].next.enable !== next) begin
       fail($sformatf(
-           "%s: stream %0d pending %0d at %h next.enable %0d, expected %0d %h %0d",
+           "%s: stream %0d pending %0d at %h cur.enable %0d next.enable %0d, expected %0d %h %0d %0d",
            what,
            s,
            stream_sw[s].pending,
            stream_sw[s].at,
+           stream_sw[s].cur.enable,
            stream_sw[s].next.enable,
            pending,
            at,
+           cur,
            next
            ));
     end
-    cfg.enable = cur;
-    if (stream_sw[s].cur !== cfg) begin
-      fail($sformatf(
-           "%s: stream %0d cur.enable %0d, expected %0d", what, s, stream_sw[s].cur.enable, cur));
-    end
   endtask
 
+  // Release four cycles after T reaches the count plus 8 Nmax, then copy the bank
   task automatic wait_drain(input int s, input count_t at);
+    int unsigned released;
     time_base.count = at + Drain - 1;
-    idle(4);
+    idle(8);
     if (!stream_sw[s].pending) begin
-      fail("switch landed before at + 8 Nmax");
+      fail("arm released before at + 8 Nmax");
     end
     time_base.count = at + Drain;
-    @(negedge clk);
+    idle(3);
     if (!stream_sw[s].pending) begin
-      fail("switch landed one cycle after T reached at + 8 Nmax");
+      fail("arm released within three cycles of T reaching at + 8 Nmax");
     end
     @(negedge clk);
     if (stream_sw[s].pending) begin
-      fail("switch still pending two cycles after T reached at + 65,536");
+      fail("arm still pending four cycles after T reached at + 8 Nmax");
+    end
+    released = active_bank[s];
+    active_bank[s] = !active_bank[s];
+    foreach (regs[k]) begin
+      int unsigned base;
+      base = 32'h1100 + 32'h200 * s + 32'h80 * released;
+      if (regs[k].addr >= base && regs[k].addr < base + 32'h80) begin
+        mirror[regs[k].addr] = mirror[regs[k].addr ^ 32'h80];
+        if (regs[k].addr == base) begin
+          mirror[regs[k].addr][7] = 1'b0;
+        end
+      end
     end
   endtask
 
   task automatic test_start_stop();
-    count_t times         [$];
+    count_t times[$];
     count_t t;
     count_t at;
     int     s;
@@ -974,35 +1086,29 @@ module tb_control #(
     begin_test("start_stop");
     ram_ready = 1'b1;
     time_base.locked = 1'b0;
-    start_stream(0, 64'd5000, 1'b1);
-    check_switch(0, 1'b0, '0, 1'b0, 1'b0, "refused start");
+    set_shadow_enable(0, 1'b1);
+    arm_stream(0, 64'd5000, 1, at);
+    check_switch(0, 1'b0, '0, 1'b0, 1'b1, "refused start");
     time_base.locked = 1'b1;
-    times = '{
-        64'd0,
-        64'd7167,
-        64'd7168,
-        64'd7169,
-        64'd15359,
-        64'h0000_0001_ffff_e3ff,
-        64'h1234_5678_9abc_def0
-    };
+    times = '{64'd0, 64'd7167, 64'd7168, 64'd7169, 64'd15359, 64'h0000_0001_ffff_e3ff,
+              64'h1234_5678_9abc_def0};
     foreach (times[k]) begin
-      s  = k % NumStreams;
-      t  = times[k];
-      at = expected_start(t);
-      start_stream(s, t);
+      s = k % NumStreams;
+      t = times[k];
+      start_stream(s, t, at);
       check_switch(s, 1'b1, at, 1'b0, 1'b1, $sformatf("start at T=%h", t));
-      check(16'(addr_of($sformatf("STREAM_STATUS[%0d]", s))), 32'h2, "start pending");
+      check(16'(addr_of($sformatf("STREAM_STATUS[%0d]", s))), 32'h12 | (32'(active_bank[s]) << 3),
+            "start pending");
 
-      // Refuse what touches a busy stream
-      wr(16'(addr_of($sformatf("STREAM_EPOCH[%0d][0]", s))), 32'h1, 1'b1);
-      wr(16'(addr_of($sformatf("STREAM_EPOCH[%0d][1]", s))), 32'(k));
-      stop_stream(s, t, 1'b1);
+      // Refuse what touches a locked or active bank
+      wr(16'(addr_of($sformatf("STREAM_EPOCH[%0d][%0d]", s, active_bank[s]))), 32'h1, 1'b1);
+      wr(16'(addr_of($sformatf("STREAM_EPOCH[%0d][%0d]", s, !active_bank[s]))), 32'(k), 1'b1);
+      set_shadow_enable(s, 1'b0, 1'b1);
       start_relocks = relock_pulses;
       wr(16'(addr_of("RELOCK")), 32'h1, 1'b1);
       idle(2);
       if (relock_pulses != start_relocks) begin
-        fail("relock pulse while a stream is busy");
+        fail("relock pulse while a start is pending");
       end
       for (int other = 0; other < NumStreams; other++) begin
         if (other != s) begin
@@ -1012,59 +1118,51 @@ module tb_control #(
 
       wait_drain(s, at);
       check_switch(s, 1'b0, '0, 1'b1, 1'b1, "running");
-      check(16'(addr_of($sformatf("STREAM_STATUS[%0d]", s))), 32'h1, "running");
-      wr(16'(addr_of($sformatf("STREAM_FFT_SCALE[%0d][0]", s))), 32'h1, 1'b1);
-      wr(16'(addr_of($sformatf("STREAM_CTRL[%0d][0]", s))), mirror[addr_of(
-         $sformatf("STREAM_CTRL[%0d][0]", s))] ^ 32'h21, 1'b1);
+      check(16'(addr_of($sformatf("STREAM_STATUS[%0d]", s))), 32'h1 | (32'(active_bank[s]) << 3),
+            "running");
+      wr(16'(addr_of($sformatf("STREAM_FFT_SCALE[%0d][%0d]", s, active_bank[s]))), 32'h1, 1'b1);
+      wr(16'(addr_of("RELOCK")), 32'h1, 1'b1);
 
       // Stop
       t = at + Drain + 64'($urandom_range(0, 20000));
-      stop_stream(s, t);
-      at = expected_start(t);
+      stop_stream(s, t, at);
       check_switch(s, 1'b1, at, 1'b1, 1'b0, "stop");
-      check(16'(addr_of($sformatf("STREAM_STATUS[%0d]", s))), 32'h5, "stop pending");
-      wr(16'(addr_of($sformatf("STREAM_CTRL[%0d][0]", s))), mirror[addr_of(
-         $sformatf("STREAM_CTRL[%0d][0]", s))], 1'b1);
+      check(16'(addr_of($sformatf("STREAM_STATUS[%0d]", s))), 32'h15 | (32'(active_bank[s]) << 3),
+            "stop pending");
       wait_drain(s, at);
       check_switch(s, 1'b0, '0, 1'b0, 1'b0, "stopped");
-      check(16'(addr_of($sformatf("STREAM_STATUS[%0d]", s))), 32'h0, "stopped");
-      wr(16'(addr_of($sformatf("STREAM_EPOCH[%0d][0]", s))), 32'(k + 100));
+      check(16'(addr_of($sformatf("STREAM_STATUS[%0d]", s))), 32'(active_bank[s]) << 3, "stopped");
+      wr(16'(addr_of($sformatf("STREAM_EPOCH[%0d][%0d]", s, !active_bank[s]))), 32'(k + 100));
       check_settings("after a stop");
     end
 
-    // Stop needs the time base
-    start_stream(1 % NumStreams, 64'd100);
-    wait_drain(1 % NumStreams, expected_start(64'd100));
-    time_base.locked = 1'b0;
-    stop_stream(1 % NumStreams, 64'd200000, 1'b1);
-    time_base.locked = 1'b1;
-    stop_stream(1 % NumStreams, 64'd200000);
-    wait_drain(1 % NumStreams, expected_start(64'd200000));
-
     // Start every stream while the others are busy
-    t  = 64'd300000;
-    at = expected_start(t);
+    t = 64'd300000;
     for (int other = 0; other < NumStreams; other++) begin
-      start_stream(other, t);
+      set_shadow_enable(other, 1'b1);
+      arm_stream(other, t + 64'(8192 * other), 0, at);
       check_switch(other, 1'b1, at, 1'b0, 1'b1, "start beside busy streams");
     end
-    wait_drain(NumStreams - 1, at);
-    t = at + Drain;
     for (int other = 0; other < NumStreams; other++) begin
-      stop_stream(other, t);
+      wait_drain(other, expected_start(t + 64'(8192 * other)));
     end
-    wait_drain(NumStreams - 1, expected_start(t));
+    t = expected_start(t + 64'(8192 * NumStreams)) + Drain;
+    for (int other = 0; other < NumStreams; other++) begin
+      stop_stream(other, t + 64'(8192 * other), at);
+    end
+    for (int other = 0; other < NumStreams; other++) begin
+      wait_drain(other, expected_start(t + 64'(8192 * other)));
+    end
 
-    // Length other than MaxLog2N
+    // Lengths from 8 to MaxLog2N in the shadow bank
     for (int b = 0; b < 2; b++) begin
-      wr(16'(addr_of($sformatf("STREAM_CTRL[0][%0d]", b))), 32'(MaxLog2N - 1) << 1, 1'b1);
-      wr(16'(addr_of($sformatf("STREAM_CTRL[0][%0d]", b))), (32'(MaxLog2N) << 1) | 32'hc0);
+      wr(16'(addr_of($sformatf("STREAM_CTRL[0][%0d]", b))), 32'(MaxLog2N + 1) << 1, 1'b1);
+      wr(16'(addr_of($sformatf("STREAM_CTRL[0][%0d]", b))), 32'd7 << 1, 1'b1);
     end
-    wr(16'(addr_of("STREAM_CTRL[0][1]")), (32'(MaxLog2N) << 1) | 32'h1);
-    check_switch(0, 1'b0, '0, 1'b0, 1'b0, "shadow enable");
-    check_mirror(addr_of("STREAM_CTRL[0][1]"));
-    wr(16'(addr_of("STREAM_CTRL[0][1]")), 32'(MaxLog2N) << 1);
-    wr(16'(addr_of("STREAM_CTRL[0][0]")), 32'(MaxLog2N) << 1);
+    wr(16'(addr_of($sformatf("STREAM_CTRL[0][%0d]", !active_bank[0]))), (32'd8 << 1) | 32'hc0);
+    check_switch(0, 1'b0, '0, 1'b0, 1'b0, "shadow length");
+    check_mirror(addr_of($sformatf("STREAM_CTRL[0][%0d]", !active_bank[0])));
+    wr(16'(addr_of($sformatf("STREAM_CTRL[0][%0d]", !active_bank[0]))), 32'(MaxLog2N) << 1);
 
     // Relock once every stream is stopped
     start_relocks = relock_pulses;
@@ -1117,6 +1215,7 @@ module tb_control #(
         wr(16'(data), 32'(w) * 32'h0101_0101 + 32'(round));
       end
       check(16'(index), 32'(base + words), "index after writes");
+      idle(words * NumStreams * 16);
       if (transaction_log.size() - start != words * $countones(mask)) begin
         fail($sformatf(
              "%0d table writes, expected %0d",
@@ -1166,7 +1265,7 @@ module tb_control #(
     start = transactions;
     wr(16'(index), 32'd5);
     for (int id = 0; id < 16; id++) begin
-      if (id != 0 && id != 2) begin
+      if (id > 2) begin
         wr(16'(sel), 32'(id) | 32'h10);
         wr(16'(data), '0, 1'b1);
         rd(16'(data), rdata, 1'b1);
@@ -1204,7 +1303,12 @@ module tb_control #(
     wr(16'(sel), 32'h12);
     wr(16'(index), 32'((proto_entries - 1) % 65536));
     wr(16'(data), 32'h2468_ace0);
-    if (transactions != start + 2) begin
+    wr(16'(sel), 32'h11);
+    wr(16'(index), 32'd24575);
+    wr(16'(data), 32'h0000_8001);
+    wr(16'(data), 32'h0, 1'b1);
+    idle(40);
+    if (transactions != start + 3) begin
       fail("the last table words were not written");
     end
 
@@ -1231,29 +1335,44 @@ module tb_control #(
     end
     check(16'(index), 32'd78, "index after a double-bit error");
 
-    // Busy streams
-    start_stream(0, 64'd3000);
-    wr(16'(sel), 32'h12);
-    wr(16'(index), '0);
-    wr(16'(data), '0, 1'b1);
-    rd(16'(data), rdata);
-    wr(16'(sel), 32'h10);
-    wr(16'(data), '0, 1'b1);
-    wr(16'(sel), 32'h110);
-    wr(16'(data), 32'h55);
-    if (NumStreams > 1) begin
-      wr(16'(sel), 32'h2 | (32'h2 << 4));
-      wr(16'(data), 32'h66);
-      wr(16'(sel), 32'h2 | (32'h3 << 4));
-      wr(16'(data), 32'h66, 1'b1);
+    // Streams with an arm, and running streams
+    begin
+      count_t at;
+      wr(16'(addr_of($sformatf("STREAM_CTRL[0][%0d]", !active_bank[0]))),
+         (32'(MaxLog2N) << 1) | 32'h101);
+      arm_stream(0, 64'd3000, 0, at);
+      wr(16'(sel), 32'h12);
+      wr(16'(index), '0);
+      wr(16'(data), '0, 1'b1);
+      rd(16'(data), rdata);
+      wr(16'(sel), 32'h11);
+      wr(16'(data), '0, 1'b1);
+      wr(16'(sel), 32'h10);
+      wr(16'(data), '0, 1'b1);
+      wr(16'(sel), 32'h110);
+      wr(16'(data), 32'h55, 1'b1);
+      if (NumStreams > 1) begin
+        wr(16'(sel), 32'h2 | (32'h2 << 4));
+        wr(16'(data), 32'h66);
+        wr(16'(sel), 32'h2 | (32'h3 << 4));
+        wr(16'(data), 32'h66, 1'b1);
+      end
+      wait_drain(0, at);
+      wr(16'(sel), 32'h12);
+      wr(16'(data), '0, 1'b1);
+      wr(16'(sel), 32'h110);
+      wr(16'(data), '0, 1'b1);
+      wr(16'(sel), 32'h10);
+      wr(16'(data), 32'h77);
+      stop_stream(0, 64'd90000, at);
+      wr(16'(data), '0);
+      wr(16'(sel), 32'h110);
+      wr(16'(data), '0, 1'b1);
+      wr(16'(sel), 32'h12);
+      wr(16'(data), '0, 1'b1);
+      wait_drain(0, at);
+      wr(16'(data), '0);
     end
-    wait_drain(0, expected_start(64'd3000));
-    wr(16'(sel), 32'h12);
-    wr(16'(data), '0, 1'b1);
-    stop_stream(0, 64'd90000);
-    wr(16'(data), '0, 1'b1);
-    wait_drain(0, expected_start(64'd90000));
-    wr(16'(data), '0);
     wr(16'(sel), 32'h10);
     wr(16'(index), '0);
     time_base.count = '0;
@@ -1269,7 +1388,10 @@ module tb_control #(
     ram_ready = 1'b1;
     time_base.locked = 1'b1;
     wr(16'(addr_of("NODE_ID")), 32'h77);
-    start_stream(0, 64'd0);
+    begin
+      count_t at;
+      start_stream(0, 64'd0, at);
+    end
     responder_hold = 1'b1;
     psel = 1'b1;
     penable = 1'b0;

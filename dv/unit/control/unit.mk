@@ -5,7 +5,10 @@ BUILD ?= build
 PYTHON ?= python3
 
 CONTROL_RTL := rtl/pkg/ebc_pkg.sv \
+  rtl/common/ebc_fifo_sync.sv \
   rtl/control/ebc_counters.sv \
+  rtl/control/ebc_table_port.sv \
+  rtl/control/ebc_commit.sv \
   rtl/control/ebc_stream_bank.sv \
   rtl/control/ebc_beam_bank.sv \
   rtl/control/ebc_control.sv
@@ -17,7 +20,7 @@ CONTROL_FLAGS := --binary --timing --assert -j 2 -Wall -Wno-fatal -Wno-lint -Wno
 # Build parameters and register table options of each configuration
 CONTROL_PARAMS_default := -GConfig='"default"'
 CONTROL_TABLE_default := --streams 4 --max-log2n 13 --beams 1 --spectrometer 1
-CONTROL_PARAMS_reduced := -GNumStreams=2 -GMaxLog2N=10 -GBeamEnable=0 -GSpectrometerEnable=0 -GConfig='"reduced"'
+CONTROL_PARAMS_reduced := -GNumStreams=2 -GMaxLog2N=10 -GSkewRows=256 -GBeamEnable=0 -GSpectrometerEnable=0 -GConfig='"reduced"'
 CONTROL_TABLE_reduced := --streams 2 --max-log2n 10 --beams 0 --spectrometer 0
 
 $(CONTROL_DIR)/%/Vtb_control: $(CONTROL_RTL) $(CONTROL_TB) rtl/include/ebc_assert.svh

@@ -62,6 +62,7 @@ class Schedule:
     def __init__(self):
         self.state = [Switch() for _ in range(STREAMS)]
         self.events = []
+        self.jumps = []
 
     def _emit(self, apply, stream):
         state = self.state[stream]
@@ -83,6 +84,12 @@ class Schedule:
         state.next = state.cur.copy(model_load=0)
         state.pending = 0
         self._emit(apply, stream)
+
+    def jump(self, apply, target):
+        """Move the time base from count apply to count target, as a relock does."""
+        assert apply % STEP == 32 and target > apply
+        self.jumps.append((apply, target))
+        self.events.append((apply, -1, Switch(0, target)))
 
     def sorted_events(self):
         return sorted(self.events, key=lambda item: item[0])
@@ -134,13 +141,31 @@ def switch_for_step(events, stream, start):
     return chosen
 
 
-def expected_records(events, first_check, windows):
+def shown_start(count):
+    return (count - PUBLISH_LEAD) // STEP * STEP
+
+
+def window_starts(first_check, windows, jumps):
+    """Starts of the windows the testbench sees, following the jumps of the time base."""
+    starts = []
+    start = first_check
+    pending = sorted(jumps)
+    while len(starts) < windows:
+        starts.append(start)
+        if pending and start == shown_start(pending[0][0]):
+            start = shown_start(pending[0][1])
+            pending.pop(0)
+        else:
+            start += STEP
+    return starts
+
+
+def expected_records(events, first_check, windows, jumps=()):
     """Walk the steps in order and apply the step-record contract per stream."""
     segments = [None] * STREAMS
     updates = [0] * STREAMS
     expected = {}
-    for index in range(windows):
-        start = first_check + index * STEP
+    for start in window_starts(first_check, windows, jumps):
         for stream in range(STREAMS):
             state = switch_for_step(events, stream, start)
             use_next = state.pending and start >= state.at
@@ -210,6 +235,32 @@ def case_all_streams(rng, schedule, base):
     schedule.arm(3, switch, random_segment(rng, model_load=0))
     for stream in range(STREAMS):
         schedule.land(stream)
+    return 400
+
+
+def case_gain_only(rng, schedule, base):
+    schedule.arm(3, base + 512, random_segment(rng))
+    schedule.land(3)
+    running = schedule.state[3].next
+    schedule.arm(3, base + 512 * 7, running.copy(dither=1 - running.dither))
+    schedule.land(3)
+    schedule.arm(0, base + 512 * 2, random_segment(rng))
+    schedule.land(0)
+    schedule.arm(0, base + 512 * 9, random_segment(rng, model_load=1))
+    return 400
+
+
+def case_relock_jump(rng, schedule, base):
+    schedule.arm(1, base + 512, random_segment(rng))
+    schedule.land(1)
+    schedule.arm(1, base + 512 * 4, random_segment(rng, enable=0, model_load=0))
+    schedule.land(1)
+    target = base + 512 * 8 + 32 + 1_000_037
+    schedule.jump(base + 512 * 8 + 32, target)
+    restart = (target // 512 + 4) * 512
+    schedule.arm(1, restart, random_segment(rng), lead=1024)
+    schedule.land(1)
+    schedule.arm(2, restart + 512, random_segment(rng), lead=1024)
     return 400
 
 
@@ -291,6 +342,8 @@ CASES = {
     "switch_continuity": case_continuity,
     "stopped_zeros": case_stopped,
     "all_streams": case_all_streams,
+    "gain_only_arm": case_gain_only,
+    "relock_jump": case_relock_jump,
     "long_1s": case_long(1, 0),
     "long_10s_0": case_long(10, 0),
     "long_10s_1": case_long(10, 1),
@@ -312,6 +365,7 @@ def build_case(name):
     sample_every = (windows - 1) // LONG_SAMPLES if long_case else 1
     return {
         "events": schedule.sorted_events(),
+        "jumps": schedule.jumps,
         "windows": windows,
         "first_check": first_check,
         "start_count": start_count,
@@ -427,13 +481,22 @@ def check(name, output_path):
         else:
             ok = check_bounds(case, records) and ok
     else:
-        expected = expected_records(case["events"], case["first_check"], case["windows"])
+        expected = expected_records(case["events"], case["first_check"], case["windows"], case["jumps"])
+        after_jump = set()
+        for _, target in case["jumps"]:
+            after_jump |= {shown_start(target), shown_start(target) + STEP}
         mismatches = 0
         nonzero = 0
         for key, want in expected.items():
             got = records.get(key)
             if want[1:] != (0, 0, 0, 0):
                 nonzero += 1
+            if key[0] in after_jump and got is not None and want[1:] == (0, 0, 0, 0):
+                # The records in flight at a jump may keep an old start, and must be zero
+                if got[1:] != want[1:]:
+                    mismatches += 1
+                    print(f"  step {key[0]:#x} stream {key[1]} after a jump: got {got}, want zero fields")
+                continue
             if got != want:
                 mismatches += 1
                 if mismatches <= 5:

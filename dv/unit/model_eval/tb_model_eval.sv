@@ -49,6 +49,8 @@ module tb_model_eval #(
   int     next_event;
   longint unstable;
   longint written;
+  longint jump_window;
+  bit     jumped;
 
   // Read one settings bank, fields in a fixed order
   function automatic stream_cfg_t read_cfg(int fd);
@@ -116,10 +118,17 @@ module tb_model_eval #(
              fast != 0 ? "fast" : "real-time");
   endtask
 
-  // Apply every event due at the current count
+  // Apply every event due at the current count, a negative stream moves the time base
   task automatic apply_events();
     while (next_event < events.size() && events[next_event].apply <= time_base.count) begin
-      sw[events[next_event].stream] = events[next_event].value;
+      if (events[next_event].stream < 0) begin
+        $display("tb_model_eval: time base jumps from %0d to %0d", time_base.count,
+                 events[next_event].value.at);
+        time_base.count = events[next_event].value.at;
+        jumped = 1'b1;
+      end else begin
+        sw[events[next_event].stream] = events[next_event].value;
+      end
       next_event++;
     end
   endtask
@@ -185,7 +194,7 @@ module tb_model_eval #(
             write_window(window_start, first);
           end
         end
-      end else if (step != first) begin
+      end else if (step != first && window_index > jump_window + 2) begin
         unstable++;
         if (unstable <= 5)
           $display("tb_model_eval: record changed inside window %0d", window_start);
@@ -206,6 +215,10 @@ module tb_model_eval #(
         time_base.slot = (phase % 2) == 0;
       end
       apply_events();
+      if (jumped) begin
+        jump_window = window_index;
+        jumped = 1'b0;
+      end
     end
   end
 
@@ -231,6 +244,8 @@ module tb_model_eval #(
     progress_every = (windows + 7) / 8;
     unstable = 0;
     written = 0;
+    jump_window = -10;
+    jumped = 1'b0;
     first = step;
     reset_cycles = 0;
     cycles = 0;

@@ -11,9 +11,10 @@ MODEL_EVAL_FLAGS := --cc --exe --build --assert -O3 -j 2 -Wno-fatal -Wno-lint -W
 MODEL_EVAL_SOURCES := rtl/pkg/ebc_pkg.sv rtl/model/ebc_model_eval.sv \
   dv/unit/model_eval/tb_model_eval.sv dv/unit/model_eval/tb_main.cpp
 MODEL_EVAL_REF := dv/unit/model_eval/model_eval_ref.py
-MODEL_EVAL_SHORT := random_segments segment_load switch_continuity stopped_zeros all_streams
+MODEL_EVAL_SHORT := random_segments segment_load switch_continuity stopped_zeros all_streams \
+  gain_only_arm relock_jump
 
-.PHONY: test-model_eval test-model-eval-long model-eval-build
+.PHONY: test-model_eval test-model-eval test-model-eval-long model-eval-build
 
 # Build the four-stream testbench, and a one-stream one for the long segments
 model-eval-build:
@@ -30,6 +31,8 @@ test-model_eval: model-eval-build
 	  $(PYTHON) $(MODEL_EVAL_REF) run $(MODEL_EVAL_BUILD)/streams1/tb_model_eval \
 	    $(MODEL_EVAL_BUILD) long_1s || status=1; \
 	  exit $$status
+
+test-model-eval: test-model_eval
 
 # Full 10 s segments of two geometries and both delay limits, about 10 minutes
 test-model-eval-long: model-eval-build

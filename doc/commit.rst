@@ -1,0 +1,135 @@
+Control block and commit engine
+===============================
+
+``ebc_control`` is the APB4 slave of the node. It decodes the register map,
+keeps the global registers, the sticky status and the counters, and contains
+four sub-blocks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``ebc_commit``
+     - Arm check pipeline, and per target the arm state, the count C and the
+       active bank
+   * - ``ebc_stream_bank``, ``ebc_beam_bank``
+     - The two banks of one target, the write rules, the release copy and the
+       ``stream_sw_t`` or ``beam_sw_t`` that the units see
+   * - ``ebc_table_port``
+     - Buffer of four posted table writes, one request per stream, and the
+       64-cycle time-out
+   * - ``ebc_counters``
+     - Every counter of the register map, saturating, one event per cycle
+
+What software sees is specified in the interface document. This note gives the
+structure behind it.
+
+Arm check
+---------
+
+An ARM_CMD write captures ARM_TARGETS, ARM_COUNT and T into the first stage
+of the check. The four stages are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - Capture the command, lock the named targets
+   * - 1
+     - Low half of T + 1,024 (or T + 256 for a cancel), both halves of C
+       against the count of every target, target set and boundary rules
+   * - 2
+     - High half of the limit, low half of the compare with C
+   * - 3
+     - Join the halves
+   * - decide
+     - Reason from the current arm state of every target, update the state
+
+Only one check runs at a time. ARM_CMD and RELOCK writes and ARM_RESULT
+reads wait while it runs, so the decide stage never meets a relock, and the
+count compares of stage 1 never see a count that changes before the decision.
+Bank writes do not wait, and the lock of stage 0 refuses those that name a
+target under check.
+
+Release
+-------
+
+A shared pipeline forms T, T + 256 and T - 8 Nmax, the last with a flag for
+a negative result so that a count near zero never releases early. Each target
+compares its C with the three values in two stages. The first compare after
+an arm is taken is ignored, because it still holds the old count. The
+release flips the target's active bank and pulses ``release_i`` of its bank
+module, which writes the copy in the same edge. The copy has priority over a
+bank write, and a write in that cycle is refused anyway because the target is
+still locked.
+
+Table port
+----------
+
+An accepted TBL_DATA write enters the buffer and the transfer completes. The
+port takes the oldest write, sends one request per selected stream with the
+request low for one cycle after every answer, and ends a request that gets no
+answer after 64 cycles. A table read waits until the buffer is empty and the
+port is idle, and then uses the same request path. With a unit that answers
+in the next cycle, a single-stream write takes two cycles of the port, so the
+buffer never fills at one APB transfer per word (three cycles).
+
+Verification
+------------
+
+``make test-commit`` builds ``dv/unit/commit`` in the default build and in a
+two-stream build of 1,024 points without beams, and runs it with assertions
+on. The testbench drives the APB port and the time base. Its reference model
+of every target is written from the interface specification: the reason of
+every command from the model state at the commit cycle, pending from the fifth
+cycle after the commit, draining and release in cycle k + 4, and the copy
+without the load bit. Every cycle it compares ``stream_sw_o`` and
+``beam_sw_o`` with the model. The model evaluator is connected to the stream
+settings, and the testbench checks its delay against the segments.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it covers
+   * - ``bank_rules``
+     - Active bank refused, shadow accepted, CTRL.log2n limits, DEADLINE
+       reset and limit, playout limits, RING_CFG, ARM_CMD with both bits
+   * - ``reasons``
+     - Every reason code of an arm, C = T + 1,024 refused and T + 1,025
+       accepted, two arms on one count and on one target, cancels
+   * - ``landings``
+     - A start by an arm, a gain-only arm mid-segment, a load arm and a stop,
+       with STREAM_STATUS, the copy and STATUS.arm_landed. The model
+       evaluator's delay is compared for 3,456 steps and must not restart at
+       the gain-only arm.
+   * - ``lock``
+     - Shadow, gain bank, prototype and coefficient writes refused while an
+       arm is pending, a shadow write committed in the copy cycle refused and
+       the next one accepted
+   * - ``same_cycle``
+     - A shadow write committed while the arm of its target is checked is
+       refused, a write to another target in the same cycles is accepted, and
+       a refused arm unlocks its target
+   * - ``cancel_race``
+     - A cancel at C = T + 257 accepted, at C = T + 256 refused, and a cancel
+       of a draining arm refused
+   * - ``beam_length``
+     - Length arms from 8,192 to 256 and 512 points, a beam arm off 8,192
+       refused, and a length arm of a member stream under a pending beam arm
+   * - ``relock``
+     - Relock refused with a pending start, a running stream and a draining
+       arm, and accepted with only idle arms, which it cancels
+   * - ``table``
+     - Posted gain writes at one APB transfer per word, table 1 limits,
+       table 3 refused, an unanswered write and read ending after 64 cycles
+   * - ``reset_pending``
+     - A core reset with a stream arm draining and a beam arm pending, and the
+       first access after it
+
+The reduced build runs the cases that need no third stream and no beams, and
+adds the stream and beam target checks. ``make test-control`` keeps the
+register-level tests of the control block, now with starts and stops by arms.

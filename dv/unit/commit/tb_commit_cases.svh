@@ -1,0 +1,499 @@
+// Commit engine test cases
+
+// Table words written by the table port, by table, stream, bank and index
+logic [31:0] table_mem[longint];
+
+function automatic longint table_key(tbl_req_t req);
+  int stream;
+  stream = 0;
+  for (int s = 0; s < MaxStreams; s++) begin
+    if (req.streams[s]) stream = s;
+  end
+  return (longint'(req.table_id) << 40) | (longint'(stream) << 32) | (longint'(req.bank) << 24) |
+      longint'(req.index);
+endfunction
+
+always @(negedge clk) begin
+  if (rst_n && tbl_req.req && !responder_mute && tbl_req.write) begin
+    table_mem[table_key(tbl_req)] = tbl_req.wdata;
+  end
+end
+
+// Registers after reset, bank write rules and lengths
+task automatic test_bank_rules();
+  logic [31:0] data;
+  begin_test("bank_rules");
+  check_registers("after reset");
+  check(RegArmResult, 32'h0, "ARM_RESULT after reset");
+  for (int s = 0; s < NumStreams; s++) begin
+    check(stream_status(s), 32'h0, "STREAM_STATUS after reset");
+    wr(stream_reg(s, 0, 4), 32'h1, 1'b1);
+    wr(stream_reg(s, 0, 0), stream_ctrl(1, MaxLog2N, 0, 0), 1'b1);
+    wr(stream_reg(s, 1, 4), 32'h10 + 32'(s));
+    check(stream_reg(s, 1, 4), 32'h10 + 32'(s), "shadow EPOCH");
+  end
+  write_ctrl(0, stream_ctrl(0, 7, 0, 0), 1'b1);
+  write_ctrl(0, stream_ctrl(0, MaxLog2N + 1, 0, 0), 1'b1);
+  write_ctrl(0, stream_ctrl(0, 8, 0, 0));
+  check(stream_reg(0, 1, 0), stream_ctrl(0, 8, 0, 0), "shadow CTRL at log2n 8");
+  write_ctrl(0, stream_ctrl(0, MaxLog2N, 0, 0));
+  if (BeamEnable) begin
+    int limit;
+    limit = 16 * SkewRows - 1384;
+    if (limit > 15000) limit = 15000;
+    check(beam_reg(0, 0, 12), 32'(limit < 12000 ? limit : 12000), "DEADLINE reset");
+    check(beam_reg(9, 1, 12), 32'(limit < 12000 ? limit : 12000), "DEADLINE reset");
+    wr(beam_reg(2, 1, 12), 32'(limit + 1), 1'b1);
+    wr(beam_reg(2, 1, 12), 32'(limit));
+    check(beam_reg(2, 1, 12), 32'(limit), "DEADLINE at the limit");
+    wr(beam_reg(2, 0, 12), 32'd100, 1'b1);
+    wr(beam_reg(3, 0, 0), 32'h1, 1'b1);
+  end
+  wr(16'h000C, 32'h0100_0001, 1'b1);
+  wr(16'h000C, 32'h0100_0031, 1'b1);
+  wr(16'h000C, 32'h0100_0002);
+  check(16'h000C, 32'h0100_0002, "INGEST_CFG at playout 2");
+  wr(16'h000C, 32'h0100_0020);
+  check(16'h0030, 32'h0000_000F, "RING_CFG reset");
+  wr(16'h0030, 32'h0000_0007);
+  check(16'h0030, 32'h0000_0007, "RING_CFG");
+  wr(RegArmCmd, 32'h3, 1'b1);
+  end_test("bank_rules");
+endtask
+
+// Every reason code of an arm and a cancel
+task automatic test_reasons();
+  longint unsigned c_frame;
+  begin_test("reasons");
+  arm('0, next_frame(0, 8192), ReasonTargets);
+  if (NumStreams < MaxStreams) begin
+    arm(stream_target(NumStreams), next_frame(0, 8192), ReasonTargets);
+  end
+  if (!BeamEnable) begin
+    arm(beam_target(0), next_frame(0, 8192), ReasonTargets);
+  end
+  time_base.locked = 1'b0;
+  arm(stream_target(0), next_frame(0, 8192), ReasonUnlocked);
+  time_base.locked = 1'b1;
+  arm(stream_target(0), (time_base.count + Guard) & ~64'(511), ReasonPast);
+  arm(stream_target(0), time_base.count - 8192, ReasonPast);
+
+  // Hold the time base so that C = T + 1,024 exactly is refused
+  run_time = 1'b0;
+  time_base.count = next_frame(0, 8192) - Guard;
+  idle(2);
+  arm(stream_target(0), time_base.count + Guard, ReasonPast);
+  time_base.count = time_base.count - 1;
+  idle(2);
+  arm(stream_target(0), time_base.count + Guard + 1, ReasonOk);
+  c_frame = time_base.count + Guard + 1;
+  run_time = 1'b1;
+  cancel(c_frame, ReasonOk);
+
+  c_frame = next_frame(4096, 8192);
+  arm(stream_target(0), c_frame, ReasonOk);
+  arm(stream_target(0) | stream_target(1), c_frame + 8192, ReasonBusy);
+  arm(stream_target(1), c_frame, ReasonDuplicate);
+  if (BeamEnable) begin
+    arm(beam_target(4), c_frame + 512, ReasonBeamAlign);
+    arm(beam_target(4) | stream_target(1), c_frame + 4096, ReasonBeamAlign);
+  end
+  arm(stream_target(1), c_frame + 512, ReasonStreamAlign);
+  write_ctrl(1, stream_ctrl(0, 9, 0, 0));
+  arm(stream_target(1), c_frame + 512, ReasonStreamAlign);
+  write_ctrl(1, stream_ctrl(0, MaxLog2N, 0, 0));
+  cancel(c_frame + 512, ReasonNoArm);
+  cancel(c_frame, ReasonOk);
+  idle(6);
+  check_registers("after the cancel");
+  cancel(c_frame, ReasonNoArm);
+  arm(stream_target(1), c_frame, ReasonOk);
+  cancel(c_frame, ReasonOk);
+  idle(6);
+  check_registers("after the second cancel");
+  end_test("reasons");
+endtask
+
+// Start by an arm, a gain-only arm mid-segment, a load arm and a stop, with the model evaluator
+task automatic test_landings();
+  longint unsigned c_start;
+  longint unsigned c_gain;
+  longint unsigned c_load;
+  longint unsigned c_stop;
+  logic [31:0] status;
+  int bad;
+  int compared;
+  begin_test("landings");
+  delay_by_start.delete();
+  wr(stream_reg(0, 1, 16'h10), 32'd1000);
+  wr(stream_reg(0, 1, 16'h18), 32'(5 << 15));
+  write_ctrl(0, stream_ctrl(1, MaxLog2N, 1, 0));
+  c_start = next_frame(0, 8192);
+  arm(stream_target(0), c_start, ReasonOk);
+  check(stream_status(0), 32'h12, "STREAM_STATUS start pending");
+  check_registers("start pending");
+  wr(stream_reg(0, 1, 0), stream_ctrl(1, MaxLog2N, 1, 0), 1'b1);
+  while (time_base.count < c_start + 16) @(negedge clk);
+  check(stream_status(0), 32'h22, "STREAM_STATUS start draining");
+  check_registers("start draining");
+  wr(RegStatus, StatusLanded);
+  wait_released();
+  check(stream_status(0), 32'h9, "STREAM_STATUS running in bank 1");
+  check_registers("after the start");
+  check(stream_reg(0, 0, 0), stream_ctrl(1, MaxLog2N, 0, 0), "released bank is a copy without the load");
+  check(stream_reg(0, 0, 16'h10), 32'd1000, "released bank keeps the segment");
+  rd(RegStatus, status);
+  if ((status & StatusLanded) == 0) fail("STATUS.arm_landed is clear after the release");
+
+  // Gain-only arm in the middle of the segment
+  write_ctrl(0, stream_ctrl(1, MaxLog2N, 0, 1));
+  c_gain = next_frame(0, 8192);
+  arm(stream_target(0), c_gain, ReasonOk);
+  wait_released();
+
+  // Load arm with a new segment
+  wr(stream_reg(0, !model[0].active, 16'h10), 32'd3000);
+  write_ctrl(0, stream_ctrl(1, MaxLog2N, 1, 1));
+  c_load = next_frame(0, 8192);
+  arm(stream_target(0), c_load, ReasonOk);
+  wait_released();
+
+  // Stop
+  write_ctrl(0, stream_ctrl(0, MaxLog2N, 0, 1));
+  c_stop = next_frame(0, 8192);
+  arm(stream_target(0), c_stop, ReasonOk);
+  check(stream_status(0), 32'h15 | (32'(model[0].active) << 3), "STREAM_STATUS stop pending");
+  wait_released();
+  check(stream_status(0), 32'h0, "STREAM_STATUS stopped in bank 0");
+
+  // Compare every recorded step with the segments
+  bad = 0;
+  compared = 0;
+  foreach (delay_by_start[start]) begin
+    longint expected;
+    if (start >= c_start && start < c_load) begin
+      expected = 2000 + 5 * longint'((start - c_start) / 64);
+    end else if (start >= c_load && start < c_stop) begin
+      expected = 6000 + 5 * longint'((start - c_load) / 64);
+    end else begin
+      continue;
+    end
+    compared++;
+    if (delay_by_start[start] != expected) begin
+      bad++;
+      if (bad <= 5) begin
+        fail($sformatf("step %0d: delay %0d, expected %0d", start, delay_by_start[start], expected));
+      end
+    end
+  end
+  if (compared < int'((c_stop - c_start) / 64) - 4) begin
+    fail($sformatf("only %0d model steps were recorded", compared));
+  end
+  $display("  %0d model steps compared across the gain-only and load arms, %0d mismatches", compared,
+           bad);
+  end_test("landings");
+endtask
+
+// Locks from the check until the copy, and the release cycle
+task automatic test_lock();
+  longint unsigned c_arm;
+  longint unsigned release_cycle;
+  logic [31:0] rdata;
+  bit err;
+  longint unsigned commit;
+  begin_test("lock");
+  write_ctrl(2, stream_ctrl(1, MaxLog2N, 1, 1));
+  c_arm = next_frame(0, 8192);
+  arm(stream_target(2), c_arm, ReasonOk);
+  write_ctrl(2, stream_ctrl(1, MaxLog2N, 0, 1), 1'b1);
+  wr(stream_reg(2, !model[2].active, 4), 32'h55, 1'b1);
+  write_ctrl(3, stream_ctrl(0, MaxLog2N, 0, 0));
+  wr(RegTblSel, 32'h0 | (32'h1 << 6) | (32'h1 << 8));
+  wr(RegTblIndex, 32'h0);
+  wr(RegTblData, 32'h1234, 1'b1);
+  wr(RegTblSel, 32'h0 | (32'h1 << 6));
+  wr(RegTblData, 32'h1234, 1'b1);
+  wr(RegTblSel, 32'h2 | (32'h1 << 6));
+  wr(RegTblData, 32'h1234, 1'b1);
+  wr(RegTblSel, 32'h1 | (32'h1 << 6));
+  wr(RegTblData, 32'h1234, 1'b1);
+  wr(RegTblSel, 32'h1 | (32'h1 << 7));
+  wr(RegTblData, 32'h1234);
+
+  // Time a shadow write to commit in the release cycle, then one after it
+  while (time_base.count + 8 < c_arm + Drain) @(negedge clk);
+  wr(stream_reg(2, !model[2].active, 4), 32'h56, 1'b1);
+  release_cycle = cycle + (c_arm + Drain - time_base.count) + 4;
+  while (cycle + 2 < release_cycle) @(negedge clk);
+  apb(1'b1, stream_reg(2, !model[2].active, 4), 32'h57, rdata, err, commit);
+  if (commit != release_cycle - 1) begin
+    fail($sformatf("test timing: the write committed in cycle %0d, the copy is made in %0d", commit,
+                   release_cycle - 1));
+  end
+  if (!err) fail("a shadow write in the release cycle was accepted");
+  if (model[2].armed) fail("the model did not release in the predicted cycle");
+  wr(stream_reg(2, !model[2].active, 4), 32'h58);
+  check(stream_reg(2, !model[2].active, 4), 32'h58, "shadow EPOCH after the release");
+  end_test("lock");
+endtask
+
+// An arm checked while other writes commit
+task automatic arm_then_write(input logic [NumTargets-1:0] targets, input longint unsigned count,
+                              input logic [15:0] addr, input logic [31:0] data, input bit expect_err);
+  longint unsigned arm_commit;
+  longint unsigned write_commit;
+  logic [31:0] rdata;
+  bit err;
+  wr(RegArmTargets, target_word(targets));
+  wr(RegArmCountLo, count[31:0]);
+  wr(RegArmCountHi, count[63:32]);
+  apb(1'b1, RegArmCmd, 32'h1, rdata, err, arm_commit);
+  if (expected_reason(1'b0, targets, count, t_at(arm_commit)) != ReasonOk) begin
+    fail("test setup: the arm under check would be refused");
+  end
+  scheduled.push_back('{cycle: arm_commit + 5, kind: KindArm, targets: targets, count: count});
+  apb(1'b1, addr, data, rdata, err, write_commit);
+  if (write_commit > arm_commit + 4) fail("test timing: the write missed the check");
+  if (err != expect_err) begin
+    fail($sformatf("write to %h %0d cycles into a check: PSLVERR %0d, expected %0d", addr,
+                   write_commit - arm_commit, err, expect_err));
+  end
+  check(RegArmResult, 32'h0, "ARM_RESULT");
+endtask
+
+task automatic test_same_cycle();
+  longint unsigned c_arm;
+  begin_test("same_cycle");
+  write_ctrl(3, stream_ctrl(1, MaxLog2N, 1, 0));
+  c_arm = next_frame(0, 8192);
+  arm_then_write(stream_target(3), c_arm, stream_reg(3, !model[3].active, 0),
+                 stream_ctrl(1, 9, 1, 0), 1'b1);
+  check(stream_reg(3, !model[3].active, 0), stream_ctrl(1, MaxLog2N, 1, 0),
+        "shadow CTRL kept through the check");
+  write_ctrl(0, stream_ctrl(0, MaxLog2N, 0, 0));
+  arm_then_write(stream_target(0), c_arm + 8192, stream_reg(1, !model[1].active, 4), 32'h77, 1'b0);
+  check(stream_reg(1, !model[1].active, 4), 32'h77, "another target's shadow written in a check");
+
+  // A refused arm unlocks its targets when the check ends
+  arm(stream_target(1), c_arm + 512, ReasonStreamAlign);
+  wr(stream_reg(1, !model[1].active, 4), 32'h78);
+  wait_released();
+  end_test("same_cycle");
+endtask
+
+// A cancel racing its own landing
+task automatic test_cancel_race();
+  longint unsigned c_a;
+  longint unsigned c_b;
+  begin_test("cancel_race");
+  write_ctrl(1, stream_ctrl(0, MaxLog2N, 0, 1));
+  write_ctrl(3, stream_ctrl(0, MaxLog2N, 0, 1));
+  c_a = next_frame(0, 8192);
+  c_b = c_a + 8192;
+  arm(stream_target(1), c_a, ReasonOk);
+  arm(stream_target(3), c_b, ReasonOk);
+  run_time = 1'b0;
+  time_base.count = c_a - Margin - 1;
+  idle(8);
+  cancel(c_a, ReasonOk);
+  time_base.count = c_b - Margin;
+  idle(8);
+  cancel(c_b, ReasonTooLate);
+  run_time = 1'b1;
+  idle(2 * Margin);
+  cancel(c_b, ReasonTooLate);
+  check_registers("while the refused cancel lands");
+  wait_released();
+  check_registers("after the landing");
+  end_test("cancel_race");
+endtask
+
+// Beam arms stay on 8,192 while a stream's length changes
+task automatic test_beam_length();
+  longint unsigned c_len;
+  longint unsigned c_beam;
+  begin_test("beam_length");
+  write_ctrl(1, stream_ctrl(0, 8, 0, 0));
+  c_len = next_frame(0, 8192);
+  arm(stream_target(1), c_len, ReasonOk);
+  wait_released();
+  write_ctrl(1, stream_ctrl(0, 9, 0, 0));
+  arm(stream_target(1), next_frame(0, 512) + 256, ReasonStreamAlign);
+  arm(stream_target(1), next_frame(0, 8192) + 512, ReasonOk);
+  wait_released();
+  if (BeamEnable) begin
+    write_ctrl(MaxStreams + 5, 32'h1);
+    arm(beam_target(5), next_frame(0, 8192) + 512, ReasonBeamAlign);
+    c_beam = next_frame(16384, 8192);
+    arm(beam_target(5), c_beam, ReasonOk);
+    write_ctrl(1, stream_ctrl(0, MaxLog2N, 0, 0));
+    arm(stream_target(1), c_beam - 8192 + 512, ReasonStreamAlign);
+    arm(stream_target(1), c_beam - 8192, ReasonOk);
+    if (beam_sw[5].at % 8192 != 0) fail("the beam arm moved off its boundary");
+    check_registers("beam and length arms pending");
+    wait_released();
+  end else begin
+    write_ctrl(1, stream_ctrl(0, MaxLog2N, 0, 0));
+    arm(stream_target(1), next_frame(0, 8192), ReasonOk);
+    wait_released();
+  end
+  end_test("beam_length");
+endtask
+
+// Relock rules and the arms it cancels
+task automatic test_relock();
+  longint unsigned c_arm;
+  logic [31:0] rdata;
+  bit err;
+  longint unsigned commit;
+  logic [NumTargets-1:0] running;
+  int last;
+  begin_test("relock");
+  last = NumStreams - 1;
+
+  // Stop every running stream in one arm
+  running = '0;
+  for (int s = 0; s < NumStreams; s++) begin
+    if (ctrl_mirror[s][model[s].active][0]) begin
+      running[s] = 1'b1;
+      write_ctrl(s, ctrl_mirror[s][model[s].active] & ~32'h1);
+    end
+  end
+  if (running != '0) begin
+    arm(running, next_frame(0, 8192), ReasonOk);
+    wr(RegRelock, 32'h1, 1'b1);
+    wait_released();
+  end
+  write_ctrl(0, stream_ctrl(1, MaxLog2N, 1, 0));
+  c_arm = next_frame(0, 8192);
+  arm(stream_target(0), c_arm, ReasonOk);
+  wr(RegRelock, 32'h1, 1'b1);
+  wait_released();
+  wr(RegRelock, 32'h1, 1'b1);
+  write_ctrl(0, stream_ctrl(0, MaxLog2N, 0, 0));
+  c_arm = next_frame(0, 8192);
+  arm(stream_target(0), c_arm, ReasonOk);
+  while (time_base.count < c_arm + 8) @(negedge clk);
+  wr(RegRelock, 32'h1, 1'b1);
+  wait_released();
+
+  // Cancel arms that keep every stream stopped
+  write_ctrl(last, stream_ctrl(0, 9, 0, 0));
+  c_arm = next_frame(0, 8192);
+  arm(stream_target(last), c_arm, ReasonOk);
+  if (BeamEnable) begin
+    arm(beam_target(7), c_arm + 8192, ReasonOk);
+  end
+  wr(RegStatus, StatusReject);
+  apb(1'b1, RegRelock, 32'h1, rdata, err, commit);
+  if (err) fail("a relock with only idle arms was refused");
+  scheduled.push_back('{cycle: commit + 2, kind: KindRelock, targets: '0, count: 0});
+  idle(4);
+  check_registers("after the relock");
+  check(RegArmResult, 32'h10 | ReasonRelock, "ARM_RESULT after the relock");
+  rd(RegStatus, rdata);
+  if ((rdata & StatusReject) == 0) fail("STATUS.arm_reject clear after a relock cancel");
+
+  // Nothing left to cancel
+  wr(RegRelock, 32'h1);
+  idle(4);
+  check(RegArmResult, 32'h10 | ReasonRelock, "ARM_RESULT after an empty relock");
+  end_test("relock");
+endtask
+
+// Posted table writes, table 1, time-outs and reads
+task automatic test_table();
+  longint unsigned started;
+  logic [31:0] rdata;
+  logic [31:0] status;
+  bit err;
+  longint unsigned commit;
+  begin_test("table");
+  wr(RegTblSel, 32'h0 | (32'h1 << 4));
+  wr(RegTblIndex, 32'h10);
+  started = cycle;
+  for (int k = 0; k < 16; k++) begin
+    wr(RegTblData, 32'h100 + 32'(k));
+  end
+  $display("  16 posted gain writes took %0d cycles", cycle - started);
+  if (cycle - started > 16 * 4 + 8) fail("posted writes were slower than one transfer per word");
+  idle(20);
+  wr(RegTblIndex, 32'h10);
+  for (int k = 0; k < 16; k++) begin
+    if (table_mem[(longint'(0) << 40) | longint'(16 + k)] !== 32'h100 + 32'(k)) begin
+      fail($sformatf("gain word %0d not written", k));
+    end
+  end
+  check(RegTblIndex, 32'h10, "TBL_INDEX");
+  wr(RegTblSel, 32'h1 | (32'h3 << 4));
+  wr(RegTblIndex, 32'd24575);
+  wr(RegTblData, 32'h0000_8001);
+  check(RegTblIndex, 32'd24576, "TBL_INDEX after the last coefficient");
+  wr(RegTblData, 32'h1, 1'b1);
+  wr(RegTblSel, 32'h3 | (32'h1 << 4));
+  wr(RegTblIndex, 32'd0);
+  wr(RegTblData, 32'h1, 1'b1);
+
+  // Unanswered requests end after 64 cycles
+  responder_mute = 1'b1;
+  wr(RegStatus, 32'h800);
+  wr(RegTblSel, 32'h2 | (32'h1 << 4));
+  wr(RegTblIndex, 32'd5);
+  wr(RegTblData, 32'h22);
+  started = cycle;
+  apb(1'b0, RegTblData, '0, rdata, err, commit);
+  if (!err) fail("an unanswered table read did not return PSLVERR");
+  if (cycle - started < 2 * 64 || cycle - started > 2 * 64 + 16) begin
+    fail($sformatf("an unanswered write and read took %0d cycles", cycle - started));
+  end
+  check(RegTblIndex, 32'd6, "TBL_INDEX after a timed-out read");
+  rd(RegStatus, status);
+  if ((status & 32'h800) == 0) fail("STATUS.table_timeout clear after a dropped write");
+  responder_mute = 1'b0;
+  end_test("table");
+endtask
+
+// Core reset with arms pending and draining
+task automatic test_reset_pending();
+  longint unsigned c_arm;
+  begin_test("reset_pending");
+  write_ctrl(3, stream_ctrl(1, MaxLog2N, 1, 0));
+  c_arm = next_frame(0, 8192);
+  arm(stream_target(3), c_arm, ReasonOk);
+  if (BeamEnable) begin
+    write_ctrl(MaxStreams + 1, 32'h2);
+    arm(beam_target(1), c_arm + 8192, ReasonOk);
+  end
+  while (time_base.count < c_arm + 100) @(negedge clk);
+  check_registers("before the reset");
+  monitor_on = 1'b0;
+  rst_n = 1'b0;
+  idle(3);
+  rst_n = 1'b1;
+  reset_model();
+  monitor_on = 1'b1;
+  check(RegArmPending, 32'h0, "ARM_PENDING in the first access after reset");
+  check_registers("after the reset");
+  check(stream_reg(3, 1, 0), stream_ctrl(0, MaxLog2N, 0, 0), "shadow CTRL after reset");
+  check(stream_status(3), 32'h0, "STREAM_STATUS after reset");
+  arm(stream_target(3), next_frame(0, 8192), ReasonOk);
+  wait_released();
+  end_test("reset_pending");
+endtask
+
+task automatic run_cases();
+  test_bank_rules();
+  test_reasons();
+  test_landings();
+  if (NumStreams >= 4) begin
+    test_lock();
+    test_same_cycle();
+    test_cancel_race();
+  end
+  test_beam_length();
+  test_relock();
+  test_table();
+  if (NumStreams >= 4) begin
+    test_reset_pending();
+  end
+endtask
