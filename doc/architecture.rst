@@ -508,57 +508,48 @@ Settings and banks
 Every run-time setting belongs to a target, which is one of the four streams
 or one of the ten beams. Each target has two banks. One is active and the other
 is the shadow that software writes. The control block hands every unit, per
-target, the active bank, the next bank and the count at which the next one
-takes over (``stream_sw_t``). Each unit picks the bank by comparing the count of
-the data in hand with that count, so a setting changes exactly when that count
-reaches the unit.
+target, the active bank (``cur``), the shadow bank (``next``), the count C at
+which the shadow takes over (``at``) and whether an arm is outstanding
+(``pending``), in ``stream_sw_t`` and ``beam_sw_t``. Each unit picks the bank
+by comparing the count of the data in hand with ``at``, so a setting changes
+exactly when count C reaches the unit. A stream bank selects its gain table
+bank with ``gain_bank``, so the gain tables need no bank select of their own.
 
-The commit engine that lands arms is not built yet. Until it is, software
-writes the active bank of a stopped stream and then sets its enable bit. The
-stream starts at the first multiple of 8,192 that is at least 1,024 samples
-after the time base at the write, so frames stay aligned. Clearing the enable
-bit stops the stream at the first multiple of 8,192 at least 1,024 samples
-after the write.
-
-While a start or stop is pending, the control block hands the units a
-``stream_sw_t`` whose ``cur`` is the active bank with the old enable, whose
-``next`` is the active bank with the new enable, and whose ``at`` is S.
-``pending`` clears two cycles after T first reaches S + 8 Nmax (65,536 in the default build), and
-``cur.enable`` then takes the new value. ``gain_bank`` is the active bank
-number. ``beam_sw_t`` carries bank 0 of every beam with ``pending`` clear.
-A broadcast table write reaches the units as one request per stream, lowest
-stream first, and the request drops for one cycle after every ack.
-
-Several stopped streams can be enabled one after another. Streams enabled
-before the same start count start together. Clearing the enable bit of a running
-stream whose start has drained is accepted, and it stops the stream as described
-above.
+Stream enable is a banked setting like any other, so a stream starts and stops
+by an arm, at a frame boundary. The active bank can never be written.
 
 Arms and landings
 -----------------
 
-The commit engine is not built yet. The rules below are the ones it must
-follow, and the test plan lists their cases.
+``ebc_commit`` keeps, per target, whether an arm is pending or draining, its
+count C and the active bank. An arm names a set of targets and C. It is
+checked in a fixed pipeline of four stages against the rules of the interface
+specification (guard of 1,024 samples, one arm per count, one arm per target,
+chunk and frame boundaries at both lengths, 8,192 for beams, a known target
+set and a locked time base). An accepted arm sets ``pending`` for its targets,
+so every unit switches banks for data with counts at or above C.
 
-An arm names a set of targets and a landing count C. It is rejected, with a
-reason code and an interrupt, when C is not later than T plus a guard, when C
-equals the count of another pending arm, when a named target already has an arm
-pending or draining, when C is not a multiple of 512 and a frame boundary of
-each named stream at both its old and its new length, or when it names a beam
-and C is not a multiple of 8,192. An accepted arm switches the named targets'
-banks for all data with counts at or above C.
+Once T reaches C + 8 Nmax, count C has left every unit of every target, the
+ring's deadline included, and the arm is released. The shadow bank becomes
+active, and the released bank is overwritten in the same cycle with a copy of
+the new active bank whose model load bit is clear. Registers copy in one
+cycle. No table is copied, because the copy keeps ``gain_bank``. Only a
+segment written since the last release can restart the delay and phase model,
+so an arm that changes only a gain leaves the model continuous, and a later
+arm never reverts a setting.
 
-From the start of the arm check until the landing has left the last unit and
-the released bank has been copied, the shadow banks of every named target are
-locked, and a write to them returns PSLVERR. Two arms at one count are
-refused by the count rule above, whichever comes second. Without the lock a write made
-after the check could land a length that the check never saw, or reach two
-units that meet count C about 16,000 samples apart with different values.
+The shadow banks of the named targets are locked from the arm command until
+the copy, and a write to them returns PSLVERR. The gain table banks selected
+by the active and the shadow bank of a locked stream are locked as well.
+Without the lock a write made after the check could land a length that the
+check never saw, or reach two units that meet count C about 16,000 samples
+apart with different values.
 
-When a bank is released after a landing it is made a copy of the new active
-bank, so a later arm never reverts a setting. The copy clears the model load
-bit. Only a segment written since the last landing can restart the delay and
-phase model, so an arm that changes only a gain leaves the model continuous.
+The 64-bit compares of the engine are split into 32-bit halves over two
+stages. The time base passes a shared two-stage pipeline that forms T,
+T + 256 and T - 8 Nmax once for every target, and each target compares its C
+with them, so an arm shows as draining, and is released, in the fourth cycle
+after T reaches its count.
 
 Latencies
 ---------
