@@ -15,6 +15,7 @@ Eburonia-BC
    fft
    channel
    packetizer
+   spectrometer
    ring
    verification
    design_review

@@ -41,6 +41,10 @@ Ports
      - in
      - one per engine, ``tail_flit_t``
      - Finished units of tail beams, index 0 from the eastward engine
+   * - ``spec_valid_i``, ``spec_i``
+     - in
+     - one per stream, ``spec_out_t``
+     - Dumped words of the spectrometer with their header fields
    * - ``m_axis_tvalid_o``, ``m_axis_tready_i``, ``m_axis_tdata_o``,
        ``m_axis_tlast_o``
      - out, in, out, out
@@ -66,8 +70,13 @@ Ports
      - out
      - one per engine
      - Pulse for each dropped beam packet of that engine
+   * - ``spec_drop_o``
+     - out
+     - one per stream
+     - Pulse for each dropped dump packet of that stream
 
-The parameters are ``NumStreams`` and ``MaxLog2N``. ``MaxLog2N`` must match the
+The parameters are ``NumStreams``, ``MaxLog2N`` and ``SpectrometerEnable``,
+which builds the dump region. ``MaxLog2N`` must match the
 channel stages, because the timestamp is rebuilt from the latency that it
 implies.
 
@@ -140,18 +149,39 @@ A beam packet is dropped whole and counted on ``beam_drop_o`` in these cases:
 A cut packet keeps its place in the order of its region and is skipped by the
 reader like a void antenna packet.
 
+Dump packets
+------------
+
+Each stream delivers its dump words on ``spec_i`` at up to one word per two
+cycles, with ``chunk_first`` on the first word of a packet and ``chunk_last``
+on its 448th (224th at N = 256). Words are shifted into a 512-bit register
+from the top, so a beat holds 8 words with the first in the lowest bits. A
+packet reserves 57 beats (29 at N = 256) on its first word, in a region of its
+own with ``ebc_packetizer_spectrum``, and its beats are written as they fill.
+The header is built from the fields on the words, with flag bit 4 set when any
+word of the packet is incomplete, and is written after the last beat. A packet
+that finds too little space or a full order queue of 2 x ``NumStreams``
+packets is dropped whole and counted on ``spec_drop_o``, and the stream waits
+for the next first word. A packet is closed as void on the rules of a broken
+antenna chunk, with 224 or 448 words in place of 448 channels.
+
 Output FIFO
 -----------
 
 The FIFO is an ``ebc_ram_1r1w`` of 256 words of 512 bits (523 stored bits with
 SECDED). Beam packets use a second ``ebc_ram_1r1w`` of the same size, with its own
 write port, pointers and order, so they never hold up an antenna reservation.
+Dump packets use a third ``ebc_ram_1r1w`` of 128 x ``NumStreams`` words
+(512 in the default build), which holds two dump packets of every stream.
 Reservations advance a write pointer, and reads advance a read pointer,
-both modulo 256. A packet whose header has been written becomes complete, and
+both modulo the region size. A packet whose header has been written becomes complete, and
 packets are released to the reader in the order of their reservations, so a
-complete packet waits behind an older packet that is still filling. When both
-regions have a complete packet, the reader takes them in turn, a whole packet
-at a time, and issues one read per cycle. A stage of six beats in flops covers the two-cycle
+complete packet waits behind an older packet that is still filling. When the antenna
+and beam regions both have a complete packet, the reader takes them in turn,
+a whole packet at a time, and issues one read per cycle. A complete dump
+packet takes every other turn while other packets wait, and the antenna and
+beam regions keep their own turns among the rest, so without dumps the order
+is the same as in a build without the dump region. A stage of six beats in flops covers the two-cycle
 read latency and drives TDATA, which stays stable while TVALID is high and
 TREADY low. With TREADY high, packets leave back to back at one beat per cycle.
 
@@ -200,16 +230,17 @@ Errors
 
 A single-bit error in a FIFO word is corrected. A double-bit error is reported
 on ``ecc_o`` with its address, and the word is sent as read. Addresses 256 to
-511 belong to the beam RAM. When both RAMs report in one cycle, the antenna
-RAM's address is given. The packet has
-already started, so it cannot be flagged.
+511 belong to the beam RAM and addresses from 512 up to the dump RAM. When
+several RAMs report in one cycle, the antenna RAM's address is given first,
+then the beam RAM's. The packet has already started, so it cannot be flagged.
 
 Reset
 -----
 
 A core reset drops every packet in the FIFO and in assembly, holds TVALID low,
-and starts the 256-cycle clear of both FIFO RAMs. Channels and tail flits are
-ignored until the clear ends, and each stream then starts on its next
+and starts the clear of the FIFO RAMs, one word per cycle. Channels and tail
+flits are ignored until the 256-word RAMs are clear, and dump words until the
+dump RAM is clear as well. Each stream then starts on its next
 ``chunk_first``.
 
 Verification
@@ -259,3 +290,10 @@ flits it sends, with its own requantization.
      - Runs of skip units on both engines, zero payloads, drops counted exactly
    * - ``beam_cut``
      - A header that cuts a packet short, exactly two drops on that engine
+   * - ``spec_mixed``
+     - Dump packets of four streams at 256 to 8,192 points with random gaps,
+       next to four antenna streams and both beam engines, TREADY high, no
+       drops
+   * - ``spec_full``
+     - TREADY low for 5,000 cycles while four streams dump back to back, dump
+       drops counted exactly, nothing cut or interleaved

@@ -60,7 +60,7 @@ class Field:
 
 
 class Reg:
-    def __init__(self, name, offset, access, text, fields, index=None, directed=False):
+    def __init__(self, name, offset, access, text, fields, index=None, directed=False, when=None):
         self.name = name
         self.offset = offset
         self.access = access
@@ -68,6 +68,7 @@ class Reg:
         self.fields = fields
         self.index = index
         self.directed = directed
+        self.when = when
 
     def reset(self, build):
         value = 0
@@ -236,6 +237,11 @@ LINK_COUNTERS = Block("Link counters", "CNT_LINK_", 0x0400, [("l", "links", 0x40
     counter("BEAM_OUT_DROP", 0x28, "Tail beam packets dropped at the output"),
 ], "Counters of link l (0 east, 1 west). Present when BeamEnable is set.")
 
+SPEC_COUNTERS = Block("Spectrometer counters", "CNT_SPEC_", 0x01C0, [("s", "spec_streams", 0x8)], [
+    counter("DUMP", 0x0, "Integrations dumped"),
+    counter("DROP", 0x4, "Spectrometer packets dropped at the output"),
+], "Spectrometer counters of stream s. Present when SpectrometerEnable is set.")
+
 RAM_COUNTERS = Block("RAM error counters", "CNT_", 0x0300, [("g", "groups", 0x8)], [
     counter("SEC", 0x0, "Corrected single-bit errors"),
     counter("DED", 0x4, "Detected double-bit errors"),
@@ -275,6 +281,10 @@ STREAM_BANK = Block("Stream banks", "STREAM_", 0x1100, [("s", "streams", 0x200),
     Reg("EPOCH", 0x04, "RW", "Configuration epoch", [Field("epoch", 15, 0, 0, "Epoch")]),
     Reg("FFT_SCALE", 0x08, "RW", "FFT scaling schedule",
         [Field("scale", 12, 0, 0x1FFF, "Bit s-1 halves the output of stage s")]),
+    Reg("SPEC_CFG", 0x0C, "RW", "Spectrometer integration, present when SpectrometerEnable is set",
+        [Field("frames", 15, 0, 0, "Integration length in frames, raised to 8,192 / N"),
+         Field("enable", 16, 16, 0, "Integrate and dump this stream")],
+        when="spectrometer"),
 ] + diff_regs("DELAY_DIFF", 0x10, "Delay forward difference i,")
   + diff_regs("PHASE_DIFF", 0x30, "Phase forward difference i,"),
     "Bank b of stream s. Bank 0 is active after reset.", directed=True)
@@ -295,8 +305,8 @@ BEAM_BANK = Block("Beam banks", "BEAM_", 0x2000, [("n", "beams", 0x100), ("b", "
         one("phase", 0, "Phase"), ("i", "streams", 8)),
 ], "Bank b of beam n. Bank 0 is active after reset. Present when BeamEnable is set.", directed=True)
 
-BLOCKS = [GLOBAL, NODE_COUNTERS, STREAM_COUNTERS, STREAM_RING_COUNTERS, TABLE, RAM_COUNTERS,
-          LINK_COUNTERS, STREAM, STREAM_BANK, BEAM_BANK]
+BLOCKS = [GLOBAL, NODE_COUNTERS, STREAM_COUNTERS, STREAM_RING_COUNTERS, SPEC_COUNTERS, TABLE,
+          RAM_COUNTERS, LINK_COUNTERS, STREAM, STREAM_BANK, BEAM_BANK]
 
 
 def counts(build):
@@ -307,6 +317,7 @@ def counts(build):
         "groups": NUM_RAM_GROUPS,
         "links": NUM_LINKS if build["beams"] else 0,
         "ring_streams": build["streams"] if build["beams"] else 0,
+        "spec_streams": build["streams"] if build["spectrometer"] else 0,
     }
 
 
@@ -322,6 +333,8 @@ def expand(build):
             base = block.base + sum(k * stride for _, k, stride in combo)
             label = "".join(f"[{k}]" for _, k, _ in combo)
             for reg in block.regs:
+                if reg.when and not build[reg.when]:
+                    continue
                 inner = [(None, 0)]
                 if reg.index:
                     var, size, stride = reg.index

@@ -587,7 +587,8 @@ module ebc_control #(
     for (int s = 0; s < NumStreams; s++) begin
       status_events[3] = status_events[3] | stream_events_i[s].fft_overflow;
       status_events[4] = status_events[4] | stream_events_i[s].requant_sat;
-      status_events[5] = status_events[5] | stream_events_i[s].out_drop;
+      status_events[5] = status_events[5] | stream_events_i[s].out_drop |
+          stream_events_i[s].spec_drop;
       status_events[6] = status_events[6] | stream_events_i[s].clamp;
       status_events[7] = status_events[7] | stream_events_i[s].jump;
     end
@@ -647,8 +648,9 @@ module ebc_control #(
 
   // Counters
   ebc_counters #(
-      .NumStreams(NumStreams),
-      .BeamEnable(BeamEnable)
+      .NumStreams        (NumStreams),
+      .BeamEnable        (BeamEnable),
+      .SpectrometerEnable(SpectrometerEnable)
   ) u_counters (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -707,7 +709,8 @@ module ebc_control #(
     assign enable_shadow[s]  = stream_shadow[s].enable;
 
     ebc_stream_bank #(
-        .MaxLog2N(MaxLog2N)
+        .MaxLog2N          (MaxLog2N),
+        .SpectrometerEnable(SpectrometerEnable)
     ) u_bank (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),

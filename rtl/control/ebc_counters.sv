@@ -1,8 +1,9 @@
 // Event counters
 
 module ebc_counters #(
-    parameter int unsigned NumStreams = 4,
-    parameter bit          BeamEnable = 1'b1
+    parameter int unsigned NumStreams         = 4,
+    parameter bit          BeamEnable         = 1'b1,
+    parameter bit          SpectrometerEnable = 1'b1
 ) (
     input  logic                                                clk_i,
     input  logic                                                rst_ni,
@@ -31,9 +32,11 @@ module ebc_counters #(
   localparam int unsigned RamFirst = StreamFirst + StreamCounters * NumStreams;
   localparam int unsigned RingStreamFirst = RamFirst + RamCounters * NumRamGroups;
   localparam int unsigned LinkFirst = RingStreamFirst + RingStreamCounters * NumStreams;
-  localparam int unsigned NumCounters = LinkFirst + LinkCounters * NumLinks;
+  localparam int unsigned SpecCounters = SpectrometerEnable ? 2 : 0;
+  localparam int unsigned SpecFirst = LinkFirst + LinkCounters * NumLinks;
+  localparam int unsigned NumCounters = SpecFirst + SpecCounters * NumStreams;
   localparam int unsigned RingCounters = RingStreamCounters * NumStreams;
-  localparam int unsigned RingWidth = (NumCounters > RingStreamFirst) ? NumCounters - RingStreamFirst : 1;
+  localparam int unsigned RingWidth = (SpecFirst > RingStreamFirst) ? SpecFirst - RingStreamFirst : 1;
   localparam logic [15:0] NodeBase = 16'h0100;
   localparam logic [15:0] StreamBase = 16'h0140;
   localparam logic [15:0] StreamStride = 16'h0020;
@@ -42,6 +45,8 @@ module ebc_counters #(
   localparam logic [15:0] RamStride = 16'h0008;
   localparam logic [15:0] LinkBase = 16'h0400;
   localparam logic [15:0] LinkStride = 16'h0040;
+  localparam logic [15:0] SpecBase = 16'h01C0;
+  localparam logic [15:0] SpecStride = 16'h0008;
   localparam int unsigned TxFlitsOffset = 8;
   localparam int unsigned CyclesOffset = 9;
 
@@ -61,8 +66,11 @@ module ebc_counters #(
       return RingStreamBase + StreamStride * 16'((k - RingStreamFirst) / RingStreamCounters)
              + 16'(4 * ((k - RingStreamFirst) % RingStreamCounters));
     end
-    return LinkBase + LinkStride * 16'((k - LinkFirst) / LinkCounters)
-           + 16'(4 * ((k - LinkFirst) % LinkCounters));
+    if (k < SpecFirst) begin
+      return LinkBase + LinkStride * 16'((k - LinkFirst) / LinkCounters)
+             + 16'(4 * ((k - LinkFirst) % LinkCounters));
+    end
+    return SpecBase + SpecStride * 16'((k - SpecFirst) / 2) + 16'(4 * ((k - SpecFirst) % 2));
   endfunction
 
   // Partner of a counter that clears with it, or the counter itself
@@ -112,6 +120,12 @@ module ebc_counters #(
   // Gather the event pulses, ring events on top
   always_comb begin
     event_in = NumCounters'({ring_events, RingStreamFirst'(0)});
+    for (int s = 0; s < NumStreams; s++) begin
+      if (SpectrometerEnable) begin
+        event_in[SpecFirst+2*s+0] = stream_events_i[s].spec_dump;
+        event_in[SpecFirst+2*s+1] = stream_events_i[s].spec_drop;
+      end
+    end
     event_in[0] = ingest_status_i.filled;
     event_in[1] = ingest_status_i.stale;
     event_in[2] = ingest_status_i.out_of_window;

@@ -1,7 +1,8 @@
 // Stream settings banks
 
 module ebc_stream_bank #(
-    parameter int unsigned MaxLog2N = 13
+    parameter int unsigned MaxLog2N           = 13,
+    parameter bit          SpectrometerEnable = 1'b1
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -32,6 +33,7 @@ module ebc_stream_bank #(
   localparam logic [4:0] WordCtrl = 5'd0;
   localparam logic [4:0] WordEpoch = 5'd1;
   localparam logic [4:0] WordFftScale = 5'd2;
+  localparam logic [4:0] WordSpecCfg = 5'd3;
   localparam logic [4:0] WordDelayFirst = 5'd4;
   localparam logic [4:0] WordDelayLast = 5'd11;
   localparam logic [4:0] WordPhaseFirst = 5'd12;
@@ -48,6 +50,7 @@ module ebc_stream_bank #(
   logic        [4:0] word;
   logic              is_status;
   logic              is_ctrl;
+  logic              is_spec;
   logic              is_delay;
   logic              is_phase;
   logic        [1:0] diff_index;
@@ -64,6 +67,7 @@ module ebc_stream_bank #(
   assign word = offset_i[6:2];
   assign is_status = !in_bank && offset_i[7:2] == '0;
   assign is_ctrl = in_bank && word == WordCtrl;
+  assign is_spec = SpectrometerEnable && in_bank && word == WordSpecCfg;
   assign is_delay = in_bank && word >= WordDelayFirst && word <= WordDelayLast;
   assign is_phase = in_bank && word >= WordPhaseFirst && word <= WordPhaseLast;
   assign diff_high = word[0];
@@ -71,7 +75,8 @@ module ebc_stream_bank #(
   assign to_active = in_bank && bank_sel == active_i;
 
   assign hit_o = is_status || (in_bank && (word == WordCtrl || word == WordEpoch ||
-                                           word == WordFftScale || is_delay || is_phase));
+                                           word == WordFftScale || is_spec || is_delay ||
+                                           is_phase));
 
   // Select the active and shadow banks
   assign active_cfg = bank_q[active_i];
@@ -105,6 +110,8 @@ module ebc_stream_bank #(
       rdata_o[15:0] = read_cfg.epoch;
     end else if (in_bank && word == WordFftScale) begin
       rdata_o[12:0] = read_cfg.fft_scale;
+    end else if (is_spec) begin
+      rdata_o[16:0] = {read_cfg.spec_enable, read_cfg.spec_frames};
     end else if (is_delay || is_phase) begin
       rdata_o = diff_high ? 32'(diff_read[DiffWidth-1:32]) : diff_read[31:0];
     end
@@ -161,6 +168,10 @@ module ebc_stream_bank #(
       end
       if (word == WordFftScale) begin
         bank_q[bank_sel].fft_scale <= wdata_i[12:0];
+      end
+      if (is_spec) begin
+        bank_q[bank_sel].spec_enable <= wdata_i[16];
+        bank_q[bank_sel].spec_frames <= wdata_i[15:0];
       end
       if (is_delay) begin
         bank_q[bank_sel].delay_diff[diff_index] <= diff_write;

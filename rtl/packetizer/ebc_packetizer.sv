@@ -1,8 +1,9 @@
 // Output packetizer
 
 module ebc_packetizer #(
-    parameter int unsigned NumStreams = 4,
-    parameter int unsigned MaxLog2N   = 13
+    parameter int unsigned NumStreams         = 4,
+    parameter int unsigned MaxLog2N           = 13,
+    parameter bit          SpectrometerEnable = 1'b1
 ) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
@@ -11,6 +12,8 @@ module ebc_packetizer #(
     input  logic                 [       NumStreams-1:0] chan_valid_i,
     input  ebc_pkg::chan_t       [       NumStreams-1:0] chan_i,
     input  ebc_pkg::tail_flit_t  [ebc_pkg::NumLinks-1:0] tail_i,
+    input  logic                 [       NumStreams-1:0] spec_valid_i,
+    input  ebc_pkg::spec_out_t   [       NumStreams-1:0] spec_i,
     output logic                                         m_axis_tvalid_o,
     input  logic                                         m_axis_tready_i,
     output logic                 [                511:0] m_axis_tdata_o,
@@ -19,7 +22,8 @@ module ebc_packetizer #(
     output logic                                         init_done_o,
     output ebc_pkg::ecc_event_t                          ecc_o,
     output logic                 [       NumStreams-1:0] drop_o,
-    output logic                 [ebc_pkg::NumLinks-1:0] beam_drop_o
+    output logic                 [ebc_pkg::NumLinks-1:0] beam_drop_o,
+    output logic                 [       NumStreams-1:0] spec_drop_o
 );
 
   `include "ebc_assert.svh"
@@ -42,6 +46,8 @@ module ebc_packetizer #(
   localparam int unsigned CountWidth9 = $clog2(ChunkChannels + 1);
   localparam int unsigned AgeWidth = 10;
   localparam int unsigned ChunkShift = $clog2(ChunkSamples);
+  localparam int unsigned SpecSlotWidth = $clog2(128 * NumStreams);
+  localparam int unsigned ReadSizeWidth = 6;
 
   // The header timestamp is rebuilt from T just after the chunk's last
   // channel, which arrives about InputLatency + 512 samples after the chunk's
@@ -159,7 +165,7 @@ module ebc_packetizer #(
   logic                                           descriptor_pop;
   logic           [          DescriptorWidth-1:0] descriptor;
   logic                                           read_active_q;
-  logic           [                SizeWidth-1:0] read_left_q;
+  logic           [            ReadSizeWidth-1:0] read_left_q;
   logic                                           read_issue;
   logic           [                SizeWidth-1:0] skip_size;
   logic                                           read_last;
@@ -192,7 +198,22 @@ module ebc_packetizer #(
   logic                                           pick_beam;
   logic                                           pick_any;
   logic                                           pick_void;
-  logic           [                SizeWidth-1:0] pick_size;
+  logic           [            ReadSizeWidth-1:0] pick_size;
+  logic                                           other_valid;
+  logic                                           pick_window;
+  logic                                           pick_spec;
+  logic                                           last_spec_q;
+  logic                                           read_spec_q;
+  logic           [                          1:0] tag_spec_q;
+  logic                                           spec_init_done;
+  ecc_event_t                                     spec_ecc;
+  logic                                           spec_desc_valid;
+  logic                                           spec_desc_pop;
+  logic                                           spec_desc_void;
+  logic           [            ReadSizeWidth-1:0] spec_desc_size;
+  logic           [              ReadSizeWidth:0] spec_free;
+  logic                                           spec_read_valid;
+  logic           [                 OutWidth-1:0] spec_read_data;
   logic                                           read_zero_q;
   logic                                           read_first_q;
   logic                                           read_blank;
@@ -534,7 +555,7 @@ module ebc_packetizer #(
       .wr_en_i    (write_valid_q),
       .wr_addr_i  (write_addr_q),
       .wr_data_i  (write_data_q),
-      .rd_en_i    (read_issue && !read_blank && !read_beam_q),
+      .rd_en_i    (read_issue && !read_blank && !read_beam_q && !read_spec_q),
       .rd_addr_i  (read_ptr_q[SlotWidth-1:0]),
       .rd_valid_o (ram_rd_valid),
       .rd_data_o  (ram_rd_data),
@@ -566,13 +587,58 @@ module ebc_packetizer #(
       .drop_o      (beam_drop_o)
   );
 
-  // Report the antenna RAM's address first, beam RAM addresses above it
+  // Spectrometer dumps, left out of the correlator build
+  if (SpectrometerEnable) begin : g_spectrum
+    ebc_packetizer_spectrum #(
+        .NumStreams(NumStreams),
+        .SlotWidth (SpecSlotWidth),
+        .SizeWidth (ReadSizeWidth)
+    ) u_spectrum (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .enable_i    (ram_init_done),
+        .slot_i      (time_i.slot),
+        .node_id_i   (node_id_i),
+        .spec_valid_i(spec_valid_i),
+        .spec_i      (spec_i),
+        .inject_i    (inject_i),
+        .init_done_o (spec_init_done),
+        .ecc_o       (spec_ecc),
+        .desc_valid_o(spec_desc_valid),
+        .desc_pop_i  (spec_desc_pop),
+        .desc_void_o (spec_desc_void),
+        .desc_size_o (spec_desc_size),
+        .read_en_i   (read_issue && read_spec_q),
+        .read_free_i (spec_free),
+        .read_valid_o(spec_read_valid),
+        .read_data_o (spec_read_data),
+        .drop_o      (spec_drop_o)
+    );
+  end else begin : g_no_spectrum
+    assign spec_init_done = 1'b1;
+    assign spec_ecc = '0;
+    assign spec_desc_valid = 1'b0;
+    assign spec_desc_void = 1'b0;
+    assign spec_desc_size = '0;
+    assign spec_read_valid = 1'b0;
+    assign spec_read_data = '0;
+    assign spec_drop_o = '0;
+
+    logic unused_spec;
+    assign unused_spec = ^{spec_valid_i, spec_i, spec_desc_pop, spec_free};
+  end
+
+  // Report the antenna RAM's address first, then the beam and spectrometer RAMs above it
   always_comb begin
     ecc_o = antenna_ecc;
-    ecc_o.sec = antenna_ecc.sec || beam_ecc.sec;
-    ecc_o.ded = antenna_ecc.ded || beam_ecc.ded;
+    ecc_o.sec = antenna_ecc.sec || beam_ecc.sec || spec_ecc.sec;
+    ecc_o.ded = antenna_ecc.ded || beam_ecc.ded || spec_ecc.ded;
     if (!(antenna_ecc.sec || antenna_ecc.ded)) begin
-      ecc_o.addr = beam_ecc.addr + 20'(OutFifoBeats);
+      if (beam_ecc.sec || beam_ecc.ded) begin
+        ecc_o.addr = beam_ecc.addr + 20'(OutFifoBeats);
+      end else begin
+        ecc_o.addr = spec_ecc.addr + 20'(2 * OutFifoBeats);
+      end
     end
   end
 
@@ -593,25 +659,43 @@ module ebc_packetizer #(
       .level_o   (descriptor_level)
   );
 
-  // Read whole packets from either region, taking turns, and skip void ones
-  assign pick_any = (descriptor_valid || beam_desc_valid) && (!read_active_q || (read_issue && read_last));
-  assign pick_beam = beam_desc_valid && (!descriptor_valid || !last_beam_q);
-  assign descriptor_pop = pick_any && !pick_beam;
+  // Read whole packets from the regions, taking turns, and skip void ones.
+  // A spectrometer packet takes every other turn, and the antenna and beam
+  // regions alternate among the rest as they do without it.
+  assign other_valid = descriptor_valid || beam_desc_valid;
+  assign pick_window = !read_active_q || (read_issue && read_last);
+  assign pick_any = (other_valid || spec_desc_valid) && pick_window;
+  assign pick_spec = spec_desc_valid && (!other_valid || !last_spec_q);
+  assign pick_beam = !pick_spec && beam_desc_valid && (!descriptor_valid || !last_beam_q);
+  assign descriptor_pop = pick_any && !pick_spec && !pick_beam;
   assign beam_desc_pop = pick_any && pick_beam;
-  assign pick_void = pick_beam ? beam_desc_void : descriptor[SizeWidth];
-  assign pick_size = pick_beam ? beam_desc_size : descriptor[SizeWidth-1:0];
+  assign spec_desc_pop = pick_any && pick_spec;
+  always_comb begin
+    if (pick_spec) begin
+      pick_void = spec_desc_void;
+      pick_size = spec_desc_size;
+    end else if (pick_beam) begin
+      pick_void = beam_desc_void;
+      pick_size = ReadSizeWidth'(beam_desc_size);
+    end else begin
+      pick_void = descriptor[SizeWidth];
+      pick_size = ReadSizeWidth'(descriptor[SizeWidth-1:0]);
+    end
+  end
   assign skip_size = descriptor_pop && descriptor[SizeWidth] ? descriptor[SizeWidth-1:0] : '0;
   // Widen the freed count, because a void skip can come with the last read
   // of the packet before it
   assign beam_free = (SizeWidth + 1)'(beam_desc_pop && beam_desc_void ? beam_desc_size : '0) +
       (SizeWidth + 1)'(read_issue && read_beam_q);
+  assign spec_free = (ReadSizeWidth + 1)'(spec_desc_pop && spec_desc_void ? spec_desc_size : '0) +
+      (ReadSizeWidth + 1)'(read_issue && read_spec_q);
 
   // A skip unit's payload is sent as zeros without reading its beats
   assign read_blank = read_zero_q && !read_first_q;
   assign stage_claimed = (StageLevelWidth + 1)'(stage_level) + (StageLevelWidth + 1)'(tag_valid_q[0]) +
       (StageLevelWidth + 1)'(tag_valid_q[1]);
   assign read_issue = read_active_q && 32'(stage_claimed) < StageDepth;
-  assign read_last = read_left_q == LastBeat;
+  assign read_last = read_left_q == ReadSizeWidth'(LastBeat);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -622,12 +706,16 @@ module ebc_packetizer #(
       tag_last_q <= '0;
       tag_zero_q <= '0;
       tag_beam_q <= '0;
+      tag_spec_q <= '0;
       read_beam_q <= 1'b0;
+      read_spec_q <= 1'b0;
       last_beam_q <= 1'b0;
+      last_spec_q <= 1'b0;
       read_zero_q <= 1'b0;
       read_first_q <= 1'b0;
     end else begin
-      read_ptr_q <= read_ptr_q + pointer_t'(read_issue && !read_beam_q) + pointer_t'(skip_size);
+      read_ptr_q <= read_ptr_q + pointer_t'(read_issue && !read_beam_q && !read_spec_q) +
+          pointer_t'(skip_size);
       if (read_issue) begin
         read_left_q  <= read_left_q - 1'b1;
         read_first_q <= 1'b0;
@@ -635,13 +723,17 @@ module ebc_packetizer #(
           read_active_q <= 1'b0;
         end
       end
-      if (pick_any) begin
+      if (pick_any && !pick_spec) begin
         last_beam_q <= pick_beam;
+      end
+      if (pick_any) begin
+        last_spec_q <= pick_spec;
       end
       if (pick_any && !pick_void) begin
         read_active_q <= 1'b1;
         read_left_q   <= pick_size;
         read_beam_q   <= pick_beam;
+        read_spec_q   <= pick_spec;
         read_zero_q   <= pick_beam && beam_desc_zero;
         read_first_q  <= 1'b1;
       end
@@ -649,6 +741,7 @@ module ebc_packetizer #(
       tag_last_q  <= {tag_last_q[0], read_issue && read_last};
       tag_zero_q  <= {tag_zero_q[0], read_issue && read_blank};
       tag_beam_q  <= {tag_beam_q[0], read_issue && read_beam_q};
+      tag_spec_q  <= {tag_spec_q[0], read_issue && read_spec_q};
     end
   end
 
@@ -657,6 +750,8 @@ module ebc_packetizer #(
       stage_data = '0;
     end else if (tag_beam_q[1]) begin
       stage_data = beam_read_data;
+    end else if (tag_spec_q[1]) begin
+      stage_data = spec_read_data;
     end else begin
       stage_data = ram_rd_data;
     end
@@ -683,7 +778,7 @@ module ebc_packetizer #(
   assign m_axis_tlast_o = stage_head[OutWidth];
   assign m_axis_tdata_o = stage_head[OutWidth-1:0];
 
-  assign init_done_o = ram_init_done && beam_init_done;
+  assign init_done_o = ram_init_done && beam_init_done && spec_init_done;
 
   // Fields this unit does not read
   logic unused_fields;
@@ -694,10 +789,15 @@ module ebc_packetizer #(
                         m_axis_tdata_o, m_axis_tlast_o}, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(tvalid_known_a, m_axis_tvalid_o, clk_i, rst_ni)
   `EBC_ASSERT(occupancy_bound_a, used <= pointer_t'(OutFifoBeats), clk_i, rst_ni)
-  `EBC_ASSERT(read_behind_alloc_a, read_ptr_q != alloc_ptr_q || !read_issue || read_beam_q, clk_i,
+  `EBC_ASSERT(read_behind_alloc_a,
+              read_ptr_q != alloc_ptr_q || !read_issue || read_beam_q || read_spec_q, clk_i, rst_ni)
+  `EBC_ASSERT(
+      tag_matches_ram_a,
+      (tag_valid_q[1] && !tag_zero_q[1] && !tag_beam_q[1] && !tag_spec_q[1]) == ram_rd_valid,
+      clk_i, rst_ni)
+  `EBC_ASSERT(tag_matches_spec_a, (tag_valid_q[1] && tag_spec_q[1]) == spec_read_valid, clk_i,
               rst_ni)
-  `EBC_ASSERT(tag_matches_ram_a,
-              (tag_valid_q[1] && !tag_zero_q[1] && !tag_beam_q[1]) == ram_rd_valid, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(spec_and_beam_a, read_spec_q && read_beam_q, clk_i, rst_ni)
   `EBC_ASSERT(tag_matches_beam_a,
               (tag_valid_q[1] && !tag_zero_q[1] && tag_beam_q[1]) == beam_read_valid, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(

@@ -319,6 +319,13 @@ module tb_control #(
     stream_events = '0;
   endtask
 
+  task automatic pulse_spec(input int s, input bit drop);
+    stream_events[s].spec_dump = !drop;
+    stream_events[s].spec_drop = drop;
+    @(negedge clk);
+    stream_events = '0;
+  endtask
+
   task automatic pulse_ingest(input int which);
     ingest_status = '0;
     unique case (which)
@@ -760,6 +767,8 @@ module tb_control #(
     else if ($sscanf(name, "CNT_FFT_OVERFLOW[%d]", s) == 1) pulse_stream(s, 2);
     else if ($sscanf(name, "CNT_REQUANT_SAT[%d]", s) == 1) pulse_stream(s, 3);
     else if ($sscanf(name, "CNT_OUT_DROP[%d]", s) == 1) pulse_stream(s, 4);
+    else if ($sscanf(name, "CNT_SPEC_DUMP[%d]", s) == 1) pulse_spec(s, 1'b0);
+    else if ($sscanf(name, "CNT_SPEC_DROP[%d]", s) == 1) pulse_spec(s, 1'b1);
     else if ($sscanf(name, "CNT_SEC[%d]", g) == 1) pulse_ecc(g, 1'b0, '0);
     else if ($sscanf(name, "CNT_DED[%d]", g) == 1) pulse_ecc(g, 1'b1, '0);
     else if ($sscanf(name, "CNT_BLANK[%d]", s) == 1) pulse_beam(s, 0);

@@ -86,6 +86,9 @@ module tb_packetizer;
   logic         [NumStreams-1:0] drop;
   tail_flit_t   [  NumLinks-1:0] tail;
   logic         [  NumLinks-1:0] beam_drop;
+  logic         [NumStreams-1:0] spec_valid;
+  spec_out_t    [NumStreams-1:0] spec;
+  logic         [NumStreams-1:0] spec_drop;
 
   packet_model                   model;
 
@@ -143,6 +146,8 @@ module tb_packetizer;
       .chan_valid_i   (chan_valid),
       .chan_i         (chan),
       .tail_i         (tail),
+      .spec_valid_i   (spec_valid),
+      .spec_i         (spec),
       .m_axis_tvalid_o(tvalid),
       .m_axis_tready_i(tready),
       .m_axis_tdata_o (tdata),
@@ -151,7 +156,8 @@ module tb_packetizer;
       .init_done_o    (init_done),
       .ecc_o          (ecc),
       .drop_o         (drop),
-      .beam_drop_o    (beam_drop)
+      .beam_drop_o    (beam_drop),
+      .spec_drop_o    (spec_drop)
   );
 
   // Advance the time base in cycles 0, 2, 4 and 6 of every seven
@@ -372,6 +378,110 @@ module tb_packetizer;
     beam_idle(engine, 1);
   endtask
 
+  // Spectrometer dumps, one stream of words per stream
+  packet_t spec_expected [NumStreams][$];
+  int      spec_missing  [NumStreams];
+  int      spec_drops    [NumStreams];
+  int      spec_seen;
+  int      spec_made;
+  longint  spec_stamp;
+
+  // Send dump packets of one stream at up to one word per two cycles
+  task automatic spec_packets(int stream, int spec_log2n, int packets, int gap_percent);
+    int words;
+    words = spec_log2n == 8 ? ChunkChannels / 2 : ChunkChannels;
+    for (int j = 0; j < packets; j++) begin
+      spec_hdr_t  fields;
+      packet_t    packet;
+      bit         marked;
+      fields = spec_hdr_t'({$urandom, $urandom, $urandom, $urandom});
+      fields.timestamp = count_t'(spec_stamp + 8192 * stream);
+      spec_stamp += 32768;
+      fields.log2n = log2n_t'(spec_log2n);
+      fields.chunk = 4'(j);
+      fields.flags = fields.flags & 8'h3f;
+      packet.header = '0;
+      packet.header.kind = PktSpectrum;
+      packet.header.stream = 8'(stream);
+      packet.header.log2n = 8'(spec_log2n);
+      packet.header.timestamp = fields.timestamp;
+      packet.header.epoch = fields.epoch;
+      packet.header.node = node_id;
+      packet.header.chunk = 8'(j);
+      packet.header.payload_beats = 8'(words / SpecWordsPerBeat);
+      packet.header.frames = 32'(fields.frames);
+      packet.header.reserved[31:16] = fields.left_out;
+      for (int beat = 0; beat < words / SpecWordsPerBeat; beat++) begin
+        packet.payload.push_back('0);
+      end
+      marked = 1'b0;
+      for (int k = 0; k < words; k++) begin
+        spec_out_t value;
+        value.chunk_first = k == 0;
+        value.chunk_last = k == words - 1;
+        value.header = fields;
+        value.word = spec_word_t'({$urandom, $urandom});
+        value.word.incomplete = $urandom_range(199, 0) == 0;
+        marked |= value.word.incomplete;
+        packet.payload[k/8][64*(k%8)+:64] = 64'(value.word);
+        @(posedge clk);
+        spec_valid[stream] <= 1'b1;
+        spec[stream] <= value;
+        @(posedge clk);
+        spec_valid[stream] <= 1'b0;
+        while ($urandom_range(99, 0) < gap_percent) begin
+          @(posedge clk);
+        end
+      end
+      packet.header.flags = fields.flags | (8'(marked) << SpecFlagRamError);
+      spec_expected[stream].push_back(packet);
+      spec_made++;
+    end
+  endtask
+
+  task automatic check_spec_packet(packet_t packet);
+    int      stream;
+    bit      found;
+    packet_t want;
+    stream = int'(packet.header.stream);
+    spec_seen++;
+    found = 1'b0;
+    while (stream < NumStreams && spec_expected[stream].size() > 0 && !found) begin
+      want = spec_expected[stream].pop_front();
+      if (want.header.timestamp == packet.header.timestamp &&
+          want.header.chunk == packet.header.chunk) begin
+        found = 1'b1;
+      end else begin
+        spec_missing[stream]++;
+      end
+    end
+    if (!found) begin
+      $display("  stream %0d: unexpected dump packet at %h", stream, packet.header.timestamp);
+      case_errors++;
+      return;
+    end
+    if (packet.header !== want.header) begin
+      if (case_errors < 5) begin
+        $display("  stream %0d dump header %h, want %h", stream, packet.header, want.header);
+      end
+      case_errors++;
+    end
+    if (packet.payload.size() != want.payload.size()) begin
+      $display("  stream %0d: %0d dump beats, want %0d", stream, packet.payload.size(),
+               want.payload.size());
+      case_errors++;
+    end else begin
+      for (int beat = 0; beat < want.payload.size(); beat++) begin
+        if (packet.payload[beat] !== want.payload[beat]) begin
+          if (case_errors < 5) begin
+            $display("  stream %0d dump beat %0d differs", stream, beat);
+          end
+          case_errors++;
+        end
+      end
+    end
+  endtask
+
   task automatic check_beam_packet(packet_t packet);
     int      engine;
     bit      found;
@@ -421,6 +531,10 @@ module tb_packetizer;
     packet_t want;
     if (packet.header.kind == PktBeam) begin
       check_beam_packet(packet);
+      return;
+    end
+    if (packet.header.kind == PktSpectrum) begin
+      check_spec_packet(packet);
       return;
     end
     stream = int'(packet.header.stream);
@@ -525,6 +639,9 @@ module tb_packetizer;
       for (int engine = 0; engine < NumLinks; engine++) begin
         beam_drops[engine] += int'(beam_drop[engine]);
       end
+      for (int s = 0; s < NumStreams; s++) begin
+        spec_drops[s] += int'(spec_drop[s]);
+      end
       sec_events += int'(ecc.sec);
     end
   end
@@ -548,6 +665,13 @@ module tb_packetizer;
     end
     beam_seen = 0;
     beam_made = 0;
+    for (int s = 0; s < NumStreams; s++) begin
+      spec_expected[s].delete();
+      spec_missing[s] = 0;
+      spec_drops[s] = 0;
+    end
+    spec_seen = 0;
+    spec_made = 0;
   endtask
 
   // Feed whole chunks, then drain the output
@@ -591,6 +715,18 @@ module tb_packetizer;
         case_errors++;
       end
       total_drops += beam_drops[engine];
+    end
+    for (int s = 0; s < NumStreams; s++) begin
+      spec_missing[s] += spec_expected[s].size();
+      if (spec_missing[s] != spec_drops[s]) begin
+        $display("  stream %0d: %0d dump packets missing, %0d drops counted", s, spec_missing[s],
+                 spec_drops[s]);
+        case_errors++;
+      end
+      total_drops += spec_drops[s];
+    end
+    if (spec_made > 0) begin
+      $display("  %0d dump packets made, %0d received", spec_made, spec_seen);
     end
     if (beam_made > 0) begin
       $display("  %0d beam packets made, %0d received, %0d and %0d dropped", beam_made, beam_seen,
@@ -891,6 +1027,58 @@ module tb_packetizer;
     end_case("beam_cut", 1'b0, beam_drops[0] == 2 && beam_drops[1] == 0);
   endtask
 
+  // Dumps of every stream mixed with antenna chunks and both beam engines
+  task automatic case_spec_mixed();
+    begin_case("spec_mixed");
+    set_streams(FmtC8, FmtC4, FmtC8, FmtC8, 13, 12, 10, 8);
+    ready_percent = 100;
+    fork
+      run_chunks(10);
+      begin
+        repeat (ChunkPeriodCycles) @(posedge clk);
+        fork
+          beam_run(0, 12, 20, 10, 10);
+          beam_run(1, 12, 20, 10, 10);
+          spec_packets(0, 13, 6, 5);
+          spec_packets(1, 8, 8, 20);
+          spec_packets(2, 10, 6, 0);
+          spec_packets(3, 12, 6, 10);
+        join
+      end
+    join
+    drain();
+    end_case("spec_mixed", 1'b1, spec_seen == spec_made && spec_seen > 0 && beam_seen > 0);
+  endtask
+
+  // The output held back while every stream dumps, dump drops counted exactly
+  task automatic case_spec_full();
+    begin_case("spec_full");
+    set_streams(FmtC8, FmtC8, FmtC4, FmtC8, 13, 9, 11, 8);
+    ready_percent = 70;
+    fork
+      run_chunks(12);
+      begin
+        repeat (ChunkPeriodCycles) @(posedge clk);
+        fork
+          beam_run(0, 20, 30, 10, 20);
+          spec_packets(0, 13, 9, 0);
+          spec_packets(1, 13, 9, 0);
+          spec_packets(2, 8, 12, 0);
+          spec_packets(3, 13, 9, 0);
+          begin
+            repeat (300) @(posedge clk);
+            ready_hold_low = 1'b1;
+            repeat (5000) @(posedge clk);
+            ready_hold_low = 1'b0;
+          end
+        join
+      end
+    join
+    drain();
+    end_case("spec_full", 1'b0,
+             spec_drops[0] + spec_drops[1] + spec_drops[2] + spec_drops[3] > 0 && spec_seen > 0);
+  endtask
+
   initial begin
     errors = 0;
     feeding = 1'b0;
@@ -911,7 +1099,10 @@ module tb_packetizer;
     chan_valid = '0;
     chan = '0;
     tail = '0;
+    spec_valid = '0;
+    spec = '0;
     beam_stamp = 64'h0000_0123_4560_0000;
+    spec_stamp = 64'h0000_0456_7800_0000;
     inject = '0;
     node_id = 16'hbeef;
     in_packet = 1'b0;
@@ -940,6 +1131,8 @@ module tb_packetizer;
     case_beam_full();
     case_beam_skip();
     case_beam_cut();
+    case_spec_mixed();
+    case_spec_full();
 
     if (errors != 0) begin
       $fatal(1, "packetizer: %0d cases failed", errors);
