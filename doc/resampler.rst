@@ -1,12 +1,29 @@
 Resampler
 =========
 
-``ebc_resampler`` delays one stream by the integer part of the model delay.
-Every ingest sample is written into a 512-sample circular window in SRAM. A
-24-sample tap line is fed from the window through a small queue, and the
-output is the centre tap, ``y(n) = x[n - dint] * 2^8``, for output count
-``n = T - 144``. The 24-tap interpolator is not built yet. When it is added, it
-reads the same tap line and the same flags.
+``ebc_resampler`` delays one stream by the model delay with a 24-tap,
+1,024-phase interpolator. Every ingest sample is written into a 512-sample
+circular window in SRAM. A 24-sample tap line is fed from the window through a
+small queue, and for output count ``n = T - 144`` it holds the 24 inputs around
+``n - dint``. The phase ``dfrac`` selects one word of the coefficient RAM, and
+the multiply-add forms ``y(n)`` as the architecture document gives it
+(Architecture, Resampler).
+
+The unit is split into four modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``ebc_resampler``
+     - Count labels, delay accumulation, clamp, slip and jump control, tap line
+   * - ``ebc_resampler_window``
+     - Window RAM and feed queue
+   * - ``ebc_resampler_coef``
+     - Coefficient RAM and its table port
+   * - ``ebc_resampler_mac``
+     - 48 multiplies, adder tree, rounding and saturation
 
 Ports
 -----
@@ -36,19 +53,26 @@ Ports
      - Step record from the model evaluator. The phase fields are not used.
    * - ``inject_i``
      - in
-     - ECC injection, acting on group ``RamWindow``
+     - ECC injection, acting on groups ``RamWindow`` and ``RamResCoef``
+   * - ``tbl_req_i``, ``tbl_rsp_o``
+     - in, out
+     - Table requests for table 1 of this stream, and their answers
    * - ``init_done_o``
      - out
-     - The window RAM has cleared itself. No locked slot may arrive before it.
+     - Both RAMs have cleared themselves. No locked slot may arrive before it.
    * - ``out_valid_o``, ``out_o``
      - out
-     - One output per locked slot, exactly 7 cycles after the slot
+     - One output per locked slot, exactly 13 cycles after the slot
    * - ``clamp_o``, ``jump_o``
      - out
      - One-cycle event pulses, aligned with the output they belong to
    * - ``ecc_o``
      - out
      - Corrected and detected errors of window reads, with the word address
+   * - ``ecc_coef_o``
+     - out
+     - Corrected and detected errors of coefficient reads, with the phase as
+       the address
 
 Window RAM
 ----------
@@ -92,12 +116,13 @@ address, including reads that a flush later discards.
 Tap line
 --------
 
-The tap line holds ``x[b]`` to ``x[b + 23]``, where ``b = n - dint - 12``. Tap 12
-is the centre tap. For every output the newest tap it needs is
-``target = n - dint + 11``, and the line takes from the queue as many samples
-as it lags that target, at most two. With a steady delay it takes one sample
-per output, none when dint grows by one and two when it shrinks by one, so an
-integer slip neither drops nor repeats an output.
+The tap line holds ``x[b]`` to ``x[b + 23]``, where ``b = n - dint - 12``, so
+tap i is the input that coefficient ``h[dfrac][i]`` multiplies. For every
+output the newest tap it needs is ``target = n - dint + 11``, and the line
+takes from the queue as many samples as it lags that target, at most two.
+With a steady delay it takes one sample per output, none when dint grows by
+one and two when it shrinks by one, so an integer slip neither drops nor
+repeats an output.
 
 The queue holds 8 samples in count order, starting at the sample after the
 newest tap. It never reads a word ahead of the write, and at the window edge
@@ -105,8 +130,70 @@ newest tap. It never reads a word ahead of the write, and at the window edge
 slots before it is needed.
 
 An output is flagged ``fill`` when any of its 24 taps came from a filled input
-or from a word with a double-bit error. An output is flagged ``delay`` when its
-integer delay was clamped or while the line is refilled.
+or from a window word with a double-bit error, or when its coefficient word
+had a double-bit error. An output is flagged ``delay`` when its integer delay
+was clamped or while the line is refilled.
+
+Coefficient RAM
+---------------
+
+The coefficients sit in one ``ebc_ram_1p`` of 1,024 words in RAM group
+``RamResCoef``, one word per phase. Tap i of a phase is held in bits
+``16i + 15`` to ``16i`` as a 16-bit signed value with 14 fraction bits, so a
+word has 384 data bits and 394 stored bits. A running output reads the word
+of its phase once, in the fourth cycle after its slot, and the word arrives
+with the taps two cycles later. Outputs of a stopped stream do not read the
+RAM.
+
+The datapath reads in four of every seven cycles while the stream runs, and
+the table port uses the cycles it leaves free. The port takes one request at a
+time and answers it with a one-cycle ``ack``, as the other table units do. It
+splits ``TBL_INDEX = 24 p + i`` into the phase p and the tap i by a multiply
+with the reciprocal of 3, because the unit has no divider.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - What the unit does
+     - Cycle of ``ack`` with the RAM idle, the request's first cycle being 1
+   * - Read
+     - Reads the word and returns tap i, sign-extended, with ``ded`` set on a
+       double-bit error
+     - 5
+   * - Write
+     - Reads the word, replaces tap i with ``wdata[15:0]`` and writes the word
+       back
+     - 6
+   * - Index at or above 24,576
+     - Answers with zero and writes nothing
+     - 3
+
+Each datapath read in the way adds one cycle, and a read or a write waits at
+most two cycles for a free one, so every request is answered well inside the
+control block's 64-cycle limit. The unit answers only requests with table 1
+and this stream's bit set, and only after the coefficient RAM has cleared.
+
+A datapath read with a double-bit error makes the output zero and flags it
+``fill``. The error stays until software rewrites the word, so every output at
+that phase is flagged. A write into a word with a double-bit error stores the
+merged word with a fresh code, and the other 23 taps keep the values that the
+decoder returned. Rewrite all 24 taps of that phase to repair it. The error is
+reported on ``ecc_coef_o`` at every read, including the one inside a write.
+
+The RAM is cleared at reset, and a cleared table makes every output zero. You
+must load the table before you start the stream.
+
+Multiply-add
+------------
+
+``ebc_resampler_mac`` multiplies the 24 taps by their coefficients, 48
+products of 16 x 8 bits in one stage. Five adder stages follow, each with one
+add per value: 24 to 12, 12 to 6, 6 to 3, then the rounding half (32) is
+added to the third sum while the first two are added, and the last stage adds
+the remaining two. The output register drops 6 bits and saturates to
++-32,767. A refilled output and one whose coefficient word was lost are forced
+to zero at the multiply, so they come out as exactly 0.
 
 Refill
 ------
@@ -121,9 +208,9 @@ pulses once with n0 when the stream is running at both n0 - 1 and n0.
 The 10-sample lead lets the line finish full by n0 + 24 even when the delay
 keeps moving. With rates from -0.5 to +0.42 samples per sample after a jump,
 every output from n0 + 24 on is exact (``resampler_jump_fast`` in
-``make test-resampler``). A faster rate can leave the line short at n0 + 24. The outputs then stay zero and flagged
-``delay`` until the line is full, which differs from the 24 outputs that the
-architecture specifies.
+``make test-resampler``). A faster rate can leave the line short at n0 + 24.
+The outputs then stay zero and flagged ``delay`` until the line is full, which
+differs from the 24 outputs that the architecture specifies.
 
 A line that lags its target by more than 64 samples, or runs ahead of it, has
 lost the time base (after reset or a relock). It is refilled in the same way
@@ -172,29 +259,61 @@ Latency
      - Latch the record or add ``delay_inc``
    * - Clamp
      - 4
-     - dint and its clamp, start delay hold
+     - dint and its clamp, start delay hold, coefficient read
    * - Steer
      - 5
      - Slip or jump, tap target
    * - Tap
      - 6
-     - Refill or shift the tap line
-   * - Output
+     - Refill or shift the tap line, coefficients arrive
+   * - Multiply
      - 7
-     - ``out_valid_o`` and ``out_o``
+     - 48 products
+   * - Add
+     - 8 to 12
+     - Adder tree with the rounding half
+   * - Output
+     - 13
+     - Shift, saturate, ``out_valid_o`` and ``out_o``
 
-The output count is T - 144, and ``out_valid_o`` is asserted 7 core cycles
-after the slot that carried T.
+The output count is T - 144, and ``out_valid_o`` is asserted 13 core cycles
+after the slot that carried T. The units after the resampler label samples by
+their count, so the cycle latency does not enter any sample latency.
+
+Default coefficients
+--------------------
+
+``dv/tests/cases/resampler_coef.memh`` holds a default table, one 16-bit word
+per line in ``TBL_INDEX`` order, written by ``scripts/gen_resampler_coef.py``.
+Each phase is a minimax fit over the useful band (+-0.4375 cycles per sample)
+to the delay of its fraction, found by reweighted least squares. Phase 0 is
+the unit impulse at tap 12, so integer delays pass the input unchanged, and
+phase 1,024 - p is phase p reversed in time. A Kaiser-windowed sinc of 24 taps
+is not used, because its error near the band edge stays above -40 dB for
+window parameters (beta) from 3 to 7. Regenerate the table with:
+
+.. code-block:: text
+
+   python3 scripts/gen_resampler_coef.py
+
+It needs NumPy and takes under a minute.
 
 Verification
 ------------
 
 ``make test-resampler`` builds ``dv/unit/resampler`` and runs every case below
-against a reference model written from the architecture's equations. Step
-records are published every 64 samples, each exactly when the output count
-reaches its start minus 32. Each case checks every output's index, data, flags
-and events, one output per slot at the fixed cycle latency, and that the case
-reached what it was written for.
+against a reference model written from the architecture's equations. The model
+forms each output from the 24 inputs and the coefficients that the testbench
+loaded, and it does not read the RTL. Step records are published every 64
+samples, each exactly when the output count reaches its start minus 32. Each
+case loads its coefficients through the table port before the stream starts,
+checks every output's index, data, flags and events, one output per slot at the
+fixed cycle latency, and checks that the case reached what it was written for.
+
+Most cases load random coefficients (mostly within +-2,400, one in 256 at any
+16-bit value), so the adder tree and saturation see full-width values. To keep
+the run short, a case loads only the phases its delay profile reads, and the
+others stay cleared in the RAM and in the model.
 
 .. list-table::
    :header-rows: 1
@@ -203,7 +322,7 @@ reached what it was written for.
      - What it drives
    * - ``resampler_cross``
      - A delay crossing integers inside a frame in both directions, with the
-       count crossing 2^32
+       count crossing 2^32, on the default coefficients
    * - ``resampler_ramp``
      - A ramp from -6.5 across 15 integers
    * - ``resampler_fast_slip``
@@ -219,12 +338,70 @@ reached what it was written for.
    * - ``resampler_start_positive``, ``resampler_start_negative``
      - Starts at delays 100.4 and -110.7
    * - ``resampler_ecc_single``, ``resampler_ecc_double``
-     - Single-bit and double-bit injection on ten samples
+     - Single-bit and double-bit injection on ten window samples
    * - ``resampler_reset``
-     - A reset in mid-traffic, a slot in the first cycle after the window
-       clears, and a new start
+     - A reset in mid-traffic, a table read issued in the first cycle after
+       the reset and answered once the RAMs clear, a slot in the first cycle
+       after they clear, a reload of the whole table while slots run, and a
+       new start
    * - ``resampler_random``
      - Random segments, jumps, clamps and fill bursts on a fixed seed
+   * - ``resampler_table``
+     - A whole-table load, 676 read-backs before and during the run, indices
+       past the table, and requests for other streams and tables that must
+       stay unanswered
+   * - ``resampler_coef_ded``
+     - A double-bit error left in phase 300, one repaired in phase 700 by
+       rewriting its taps, and a single-bit error in phase 900, each visited
+       by a constant delay
+   * - ``resampler_saturate``
+     - Coefficients up to +-12,000, which saturate the output both ways
 
-All 14 cases pass under ``make test-resampler``. Outputs of a stopped stream
+All 17 cases pass under ``make test-resampler``. Outputs of a stopped stream
 are checked for their index and for the absence of events only.
+
+Accuracy
+--------
+
+``make test-resampler-accuracy`` runs the same testbench on a stimulus file and
+the default coefficients, so the RTL output is also checked bit for bit against
+the model, and then measures the interpolation error in the useful band. The
+input is one 1,024-sample period of band-limited noise with a flat spectrum
+across +-0.4375 cycles per sample, quantized to 8 bits with an rms of 24 per
+part. The
+reference is the exact delay of that quantized input, by trigonometric
+interpolation with ``numpy.fft``.
+
+The delay takes 64 constant values, one in each 64th of the phase range, each
+for 1,088 outputs. The last 1,024 outputs of each are compared with the
+reference bin by bin, which is exact because input and error are periodic.
+A ramp then moves the delay from 37.6 across 38 and back at 1/8,192 sample per
+sample. Its error is measured with ``scipy.signal.welch`` (Blackman-Harris
+window of 1,024) up to 0.4336 cycles per sample, which leaves out the four
+bins at each band edge into which the window spreads the error outside the
+band. The figure is the worst bin of either part, and the test passes when it
+is at or below -40 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Interpolation error, worst bin, constant delays
+     - at or below -40 dB
+     - -46.40 dB
+     - ``make test-resampler-accuracy``
+   * - Interpolation error, worst band average, constant delays
+     - (none stated)
+     - -50.44 dB
+     - ``make test-resampler-accuracy``
+   * - Interpolation error, worst bin up to 0.4336, moving delay across an
+       integer
+     - at or below -40 dB
+     - -50.47 dB
+     - ``make test-resampler-accuracy``
+
+The moving-delay part does not measure the last four bins below the band edge,
+where the constant-delay part finds its worst bin.

@@ -1,4 +1,4 @@
-// Resampler window, tap line and integer delay
+// Fractional resampler
 
 module ebc_resampler #(
     parameter int unsigned Stream = 0
@@ -11,12 +11,15 @@ module ebc_resampler #(
     input  ebc_pkg::stream_sw_t  sw_i,
     input  ebc_pkg::model_step_t step_i,
     input  ebc_pkg::ecc_inject_t inject_i,
+    input  ebc_pkg::tbl_req_t    tbl_req_i,
+    output ebc_pkg::tbl_rsp_t    tbl_rsp_o,
     output logic                 init_done_o,
     output logic                 out_valid_o,
     output ebc_pkg::smp16_t      out_o,
     output logic                 clamp_o,
     output logic                 jump_o,
-    output ebc_pkg::ecc_event_t  ecc_o
+    output ebc_pkg::ecc_event_t  ecc_o,
+    output ebc_pkg::ecc_event_t  ecc_coef_o
 );
 
   `include "ebc_assert.svh"
@@ -29,7 +32,9 @@ module ebc_resampler #(
   localparam int unsigned DintWidth = 8;
   localparam int unsigned FeedDepth = 8;
   localparam int unsigned LevelWidth = $clog2(FeedDepth + 1);
-  localparam int unsigned CenterTap = ResamplerTaps / 2;
+  localparam int unsigned TapCoefWidth = 16;
+  localparam int unsigned RoundShift = 6;
+  localparam int unsigned PhaseIndexWidth = $clog2(ResamplerPhases);
   localparam int unsigned NewestOffset = ResamplerTaps / 2 - 1;
 
   // Outputs ahead of the start at which the tap line is refilled for the start delay
@@ -49,6 +54,18 @@ module ebc_resampler #(
     logic    fill;
     cplx8_t  sample;
   } tap_t;
+
+  typedef logic [ResamplerTaps-1:0][TapCoefWidth-1:0] coef_word_t;
+  typedef cplx8_t [ResamplerTaps-1:0] tap_row_t;
+  typedef logic [PhaseIndexWidth-1:0] phase_t;
+
+  // Output fields that wait for the multiply-add
+  typedef struct packed {
+    index_t     index;
+    smp_flags_t flags;
+    logic       clamp;
+    logic       jump;
+  } side_t;
 
   logic                         slot;
   logic                         starting;
@@ -95,6 +112,7 @@ module ebc_resampler #(
   logic                         clp_prefill_q;
   logic                         clp_clamped_q;
   dint_t                        clp_dint_q;
+  phase_t                       clp_phase_q;
   logic                         hold_q;
   dint_t                        hold_dint_q;
   logic                         hold_clamped_q;
@@ -143,9 +161,19 @@ module ebc_resampler #(
   logic                         flush;
   ptr_t                         flush_next;
 
-  // Output stage
+  // Coefficients and multiply-add
+  logic                         window_init_done;
+  logic                         coef_init_done;
+  logic                         coef_read;
+  coef_word_t                   coef;
+  logic                         coef_ded;
   logic                         taps_filled;
-  cplx8_t                       center;
+  logic                         mac_zero;
+  tap_row_t                     tap_samples;
+  side_t                        mac_side_in;
+  side_t                        mac_side_out;
+  logic                         mac_valid;
+  cplx16_t                      mac_data;
 
   assign slot = time_i.slot && time_i.locked;
   assign starting = sw_i.pending && !sw_i.cur.enable && sw_i.next.enable;
@@ -157,7 +185,7 @@ module ebc_resampler #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .inject_i     (inject_i),
-      .init_done_o  (init_done_o),
+      .init_done_o  (window_init_done),
       .wr_valid_i   (slot),
       .wr_index_i   (time_i.count[PtrWidth-1:0]),
       .wr_sample_i  (sample_i),
@@ -290,6 +318,7 @@ module ebc_resampler #(
       clp_prefill_q <= 1'b0;
       clp_clamped_q <= 1'b0;
       clp_dint_q <= '0;
+      clp_phase_q <= '0;
       hold_q <= 1'b0;
       hold_dint_q <= '0;
       hold_clamped_q <= 1'b0;
@@ -299,6 +328,7 @@ module ebc_resampler #(
         clp_n_q <= acc_n_q;
         clp_running_q <= acc_running_q;
         clp_prefill_q <= acc_prefill_q;
+        clp_phase_q <= delay_q[DelayFracBits-1-:PhaseIndexWidth];
         if (acc_prefill_q) begin
           hold_q <= 1'b1;
           hold_dint_q <= start_dint;
@@ -430,39 +460,70 @@ module ebc_resampler #(
     end
   end
 
-  // Take the centre tap and the fill flags of all taps
+  // Read the phase of every running output
+  assign coef_read = clp_valid_q && clp_running_q;
+
+  ebc_resampler_coef #(
+      .Stream   (Stream),
+      .CoefWidth(TapCoefWidth)
+  ) u_coef (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inject_i   (inject_i),
+      .init_done_o(coef_init_done),
+      .rd_valid_i (coef_read),
+      .rd_phase_i (clp_phase_q),
+      .coef_o     (coef),
+      .coef_ded_o (coef_ded),
+      .tbl_req_i  (tbl_req_i),
+      .tbl_rsp_o  (tbl_rsp_o),
+      .ecc_o      (ecc_coef_o)
+  );
+
+  assign init_done_o = window_init_done && coef_init_done;
+
+  // Collect the fill flags of all taps
   always_comb begin
     taps_filled = 1'b0;
     for (int unsigned tap = 0; tap < ResamplerTaps; tap++) begin
       taps_filled = taps_filled || taps_q[tap].fill;
+      tap_samples[tap] = taps_q[tap].sample;
     end
   end
 
-  assign center = taps_q[CenterTap].sample;
+  // Zero a refilled output, and one whose coefficients were lost to a double-bit error
+  assign mac_zero = tap_zero_q || coef_ded;
+  assign mac_side_in = '{
+          index: tap_index_q,
+          flags: '{
+              delay: tap_zero_q || tap_clamped_q,
+              fill: !tap_zero_q && (taps_filled || coef_ded)
+          },
+          clamp: tap_clamp_event_q,
+          jump: tap_jump_q
+      };
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_o <= 1'b0;
-      out_o <= '0;
-      clamp_o <= 1'b0;
-      jump_o <= 1'b0;
-    end else begin
-      out_valid_o <= tap_valid_q;
-      clamp_o <= tap_valid_q && tap_clamp_event_q;
-      jump_o <= tap_valid_q && tap_jump_q;
-      if (tap_valid_q) begin
-        out_o.index <= tap_index_q;
-        out_o.flags.delay <= tap_zero_q || tap_clamped_q;
-        out_o.flags.fill <= !tap_zero_q && taps_filled;
-        if (tap_zero_q) begin
-          out_o.data <= '0;
-        end else begin
-          out_o.data.re <= {center.re, 8'd0};
-          out_o.data.im <= {center.im, 8'd0};
-        end
-      end
-    end
-  end
+  ebc_resampler_mac #(
+      .CoefWidth(TapCoefWidth),
+      .Shift    (RoundShift),
+      .SideWidth($bits(side_t))
+  ) u_mac (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (tap_valid_q),
+      .zero_i  (mac_zero),
+      .sample_i(tap_samples),
+      .coef_i  (coef),
+      .side_i  (mac_side_in),
+      .valid_o (mac_valid),
+      .data_o  (mac_data),
+      .side_o  (mac_side_out)
+  );
+
+  assign out_valid_o = mac_valid;
+  assign out_o = '{index: mac_side_out.index, flags: mac_side_out.flags, data: mac_data};
+  assign clamp_o = mac_valid && mac_side_out.clamp;
+  assign jump_o = mac_valid && mac_side_out.jump;
 
   // Fields this unit does not use
   logic unused_inputs;
@@ -490,6 +551,7 @@ module ebc_resampler #(
   `EBC_COVER(jump_cover_c, jump_o, clk_i, rst_ni)
   `EBC_COVER(clamp_cover_c, clamp_o, clk_i, rst_ni)
   `EBC_COVER(double_advance_c, pop == 2'd2 && refill_left_q == '0, clk_i, rst_ni)
+  `EBC_COVER(coef_ded_c, tap_valid_q && coef_ded, clk_i, rst_ni)
   `EBC_COVER(late_line_c, tap_valid_q && tap_zero_q && refill_left_q == '0 && !refill, clk_i,
              rst_ni)
 

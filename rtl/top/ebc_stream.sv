@@ -16,6 +16,7 @@ module ebc_stream #(
     input  ebc_pkg::ecc_inject_t inject_i,
     output logic                 init_done_o,
     output ebc_pkg::ecc_event_t  ecc_window_o,
+    output ebc_pkg::ecc_event_t  ecc_res_coef_o,
     output ebc_pkg::ecc_event_t  ecc_history_o,
     output ebc_pkg::ecc_event_t  ecc_prototype_o,
     output ebc_pkg::ecc_event_t  ecc_fft_delay_o,
@@ -45,6 +46,7 @@ module ebc_stream #(
   ebc_pkg::bin18_t           fft_out;
   ebc_pkg::ecc_event_t [1:0] pfb_ecc;
   ebc_pkg::ecc_event_t [1:0] fft_ecc;
+  ebc_pkg::tbl_rsp_t         resampler_tbl_rsp;
   ebc_pkg::tbl_rsp_t         pfb_tbl_rsp;
   ebc_pkg::tbl_rsp_t         channel_tbl_rsp;
 
@@ -59,12 +61,15 @@ module ebc_stream #(
       .sw_i       (sw_i),
       .step_i     (step_i),
       .inject_i   (inject_i),
+      .tbl_req_i  (tbl_req_i),
+      .tbl_rsp_o  (resampler_tbl_rsp),
       .init_done_o(resampler_init_done),
       .out_valid_o(resampler_valid),
       .out_o      (resampler_out),
       .clamp_o    (clamp_o),
       .jump_o     (jump_o),
-      .ecc_o      (ecc_window_o)
+      .ecc_o      (ecc_window_o),
+      .ecc_coef_o (ecc_res_coef_o)
   );
 
   ebc_rotator #(
@@ -139,7 +144,7 @@ module ebc_stream #(
   );
 
   // Merge table responses, at most one unit answers
-  assign tbl_rsp_o = pfb_tbl_rsp | channel_tbl_rsp;
+  assign tbl_rsp_o = resampler_tbl_rsp | pfb_tbl_rsp | channel_tbl_rsp;
 
   assign ecc_history_o = pfb_ecc[0];
   assign ecc_prototype_o = pfb_ecc[1];
@@ -148,6 +153,7 @@ module ebc_stream #(
 
   assign init_done_o = resampler_init_done && pfb_init_done && fft_init_done && channel_init_done;
 
-  `EBC_ASSERT(one_table_answer_a, !(pfb_tbl_rsp.ack && channel_tbl_rsp.ack), clk_i, rst_ni)
+  `EBC_ASSERT(one_table_answer_a, $onehot0({resampler_tbl_rsp.ack, pfb_tbl_rsp.ack,
+                                            channel_tbl_rsp.ack}), clk_i, rst_ni)
 
 endmodule

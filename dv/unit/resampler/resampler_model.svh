@@ -20,6 +20,10 @@ class resampler_model;
   int     fill_clear;
   int     first_dint;
   int     checked_before_restart;
+  int     saturated_high;
+  int     saturated_low;
+  int     coef_lost;
+  int     phases_seen[int];
 
   function new(resampler_case test_case);
     tc = test_case;
@@ -36,6 +40,9 @@ class resampler_model;
     fill_flagged = 0;
     fill_clear = 0;
     first_dint = 0;
+    saturated_high = 0;
+    saturated_low = 0;
+    coef_lost = 0;
   endfunction
 
   function void restart();
@@ -47,6 +54,31 @@ class resampler_model;
 
   function bit input_fill(longint t);
     return tc.filled[t-tc.first_count] || tc.corrupt[t-tc.first_count];
+  endfunction
+
+  // Interpolate one part, y = sat16(rnd(sum h[phase][i] x[m - 12 + i], 6))
+  function int interpolate(int phase, longint m, bit imaginary);
+    longint sum;
+    longint x;
+    longint t;
+    sum = 0;
+    for (int i = 0; i < 24; i++) begin
+      t = m - 12 + longint'(i);
+      if (tc.corrupt[t-tc.first_count]) x = 0;
+      else if (imaginary) x = longint'(tc.sample_im[t-tc.first_count]);
+      else x = longint'(tc.sample_re[t-tc.first_count]);
+      sum += longint'(tc.coef[phase*24+i]) * x;
+    end
+    sum = (sum + 32) >>> 6;
+    if (sum > 32767) begin
+      saturated_high++;
+      return 32767;
+    end
+    if (sum < -32767) begin
+      saturated_low++;
+      return -32767;
+    end
+    return int'(sum);
   endfunction
 
   function void report(string what, longint n);
@@ -67,8 +99,12 @@ class resampler_model;
     bit     jump;
     bit     zero;
     bit     fill;
+    bit     lost;
+    int     phase;
     shortint want_re;
     shortint want_im;
+    shortint got_re;
+    shortint got_im;
 
     if (got.index != ebc_pkg::index_t'(n)) report($sformatf("index %0d", got.index), n);
 
@@ -114,19 +150,26 @@ class resampler_model;
 
     zero = jumped && (n - jump_at) < 24;
     m = n - dint;
-    fill = 0;
+    phase = int'((d >>> 30) & 1023);
+    if (!zero && tc.coef_unknown[phase]) begin
+      report($sformatf("case reads phase %0d, whose taps are undefined after a repair", phase), n);
+    end
+    lost = tc.coef_ded[phase];
+    fill = lost;
     for (longint i = -12; i <= 11; i++) fill |= input_fill(m + i);
     if (zero) begin
       fill = 0;
       want_re = 0;
       want_im = 0;
       zeroed++;
-    end else if (tc.corrupt[m-tc.first_count]) begin
+    end else if (lost) begin
       want_re = 0;
       want_im = 0;
+      coef_lost++;
     end else begin
-      want_re = shortint'(tc.sample_re[m-tc.first_count]) * 256;
-      want_im = shortint'(tc.sample_im[m-tc.first_count]) * 256;
+      want_re = shortint'(interpolate(phase, m, 0));
+      want_im = shortint'(interpolate(phase, m, 1));
+      phases_seen[phase] = 1;
     end
     if (!zero) begin
       if (fill) fill_flagged++;
@@ -134,9 +177,11 @@ class resampler_model;
     end
 
     checked++;
-    if (got.data.re != want_re || got.data.im != want_im) begin
-      report($sformatf("data (%0d, %0d), expected (%0d, %0d) at dint %0d", shortint'(got.data.re), shortint'(got.data.im),
-                       want_re, want_im, dint), n);
+    got_re = got.data.re;
+    got_im = got.data.im;
+    if (got_re != want_re || got_im != want_im) begin
+      report($sformatf("data (%0d, %0d), expected (%0d, %0d) at dint %0d, phase %0d", got_re,
+                       got_im, want_re, want_im, dint, phase), n);
     end
     if (got.flags.delay != (zero || clamped)) report($sformatf("delay flag %0b", got.flags.delay), n);
     if (got.flags.fill != fill) report($sformatf("fill flag %0b", got.flags.fill), n);
