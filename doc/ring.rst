@@ -109,6 +109,15 @@ dropped whole. A header flit that arrives before the packet in progress is
 complete cuts that packet short, and the cut packet is dropped as a CRC
 failure.
 
+The receiver checks the CRC one cycle after the last flit, and a packet that
+fails the check, or is cut, never reaches the queue. A queue slot is reserved
+at the header flit and freed once the engine has decided the packet and read
+its last payload row. A valid flit without the start-of-packet bit outside a
+packet is ignored and not counted, and so is every flit that arrives while the
+RAMs are being cleared after a reset. Payload rows are stored without their 8
+reserved bits, so a forwarded packet carries zeros there and in the reserved
+bits of its header.
+
 A complete packet of flow (b, s) with timestamp p is checked in this order.
 The first check that fails decides.
 
@@ -131,6 +140,12 @@ The first check that fails decides.
      - dropped, cause early
    * - beam epoch, stream epoch, log2n and chunk equal the local settings for p
      - dropped, cause mismatch
+
+A packet whose kind is neither 0 nor 1, whose beam or stream does not exist
+in the build, or whose timestamp is not a multiple of 512, is dropped with
+cause mismatch right after the hop check. While
+the time base is unlocked no unit is ready, so a packet that reaches the late
+check is dropped as early.
 
 A packet that passes every check is accepted. If p is above ``next``, the
 units from ``next`` to p - 512 were lost upstream. Of those in which the node
@@ -300,3 +315,250 @@ packet every 512 samples (896 cycles), which loads a link to 73.7 %. Six beams
 in one direction give 88 % and seven overload the link, so software must keep
 to five beams per direction. An overloaded engine fills its receive queue, and
 the packets that do not fit are dropped and counted.
+
+Direction engine
+----------------
+
+Each direction engine (``ebc_ring_engine``) is a decision pipeline followed by
+a row path (``ebc_ring_rows``). The pipeline takes one candidate per cycle and
+decides it five cycles later. A candidate is either the packet at the head of
+the receive queue or the next flow of the scan. A decision that sends a packet
+becomes a job in a queue of eight, and the row path works through the jobs in
+decision order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - Pick the candidate and read ``next`` of its flow
+   * - 1
+     - Start the bank compares at p and at ``next``, ask the skew buffer for
+       the chunk state of ``next``, subtract the low halves of T - ``next``,
+       T - p and p - ``next``
+   * - 2
+     - Subtract the high halves
+   * - 3
+     - Select the settings of both units, find whether the local contribution
+       is present, add the launch delay or deadline to the ready margin, test
+       T at or after ``ready(p)`` and p at or after ``next``
+   * - 4
+     - Compare T - ``next`` with that sum, and the epochs, log2n and chunk
+       with the local settings
+   * - 5
+     - Decide, write ``next``, free or keep the receive slot, queue the job
+
+A received packet is picked before the scan, and only one received packet is
+in the pipeline at a time. Otherwise the scan visits one flow per cycle, beam
+by beam and stream by stream within a beam. A candidate is not picked while
+another one of the same flow is in the pipeline, so every decision sees
+``next`` as the previous decision on its flow wrote it. A candidate is also
+held back unless the job queue has room for it and every candidate ahead of
+it. A catch-up is decided one lost unit per pass. The packet stays at the
+head of the receive queue, each pass generates or skips one unit and advances
+``next``, and the packet itself is decided in the pass that finds p equal to
+``next``.
+
+After a reset, and after every relock or loss of lock, the engine stops the
+scan. At the first locked cycle with an empty pipeline it captures T, computes
+the first ``next`` in two more cycles and writes it to every flow, and the
+scan starts in the cycle after that. Jobs already queued still go out.
+
+Row path
+~~~~~~~~
+
+The header of a packet carries the saturated and RAM error flags of all its
+rows, while the transmit queue computes the CRC in the order it is written.
+The row path therefore writes the 32 sums into a staging buffer of two banks
+of 32 rows (RAM group 9) and sends the header before reading them back. A job
+with rows starts once a bank is free, and starts every 33 cycles at most, the
+rate of a full link. A skip job is only a header and takes one cycle. For a
+data decision made in cycle d the row path works as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - d + 1
+     - Take the job and a free bank
+   * - d + 2 to d + 33
+     - Read the skew row of count t + 16 r, for row r
+   * - d + 4 to d + 35
+     - Read the upstream row r from the receive queue
+   * - d + 7 to d + 38
+     - Hand row r to the beam lanes, with ``local_ok`` clear for a blanked row
+   * - d + 15 to d + 46
+     - Write sum r to the bank, collect its saturated and RAM error flags
+   * - d + 47
+     - Build the header with the collected flags
+   * - d + 50 to d + 82
+     - Write the header and the 32 rows to the transmit queue or to
+       ``tail_o``, one per cycle
+
+A double-bit error in an upstream row read from the receive queue sets the RAM
+error flag of the unit. One read from the staging buffer is counted in RAM
+group 9 but cannot be flagged, because the header has already left.
+
+From the last flit of a packet at the link input to its decision takes at
+least 8 cycles, 3 in the receiver and 5 in the pipeline. The header of the
+packet it causes is written 50 cycles after the decision, 58 cycles after the
+last input flit, and the transmit queue sends it once the whole packet is in.
+A decision can wait longer behind other decisions or behind a candidate of
+the same flow.
+
+Counters and events
+~~~~~~~~~~~~~~~~~~~
+
+A unit that a tail generates is counted as generated on its engine's output
+link, although it leaves on ``tail_o``. Skip packets sent counts only the skip
+packets that a catch-up makes here, not the ones forwarded. The blanked row,
+tag miss and saturation pulses of both engines are merged per stream. When both
+engines pulse for one stream in one cycle, the second pulse is given in a
+later cycle, so the counts are exact but can lag by a few cycles.
+
+Limits
+~~~~~~
+
+Received packets are decided one at a time, at most one every 6 cycles. A run
+of more than five skip packets arriving back to back therefore overflows the
+receive queue, and the excess is dropped and counted. The same holds for a
+catch-up, which spends 6 cycles per lost unit while its packet holds the head
+of the queue.
+
+Protocol models
+---------------
+
+Two Murphi models check the rules of this document, one at the level of
+messages and one at the level of cycles. You run them with ``make model``,
+which is not part of CI. It needs the Debian package rumur, compiles each
+verifier with ``cc -O2 -mcx16`` on two threads, and fails when a model finds an
+error or has not finished after 300 s. Each model prints a ``TEST model_<name>``
+line and leaves its log, with the trace of any error, in ``murphi/<name>.log``
+under the build folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Result
+     - States
+     - Time
+   * - ``ring_msg``
+     - no error
+     - 1,560,383
+     - 135 to 170 s
+   * - ``ring_pipe``
+     - a skew row is overwritten (finding 2)
+     - 60,000 to 70,000 when it stops
+     - about 1 s
+   * - ``ring_pipe_short``
+     - no error
+     - 1,035,425
+     - about 95 s on one thread
+
+The figures were measured with ``make model`` and with the same verifiers run
+by hand, on a loaded 8-core machine.
+
+Message model
+~~~~~~~~~~~~~
+
+``dv/murphi/ring_msg.m`` has three nodes on a ring and one beam of one stream
+with three units. The units before a switch unit travel east (node 0 head,
+node 2 tail) and the later ones west (node 2 head, node 0 tail), so both
+engines of every node track the flow. Node 1 is either a middle node or off.
+Time is counted in ticks, with units two ticks apart, a launch delay of 0 and
+deadlines of 5 ticks at the middle and 7 at the tail.
+
+Before time starts, the model chooses the switch unit (1 or none), the role of
+node 1, whether node 1 runs one tick behind the others, and one local fault at
+node 1 or 2 from unit 0 or 1: a stopped stream, a stream epoch mismatch or a
+beam epoch mismatch. While time runs, any two of these events can happen on
+the links inside the chain: a lost packet, a CRC failure, or a link outage
+with its recovery. Packets may be delivered at any time, so late and early
+packets occur, and the catch-up sends skip packets.
+
+The model checks that every engine handles every unit exactly once and in
+order, that every packet sums contributions of one timestamp, one beam epoch
+and one stream epoch, that every unit leaves its tail once, in order and by
+the tail's deadline, that a catch-up sends one generated packet and fewer
+skip packets than the deadline spans units, and that no state is stuck. It
+found no error.
+
+It leaves out the payload, the counters, the hop limit (three nodes never reach
+it), relock, length changes, the receive and transmit queues, more than three
+units and more than two link faults.
+
+Pipeline model
+~~~~~~~~~~~~~~
+
+``dv/murphi/ring_pipe.m`` is one engine of a middle node with two flows (two
+streams of one beam), stepped cycle by cycle as the direction engine section
+describes it: a decision pipeline of five stages that holds a candidate while
+one of its flow is in flight, one received packet in the pipeline at a time
+and picked before the scan, a catch-up of one lost unit per pass, a job queue
+that holds candidates back when it is full, a row path that reads one skew row
+per payload flit, and a link that sends a packet once it is complete. The
+receive queue holds two packets and the job queue four, half the sizes of the
+RTL.
+
+The unit period is scaled so that the link load matches the default build: a
+packet is a header and two payload rows, and units are 8 cycles apart, so two
+flows of three flits load the link to 75 %. The skew buffer holds four units,
+and the deadline of 10 cycles is the limit ``16 SkewRows - 1,384`` at that
+scale. The upstream node sends data or skip packets of four units per flow in
+order, from 2 cycles before ready to 3 cycles after the deadline, may leave
+units out, and corrupts up to two packets.
+
+The model checks that every skew row is read after it is written and before
+it is overwritten, that every unit of every flow is sent exactly once and in
+order, that the transmit queue holds at most two packets, that the job queue
+never overflows, and that every unit has been sent by the end.
+``ring_pipe_short`` is the same model with a deadline of 4 cycles, made from
+``ring_pipe.m`` by ``model.mk``.
+
+The row path in the model reads the skew row of a payload flit when it writes
+that flit, one cycle after the job starts for the first row. The RTL reads the
+rows in the same cycles relative to the job and writes the packet later, so
+the read times agree.
+
+Findings
+~~~~~~~~
+
+The rules above are unchanged. The fixes are proposals.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Finding
+     - Case
+     - Proposed fix
+   * - 1. A unit is generated twice
+     - Found by the first version of the model, which had no rule for two
+       decisions on one flow. The scan decides to generate unit u at its
+       deadline. In the next cycle a packet of the same flow completes (unit
+       u + 1, or a skip packet of a catch-up burst) and is decided with the
+       old ``next``, so unit u is taken as lost and generated again.
+     - Stated now in the direction engine section: a candidate is not picked
+       while one of its flow is in the pipeline. The model includes it and
+       finds no duplicate.
+   * - 2. A skew row is overwritten before it is read
+     - At the largest deadline the engine has 360 samples, plus the channel
+       stage's latency beyond 2 Nmax, between a unit's deadline and the
+       overwrite of its first row. This document bounds the engine's backlog
+       but not that latency. The model found a unit decided at its deadline
+       that waited behind a catch-up of the other flow and read an overwritten
+       row. Its fixed latencies are large against its scaled unit period, so
+       the margin is too. In the RTL the job queue of eight and one job per
+       33 cycles bound the wait of the last of 20 flows generated at one
+       deadline to about 924 cycles (528 samples). With the latencies of the
+       architecture document the channel stage adds about 200 samples, which
+       leaves about 30 samples to spare.
+     - State the channel stage latency that the limit relies on, or give it
+       room: ``min(15,000, 16 SkewRows - 1,800)``, which is 14,584 in the
+       default build and 2,296 in the reduced build.
+
+The transmit queue never held more than two packets in ``ring_pipe_short``,
+which agrees with the bound of 66 flits given above. ``ring_pipe`` stops at
+finding 2, so it checks the queue only up to that state.

@@ -210,6 +210,8 @@ package ebc_pkg;
     logic [15:0] epoch;
     diff_t [3:0] delay_diff;
     diff_t [3:0] phase_diff;
+    logic        spec_enable;
+    logic [15:0] spec_frames;
   } stream_cfg_t;
 
   // Active settings and the pending switch of a stream
@@ -269,6 +271,8 @@ package ebc_pkg;
 
   // Per-stream event pulses, counted by the control block
   typedef struct packed {
+    logic spec_drop;
+    logic spec_dump;
     logic clamp;
     logic jump;
     logic fft_overflow;
@@ -336,6 +340,41 @@ package ebc_pkg;
     PktBeam     = 4'd1,
     PktSpectrum = 4'd2
   } pkt_kind_e;
+
+  // Spectrometer
+  localparam int unsigned SpecPowerWidth = 32;
+  localparam int unsigned SpecCountWidth = 16;
+  localparam int unsigned SpecMinSamples = 8192;
+  localparam int unsigned SpecWordBits = 64;
+  localparam int unsigned SpecWordsPerBeat = OutWidth / SpecWordBits;
+  localparam int unsigned SpecBeatsFull = ChunkChannels / SpecWordsPerBeat;
+  localparam int unsigned SpecFlagRamError = 4;
+  localparam int unsigned SpecFlagShort = 5;
+
+  // One accumulator word, also one word of a dump
+  typedef struct packed {
+    logic                      incomplete;
+    logic [SpecCountWidth-1:0] saturations;
+    logic [SpecPowerWidth-1:0] power;
+  } spec_word_t;
+
+  // Header fields of a dump, the same on every word of it but the chunk
+  typedef struct packed {
+    count_t      timestamp;
+    log2n_t      log2n;
+    logic [3:0]  chunk;
+    logic [15:0] epoch;
+    logic [7:0]  flags;
+    logic [15:0] frames;
+    logic [15:0] left_out;
+  } spec_hdr_t;
+
+  typedef struct packed {
+    logic       chunk_first;
+    logic       chunk_last;
+    spec_hdr_t  header;
+    spec_word_t word;
+  } spec_out_t;
 
   // Output header beat, kind in the lowest bits
   typedef struct packed {

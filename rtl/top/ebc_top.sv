@@ -79,6 +79,7 @@ module ebc_top #(
   logic           [  NumStreams-1:0] out_drop;
   stream_events_t [  NumStreams-1:0] stream_events;
   ecc_event_t     [  NumStreams-1:0] ecc_window;
+  ecc_event_t     [  NumStreams-1:0] ecc_res_coef;
   ecc_event_t     [  NumStreams-1:0] ecc_history;
   ecc_event_t     [  NumStreams-1:0] ecc_prototype;
   ecc_event_t     [  NumStreams-1:0] ecc_fft_delay;
@@ -89,7 +90,17 @@ module ebc_top #(
   ring_cfg_t                         ring_cfg;
   link_events_t   [    NumLinks-1:0] link_events;
   beam_events_t   [  NumStreams-1:0] beam_events;
+  logic           [    NumLinks-1:0] beam_drop;
   tail_flit_t     [    NumLinks-1:0] tail_flits;
+  logic                              ring_init_done;
+  ecc_event_t                        ecc_skew;
+  ecc_event_t                        ecc_queue;
+  logic           [  NumStreams-1:0] spec_valid;
+  spec_out_t      [  NumStreams-1:0] spec_out;
+  logic           [  NumStreams-1:0] spec_dump;
+  logic           [  NumStreams-1:0] spec_drop;
+  logic                              spec_init_done;
+  ecc_event_t                        ecc_spectrum;
 
   // Synchronize reset release
   ebc_sync_reset u_sync_core_reset (
@@ -126,6 +137,7 @@ module ebc_top #(
   ebc_control #(
       .NumStreams        (NumStreams),
       .MaxLog2N          (MaxLog2N),
+      .SkewRows          (SkewRows),
       .BeamEnable        (BeamEnable),
       .SpectrometerEnable(SpectrometerEnable)
   ) u_control (
@@ -153,7 +165,11 @@ module ebc_top #(
       .tbl_rsp_i      (tbl_rsp),
       .stream_events_i(stream_events),
       .ecc_i          (ecc_group),
-      .inject_o       (inject)
+      .inject_o       (inject),
+      .ring_cfg_o     (ring_cfg),
+      .link_events_i  (link_events),
+      .beam_events_i  (beam_events),
+      .beam_drop_i    (beam_drop)
   );
 
   ebc_model_eval #(
@@ -184,6 +200,7 @@ module ebc_top #(
         .inject_i       (inject),
         .init_done_o    (stream_init_done[stream]),
         .ecc_window_o   (ecc_window[stream]),
+        .ecc_res_coef_o (ecc_res_coef[stream]),
         .ecc_history_o  (ecc_history[stream]),
         .ecc_prototype_o(ecc_prototype[stream]),
         .ecc_fft_delay_o(ecc_fft_delay[stream]),
@@ -199,8 +216,9 @@ module ebc_top #(
   end
 
   ebc_packetizer #(
-      .NumStreams(NumStreams),
-      .MaxLog2N  (MaxLog2N)
+      .NumStreams        (NumStreams),
+      .MaxLog2N          (MaxLog2N),
+      .SpectrometerEnable(SpectrometerEnable)
   ) u_packetizer (
       .clk_i          (clk_core_i),
       .rst_ni         (rst_core_n),
@@ -208,6 +226,9 @@ module ebc_top #(
       .node_id_i      (node_id),
       .chan_valid_i   (chan_valid),
       .chan_i         (chan),
+      .tail_i         (tail_flits),
+      .spec_valid_i   (spec_valid),
+      .spec_i         (spec_out),
       .m_axis_tvalid_o(m_axis_tvalid_o),
       .m_axis_tready_i(m_axis_tready_i),
       .m_axis_tdata_o (m_axis_tdata_o),
@@ -215,10 +236,40 @@ module ebc_top #(
       .inject_i       (inject),
       .init_done_o    (packetizer_init_done),
       .ecc_o          (ecc_out_fifo),
-      .drop_o         (out_drop)
+      .drop_o         (out_drop),
+      .beam_drop_o    (beam_drop),
+      .spec_drop_o    (spec_drop)
   );
 
-  assign ram_ready = (&stream_init_done) && packetizer_init_done;
+  // Spectrometer, left out of the correlator build
+  if (SpectrometerEnable) begin : g_spectrometer
+    ebc_spectrometer #(
+        .NumStreams(NumStreams),
+        .MaxLog2N  (MaxLog2N)
+    ) u_spectrometer (
+        .clk_i       (clk_core_i),
+        .rst_ni      (rst_core_n),
+        .time_i      (time_base),
+        .sw_i        (stream_sw),
+        .chan_valid_i(chan_valid),
+        .chan_i      (chan),
+        .inject_i    (inject),
+        .init_done_o (spec_init_done),
+        .ecc_o       (ecc_spectrum),
+        .out_valid_o (spec_valid),
+        .out_o       (spec_out),
+        .dump_o      (spec_dump)
+    );
+  end else begin : g_no_spectrometer
+    assign spec_init_done = 1'b1;
+    assign ecc_spectrum = '0;
+    assign spec_valid = '0;
+    assign spec_out = '0;
+    assign spec_dump = '0;
+  end
+
+  assign ram_ready = (&stream_init_done) && packetizer_init_done && ring_init_done &&
+      spec_init_done;
 
   // Merge table responses of the streams
   always_comb begin
@@ -237,6 +288,8 @@ module ebc_top #(
       stream_events[stream].fft_overflow = overflow[stream];
       stream_events[stream].requant_sat = requant_sat[stream];
       stream_events[stream].out_drop = out_drop[stream];
+      stream_events[stream].spec_dump = spec_dump[stream];
+      stream_events[stream].spec_drop = spec_drop[stream];
     end
   end
 
@@ -257,40 +310,88 @@ module ebc_top #(
   always_comb begin
     ecc_group = '0;
     ecc_group[RamWindow] = merge_ecc(ecc_window);
+    ecc_group[RamResCoef] = merge_ecc(ecc_res_coef);
     ecc_group[RamHistory] = merge_ecc(ecc_history);
     ecc_group[RamPrototype] = merge_ecc(ecc_prototype);
     ecc_group[RamFftDelay] = merge_ecc(ecc_fft_delay);
     ecc_group[RamReorder] = merge_ecc(ecc_reorder);
     ecc_group[RamGain] = merge_ecc(ecc_gain);
     ecc_group[RamOutFifo] = ecc_out_fifo;
+    ecc_group[RamSkew] = ecc_skew;
+    ecc_group[RamTxQueue] = ecc_queue;
+    ecc_group[RamSpectrum] = ecc_spectrum;
   end
 
-  // Ring settings, driven by the control block once it has them
-  assign ring_cfg = ring_cfg_t'{hop_limit: 8'(HopLimitDefault)};
+  // Ring transport and beams, left out of the correlator build
+  if (BeamEnable) begin : g_ring
+    ring_flit_t [NumLinks-1:0] link_in;
+    ring_flit_t [NumLinks-1:0] link_out;
 
-  // Ring results, driven by the ring once it is built
-  assign link_events = '0;
-  assign beam_events = '0;
-  assign tail_flits = '0;
+    assign link_in[0] = '{valid: ring_east_valid_i, sop: ring_east_sop_i, data: ring_east_data_i};
+    assign link_in[1] = '{valid: ring_west_valid_i, sop: ring_west_sop_i, data: ring_west_data_i};
 
-  // Hold the ring links idle until the ring transport exists
-  assign ring_east_valid_o = 1'b0;
-  assign ring_east_sop_o = 1'b0;
-  assign ring_east_data_o = '0;
-  assign ring_west_valid_o = 1'b0;
-  assign ring_west_sop_o = 1'b0;
-  assign ring_west_data_o = '0;
+    ebc_ring #(
+        .NumStreams(NumStreams),
+        .MaxLog2N  (MaxLog2N),
+        .SkewRows  (SkewRows)
+    ) u_ring (
+        .clk_i        (clk_core_i),
+        .rst_ni       (rst_core_n),
+        .time_i       (time_base),
+        .stream_sw_i  (stream_sw),
+        .beam_sw_i    (beam_sw),
+        .cfg_i        (ring_cfg),
+        .relock_i     (ingest_cfg.relock),
+        .chan_valid_i (chan_valid),
+        .chan_i       (chan),
+        .inject_i     (inject),
+        .init_done_o  (ring_init_done),
+        .ecc_skew_o   (ecc_skew),
+        .ecc_queue_o  (ecc_queue),
+        .link_i       (link_in),
+        .link_o       (link_out),
+        .tail_o       (tail_flits),
+        .link_events_o(link_events),
+        .beam_events_o(beam_events)
+    );
 
-  // Ring inputs, beam settings and the build switches of the beamformer and
-  // spectrometer have no consumer until those units exist.
-  logic unused_ring;
-  assign unused_ring = ^{ring_east_valid_i, ring_east_sop_i, ring_east_data_i, ring_west_valid_i,
-                         ring_west_sop_i, ring_west_data_i, beam_sw, SkewRows[0], ring_cfg,
-                         link_events, beam_events, tail_flits};
+    assign ring_east_valid_o = link_out[0].valid;
+    assign ring_east_sop_o   = link_out[0].sop;
+    assign ring_east_data_o  = link_out[0].data;
+    assign ring_west_valid_o = link_out[1].valid;
+    assign ring_west_sop_o   = link_out[1].sop;
+    assign ring_west_data_o  = link_out[1].data;
+  end else begin : g_no_ring
+    assign ring_init_done = 1'b1;
+    assign ecc_skew = '0;
+    assign ecc_queue = '0;
+    assign link_events = '0;
+    assign beam_events = '0;
+    assign tail_flits = '0;
+    assign ring_east_valid_o = 1'b0;
+    assign ring_east_sop_o = 1'b0;
+    assign ring_east_data_o = '0;
+    assign ring_west_valid_o = 1'b0;
+    assign ring_west_sop_o = 1'b0;
+    assign ring_west_data_o = '0;
+
+    // The correlator build ignores the ring inputs and the beam settings
+    logic unused_ring;
+    assign unused_ring = ^{ring_east_valid_i, ring_east_sop_i, ring_east_data_i, ring_west_valid_i,
+                           ring_west_sop_i, ring_west_data_i, beam_sw, ring_cfg, SkewRows[0]};
+
+    `EBC_ASSERT(ring_idle_a, !ring_east_valid_o && !ring_west_valid_o, clk_core_i, rst_core_n)
+  end
 
   `EBC_ASSERT_INIT(streams_in_range_a, NumStreams >= 1 && NumStreams <= MaxStreams)
   `EBC_ASSERT_INIT(length_in_range_a, MaxLog2N >= Log2NMin && MaxLog2N <= Log2NLimit)
-  `EBC_ASSERT(ring_idle_a, !ring_east_valid_o && !ring_west_valid_o, clk_core_i, rst_core_n)
+  `EBC_ASSERT_KNOWN(ring_valid_known_a, {ring_east_valid_o, ring_west_valid_o}, clk_core_i,
+                    rst_core_n)
+  `EBC_ASSERT(ring_sop_valid_a,
+              (!ring_east_sop_o || ring_east_valid_o) && (!ring_west_sop_o || ring_west_valid_o),
+              clk_core_i, rst_core_n)
+  `EBC_ASSERT_NEVER(ring_before_ready_a, !ram_ready && (ring_east_valid_o || ring_west_valid_o),
+                    clk_core_i, rst_core_n)
   `EBC_ASSERT_KNOWN(tready_known_a, s_axis_tready_o, clk_ingest_i, rst_ingest_n)
   `EBC_ASSERT_KNOWN(tvalid_known_a, m_axis_tvalid_o, clk_core_i, rst_core_n)
   `EBC_ASSERT_KNOWN(irq_known_a, irq_o, clk_core_i, rst_core_n)

@@ -1,0 +1,622 @@
+// Ring direction engine, flows and decisions
+
+module ebc_ring_engine #(
+    parameter int unsigned        NumStreams = 4,
+    parameter int unsigned        MaxLog2N   = 13,
+    parameter ebc_pkg::ring_dir_e Dir        = ebc_pkg::DirEast,
+    parameter int unsigned        JobDepth   = 8
+) (
+    input  logic                                                    clk_i,
+    input  logic                                                    rst_ni,
+    input  ebc_pkg::timebase_t                                      time_i,
+    input  logic                                                    relock_i,
+    input  ebc_pkg::stream_sw_t        [            NumStreams-1:0] stream_sw_i,
+    input  ebc_pkg::beam_sw_t          [     ebc_pkg::NumBeams-1:0] beam_sw_i,
+    input  ebc_pkg::ring_cfg_t                                      cfg_i,
+    input  logic                                                    head_valid_i,
+    input  ebc_ring_pkg::ring_fields_t                              head_i,
+    input  ebc_ring_pkg::slot_t                                     head_slot_i,
+    output logic                                                    pop_o,
+    output logic                                                    release_o,
+    output ebc_ring_pkg::slot_t                                     release_slot_o,
+    output ebc_pkg::skew_stat_req_t                                 stat_req_o,
+    output logic                                                    stat_valid_o,
+    input  ebc_pkg::skew_stat_rsp_t                                 stat_rsp_i,
+    input  logic                       [    $clog2(JobDepth+1)-1:0] job_space_i,
+    output logic                                                    job_valid_o,
+    output ebc_ring_pkg::ring_job_t                                 job_o,
+    output logic                       [ebc_pkg::NumDropCauses-1:0] drop_o,
+    output logic                                                    generated_o,
+    output logic                                                    skip_o
+);
+
+  `include "ebc_assert.svh"
+
+  import ebc_pkg::*;
+  import ebc_ring_pkg::*;
+
+  localparam int unsigned SlotWidth = $bits(slot_t);
+  localparam int unsigned StreamIdWidth = $bits(stream_id_t);
+  localparam int unsigned UnitShift = $clog2(ChunkSamples);
+  localparam int unsigned UnitWidth = $bits(unit_t);
+
+  localparam int unsigned BeamIdWidth = $clog2(NumBeams);
+  localparam int unsigned StreamWidth = NumStreams > 1 ? $clog2(NumStreams) : 1;
+  localparam int unsigned Stages = 5;
+  localparam int unsigned SpaceWidth = $clog2(JobDepth + 1);
+  localparam int unsigned ReadyMargin = 2 * (1 << MaxLog2N) + RingReadyMargin;
+  localparam int unsigned ReadyUnits = ReadyMargin / ChunkSamples;
+  localparam int unsigned LowUnitBits = 28;
+  localparam int unsigned HighUnitBits = UnitWidth - LowUnitBits;
+  localparam int unsigned Half = CountWidth / 2;
+
+  typedef logic [BeamIdWidth-1:0] beam_id_t;
+  typedef logic [StreamWidth-1:0] stream_index_t;
+
+  // Candidate carried through the checks
+  typedef struct packed {
+    logic                 rx;
+    logic                 bad;
+    beam_id_t             beam;
+    stream_index_t        stream;
+    logic [SlotWidth-1:0] slot;
+    ring_fields_t         fields;
+    unit_t                next;
+    unit_t                unit;
+  } cand_t;
+
+  // Settings of the unit, picked by bank
+  typedef struct packed {
+    beam_role_e  role_p;
+    ring_dir_e   dir_p;
+    logic [15:0] beam_epoch_p;
+    logic [15:0] stream_epoch_p;
+    log2n_t      log2n_p;
+    logic [7:0]  chunk_p;
+    beam_role_e  role_n;
+    logic        member_n;
+    out_fmt_e    fmt_n;
+    logic [15:0] beam_epoch_n;
+    logic [15:0] stream_epoch_n;
+    log2n_t      log2n_n;
+    logic [7:0]  chunk_n;
+    logic [31:0] phase_n;
+    logic [31:0] step_n;
+    logic        present_n;
+    logic [17:0] threshold_n;
+  } unit_cfg_t;
+
+  // Flow table and lock
+  unit_t                            next_q          [NumBeams][NumStreams];
+  logic                             tracking_q;
+  logic                             arm_q;
+  logic          [             2:0] init_q;
+  logic          [   LowUnitBits:0] init_low_q;
+  logic          [HighUnitBits-1:0] init_high_q;
+  logic                             init_negative_q;
+  logic                             init_start;
+  logic                             pipe_empty;
+
+  // Candidate pipeline
+  logic          [        Stages:1] valid_q;
+  cand_t                            s1_q;
+  cand_t                            s2_q;
+  cand_t                            s3_q;
+  cand_t                            s4_q;
+  cand_t                            s5_q;
+  cand_t         [        Stages:1] held;
+  count_t                           time_q;
+  logic          [          Half:0] next_low_q;
+  logic          [          Half:0] unit_low_q;
+  logic          [          Half:0] gap_low_q;
+  logic          [        Half-1:0] time_high_q;
+  logic          [   LowUnitBits:0] inc_low_q;
+  count_t                           next_delta_q;
+  count_t                           unit_delta_q;
+  count_t                           gap_q;
+  logic                             gap_low_zero_q;
+  unit_t                            s3_inc_q;
+  unit_t                            s4_inc_q;
+  unit_t                            s5_inc_q;
+  unit_cfg_t                        s4_cfg_q;
+  unit_cfg_t                        s5_cfg_q;
+  unit_cfg_t                        unit_cfg;
+  count_t                           s4_next_delta_q;
+  logic                             s4_ready_p_q;
+  logic                             s4_late_q;
+  logic                             s4_same_q;
+  logic                             s5_ready_p_q;
+  logic                             s5_late_q;
+  logic                             s5_same_q;
+  logic                             s5_due_q;
+  logic                             s5_match_q;
+
+  // Insertion
+  logic                             rx_inflight_q;
+  logic                             caught_q;
+  beam_id_t                         scan_beam_q;
+  stream_index_t                    scan_stream_q;
+  logic                             head_bad;
+  beam_id_t                         head_beam;
+  stream_index_t                    head_stream;
+  logic                             head_busy;
+  logic                             scan_busy;
+  logic                             space_ok;
+  logic          [  SpaceWidth-1:0] inflight;
+  logic                             pick_rx;
+  logic                             pick_scan;
+  logic                             scan_step;
+  cand_t                            pick;
+
+  // Bank selection
+  logic                             beam_p_valid;
+  logic                             beam_p_next;
+  beam_id_t                         beam_p_id;
+  logic                             beam_n_valid;
+  logic                             stream_p_valid;
+  logic                             stream_n_valid;
+  logic                             beam_n_next;
+  beam_id_t                         beam_n_id;
+  logic                             stream_p_next;
+  stream_index_t                    stream_p_id;
+  logic                             stream_n_next;
+  stream_index_t                    stream_n_id;
+  count_t                           s1_next_count;
+  count_t                           s1_unit_count;
+
+  // Decision
+  beam_cfg_t                        beam_p;
+  beam_cfg_t                        beam_n;
+  stream_cfg_t                      stream_p;
+  stream_cfg_t                      stream_n;
+  logic                             unused_fields;
+  logic                             commit;
+  logic                             rx_done;
+  logic                             catch_generate;
+  ring_fields_t                     local_fields;
+
+  // Track the lock and restart the flows
+  assign pipe_empty = valid_q == '0;
+  assign init_start = arm_q && time_i.locked && !relock_i && pipe_empty && init_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tracking_q <= 1'b0;
+      arm_q <= 1'b1;
+      init_q <= '0;
+      init_low_q <= '0;
+      init_high_q <= '0;
+      init_negative_q <= 1'b0;
+    end else begin
+      init_q <= {init_q[1:0], init_start};
+      if (!time_i.locked || relock_i) begin
+        tracking_q <= 1'b0;
+        arm_q <= 1'b1;
+        init_q <= '0;
+      end else if (init_start) begin
+        arm_q <= 1'b0;
+      end else if (init_q[2]) begin
+        tracking_q <= 1'b1;
+      end
+      if (init_start) begin
+        init_low_q <= {1'b0, time_i.count[UnitShift+:LowUnitBits]} - (LowUnitBits + 1)'(ReadyUnits - 1);
+        init_high_q <= time_i.count[CountWidth-1-:HighUnitBits];
+      end
+      if (init_q[0]) begin
+        {init_negative_q, init_high_q} <= {1'b0, init_high_q} - (HighUnitBits + 1)'(init_low_q[LowUnitBits]);
+      end
+    end
+  end
+
+  // Write the flow table
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int beam = 0; beam < NumBeams; beam++) begin
+        for (int stream = 0; stream < NumStreams; stream++) begin
+          next_q[beam][stream] <= '0;
+        end
+      end
+    end else if (init_q[1]) begin
+      for (int beam = 0; beam < NumBeams; beam++) begin
+        for (int stream = 0; stream < NumStreams; stream++) begin
+          next_q[beam][stream] <= init_negative_q ? '0 : {init_high_q, init_low_q[LowUnitBits-1:0]};
+        end
+      end
+    end else if (commit) begin
+      next_q[s5_q.beam][s5_q.stream] <= s5_inc_q;
+    end
+  end
+
+  // Find the flows in flight. A flow in the pipeline is not picked again,
+  // because its next is only written by the decision five cycles later.
+  assign head_bad = 32'(head_i.beam) >= NumBeams || 32'(head_i.stream) >= NumStreams ||
+      head_i.kind > 8'(RingSkip) || head_i.timestamp[UnitShift-1:0] != '0;
+  assign head_beam = head_bad ? '0 : beam_id_t'(head_i.beam);
+  assign head_stream = head_bad ? '0 : stream_index_t'(head_i.stream);
+
+  assign held = {s5_q, s4_q, s3_q, s2_q, s1_q};
+
+  always_comb begin
+    head_busy = 1'b0;
+    scan_busy = 1'b0;
+    inflight  = '0;
+    for (int stage = 1; stage <= Stages; stage++) begin
+      if (valid_q[stage]) begin
+        inflight = inflight + 1'b1;
+        head_busy = head_busy ||
+            (held[stage].beam == head_beam && held[stage].stream == head_stream);
+        scan_busy = scan_busy ||
+            (held[stage].beam == scan_beam_q && held[stage].stream == scan_stream_q);
+      end
+    end
+  end
+
+  // Pick a received packet first, then the scan
+  assign space_ok = job_space_i > inflight;
+  assign pick_rx = head_valid_i && !rx_inflight_q && !head_busy && space_ok && !arm_q &&
+      init_q == '0;
+  assign scan_step = tracking_q && space_ok && !pick_rx && !arm_q && init_q == '0;
+  assign pick_scan = scan_step && !scan_busy;
+
+  always_comb begin
+    pick = '0;
+    if (pick_rx) begin
+      pick.rx = 1'b1;
+      pick.bad = head_bad;
+      pick.beam = head_beam;
+      pick.stream = head_stream;
+      pick.slot = head_slot_i;
+      pick.fields = head_i;
+      pick.next = next_q[head_beam][head_stream];
+      pick.unit = head_i.timestamp[CountWidth-1:UnitShift];
+    end else begin
+      pick.beam   = scan_beam_q;
+      pick.stream = scan_stream_q;
+      pick.next   = next_q[scan_beam_q][scan_stream_q];
+      pick.unit   = pick.next;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_beam_q   <= '0;
+      scan_stream_q <= '0;
+      rx_inflight_q <= 1'b0;
+    end else begin
+      if (scan_step) begin
+        if (32'(scan_stream_q) == NumStreams - 1) begin
+          scan_stream_q <= '0;
+          scan_beam_q   <= 32'(scan_beam_q) == NumBeams - 1 ? '0 : scan_beam_q + 1'b1;
+        end else begin
+          scan_stream_q <= scan_stream_q + 1'b1;
+        end
+      end
+      if (pick_rx) begin
+        rx_inflight_q <= 1'b1;
+      end else if (rx_done) begin
+        rx_inflight_q <= 1'b0;
+      end
+    end
+  end
+
+  // Move the candidates along
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-1:1], pick_rx || pick_scan};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_q   <= pick;
+    time_q <= time_i.count;
+    s2_q   <= s1_q;
+    s3_q   <= s2_q;
+    s4_q   <= s3_q;
+    s5_q   <= s4_q;
+  end
+
+  // Subtract the low halves
+  assign s1_next_count = {s1_q.next, UnitShift'(0)};
+  assign s1_unit_count = {s1_q.unit, UnitShift'(0)};
+
+  always_ff @(posedge clk_i) begin
+    next_low_q  <= {1'b0, time_q[Half-1:0]} - {1'b0, s1_next_count[Half-1:0]};
+    unit_low_q  <= {1'b0, time_q[Half-1:0]} - {1'b0, s1_unit_count[Half-1:0]};
+    gap_low_q   <= {1'b0, s1_unit_count[Half-1:0]} - {1'b0, s1_next_count[Half-1:0]};
+    time_high_q <= time_q[CountWidth-1:Half];
+    inc_low_q   <= {1'b0, s1_q.next[LowUnitBits-1:0]} + 1'b1;
+  end
+
+  // Subtract the high halves
+  always_ff @(posedge clk_i) begin
+    next_delta_q <= {
+      time_high_q - s2_q.next[UnitWidth-1-:Half] - Half'(next_low_q[Half]), next_low_q[Half-1:0]
+    };
+    unit_delta_q <= {
+      time_high_q - s2_q.unit[UnitWidth-1-:Half] - Half'(unit_low_q[Half]), unit_low_q[Half-1:0]
+    };
+    gap_q <= {
+      s2_q.unit[UnitWidth-1-:Half] - s2_q.next[UnitWidth-1-:Half] - Half'(gap_low_q[Half]),
+      gap_low_q[Half-1:0]
+    };
+    gap_low_zero_q <= gap_low_q[Half-1:0] == '0;
+    s3_inc_q <= {
+      s2_q.next[UnitWidth-1:LowUnitBits] + HighUnitBits'(inc_low_q[LowUnitBits]),
+      inc_low_q[LowUnitBits-1:0]
+    };
+  end
+
+  // Pick the banks for the unit and for the next expected unit
+  ebc_count_cmp #(
+      .PayloadWidth(BeamIdWidth)
+  ) u_beam_unit_cmp (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (valid_q[1]),
+      .count_i   (s1_unit_count),
+      .pending_i (beam_sw_i[s1_q.beam].pending),
+      .at_i      (beam_sw_i[s1_q.beam].at),
+      .payload_i (s1_q.beam),
+      .valid_o   (beam_p_valid),
+      .use_next_o(beam_p_next),
+      .payload_o (beam_p_id)
+  );
+
+  ebc_count_cmp #(
+      .PayloadWidth(BeamIdWidth)
+  ) u_beam_next_cmp (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (valid_q[1]),
+      .count_i   (s1_next_count),
+      .pending_i (beam_sw_i[s1_q.beam].pending),
+      .at_i      (beam_sw_i[s1_q.beam].at),
+      .payload_i (s1_q.beam),
+      .valid_o   (beam_n_valid),
+      .use_next_o(beam_n_next),
+      .payload_o (beam_n_id)
+  );
+
+  ebc_count_cmp #(
+      .PayloadWidth(StreamWidth)
+  ) u_stream_unit_cmp (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (valid_q[1]),
+      .count_i   (s1_unit_count),
+      .pending_i (stream_sw_i[s1_q.stream].pending),
+      .at_i      (stream_sw_i[s1_q.stream].at),
+      .payload_i (s1_q.stream),
+      .valid_o   (stream_p_valid),
+      .use_next_o(stream_p_next),
+      .payload_o (stream_p_id)
+  );
+
+  ebc_count_cmp #(
+      .PayloadWidth(StreamWidth)
+  ) u_stream_next_cmp (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (valid_q[1]),
+      .count_i   (s1_next_count),
+      .pending_i (stream_sw_i[s1_q.stream].pending),
+      .at_i      (stream_sw_i[s1_q.stream].at),
+      .payload_i (s1_q.stream),
+      .valid_o   (stream_n_valid),
+      .use_next_o(stream_n_next),
+      .payload_o (stream_n_id)
+  );
+
+  // Ask for the chunk state of the next expected unit
+  assign stat_valid_o = valid_q[1];
+  assign stat_req_o = '{stream: StreamIdWidth'(s1_q.stream), timestamp: s1_next_count};
+
+  // Read the settings of both units
+  assign beam_p = beam_p_next ? beam_sw_i[beam_p_id].next : beam_sw_i[beam_p_id].cur;
+  assign beam_n = beam_n_next ? beam_sw_i[beam_n_id].next : beam_sw_i[beam_n_id].cur;
+  assign stream_p = stream_p_next ? stream_sw_i[stream_p_id].next : stream_sw_i[stream_p_id].cur;
+  assign stream_n = stream_n_next ? stream_sw_i[stream_n_id].next : stream_sw_i[stream_n_id].cur;
+
+  function automatic logic [7:0] chunk_of(logic [3:0] unit_low, log2n_t log2n);
+    logic [3:0] mask;
+    mask = log2n > log2n_t'(UnitShift) ? 4'((1 << (log2n - log2n_t'(UnitShift))) - 1) : 4'd0;
+    return 8'(unit_low & mask);
+  endfunction
+
+  always_comb begin
+    logic [15:0] delay;
+
+    unit_cfg.role_p = beam_p.role;
+    unit_cfg.dir_p = beam_p.dir;
+    unit_cfg.beam_epoch_p = beam_p.epoch;
+    unit_cfg.stream_epoch_p = stream_p.epoch;
+    unit_cfg.log2n_p = stream_p.log2n;
+    unit_cfg.chunk_p = chunk_of(s3_q.unit[3:0], stream_p.log2n);
+
+    unit_cfg.role_n = beam_n.role;
+    unit_cfg.member_n = beam_n.role != RoleOff && beam_n.dir == Dir;
+    unit_cfg.fmt_n = beam_n.out_fmt;
+    unit_cfg.beam_epoch_n = beam_n.epoch;
+    unit_cfg.stream_epoch_n = stream_n.epoch;
+    unit_cfg.log2n_n = stream_n.log2n;
+    unit_cfg.chunk_n = chunk_of(s3_q.next[3:0], stream_n.log2n);
+    unit_cfg.phase_n = beam_n.phase[s3_q.stream];
+    unit_cfg.step_n = beam_n.phase_step[s3_q.stream];
+    unit_cfg.present_n = stream_n.enable && stat_rsp_i.complete && stat_rsp_i.flags == '0;
+
+    delay = '0;
+    if (unit_cfg.member_n) begin
+      delay = beam_n.role == RoleHead ? beam_n.launch_delay : beam_n.deadline;
+    end
+    unit_cfg.threshold_n = 18'(ReadyMargin) + 18'(delay);
+  end
+
+  always_ff @(posedge clk_i) begin
+    s4_cfg_q <= unit_cfg;
+    s4_inc_q <= s3_inc_q;
+    s4_next_delta_q <= next_delta_q;
+    s4_ready_p_q <= !unit_delta_q[CountWidth-1] &&
+        (unit_delta_q[CountWidth-2:Half] != '0 || unit_delta_q[Half-1:0] >= Half'(ReadyMargin));
+    s4_late_q <= gap_q[CountWidth-1];
+    s4_same_q <= gap_low_zero_q && gap_q[CountWidth-1:Half] == '0;
+  end
+
+  // Compare with the deadline and the local settings
+  always_ff @(posedge clk_i) begin
+    s5_cfg_q <= s4_cfg_q;
+    s5_inc_q <= s4_inc_q;
+    s5_ready_p_q <= s4_ready_p_q;
+    s5_late_q <= s4_late_q;
+    s5_same_q <= s4_same_q;
+    s5_due_q <= !s4_next_delta_q[CountWidth-1] && (s4_next_delta_q[CountWidth-2:Half] != '0 ||
+                                                  s4_next_delta_q[Half-1:0] >=
+                                                  Half'(s4_cfg_q.threshold_n));
+    s5_match_q <= s4_cfg_q.beam_epoch_p == s4_q.fields.beam_epoch &&
+        s4_cfg_q.stream_epoch_p == s4_q.fields.stream_epoch &&
+        8'(s4_cfg_q.log2n_p) == s4_q.fields.log2n && s4_cfg_q.chunk_p == s4_q.fields.chunk;
+  end
+
+  // Settings fields that no check reads
+  assign unused_fields = ^{time_i.slot, beam_p, stream_p, stream_n, s5_cfg_q};
+
+  // Header of a unit made here
+  always_comb begin
+    local_fields = '0;
+    local_fields.beam = 8'(s5_q.beam);
+    local_fields.stream = 8'(s5_q.stream);
+    local_fields.timestamp = {s5_q.next, UnitShift'(0)};
+    local_fields.log2n = 8'(s5_cfg_q.log2n_n);
+    local_fields.chunk = s5_cfg_q.chunk_n;
+    local_fields.beam_epoch = s5_cfg_q.beam_epoch_n;
+    local_fields.stream_epoch = s5_cfg_q.stream_epoch_n;
+  end
+
+  // Decide one candidate
+  always_comb begin
+    ring_job_t job;
+
+    commit = 1'b0;
+    rx_done = 1'b0;
+    catch_generate = 1'b0;
+    pop_o = 1'b0;
+    release_o = 1'b0;
+    release_slot_o = s5_q.slot;
+    drop_o = '0;
+    generated_o = 1'b0;
+    skip_o = 1'b0;
+    job_valid_o = 1'b0;
+
+    job = '0;
+    job.slot = s5_q.slot;
+    job.stream = StreamIdWidth'(s5_q.stream);
+    job.log2n = s5_cfg_q.log2n_n;
+    job.fmt = s5_cfg_q.fmt_n;
+    job.phase = s5_cfg_q.phase_n;
+    job.step = s5_cfg_q.step_n;
+    job.tail = s5_cfg_q.role_n == RoleTail;
+    job.fields = local_fields;
+
+    if (valid_q[Stages] && s5_q.rx) begin
+      rx_done = 1'b1;
+      if (s5_q.fields.hops >= cfg_i.hop_limit) begin
+        drop_o[DropHops] = 1'b1;
+      end else if (s5_q.bad) begin
+        drop_o[DropMismatch] = 1'b1;
+      end else if (s5_cfg_q.role_p == RoleOff) begin
+        job_valid_o = 1'b1;
+        job.tail = 1'b0;
+        job.rows = s5_q.fields.kind == 8'(RingData);
+        job.up_rows = job.rows;
+        job.fields = s5_q.fields;
+        job.fields.hops = s5_q.fields.hops + 1'b1;
+      end else if (s5_cfg_q.role_p == RoleHead || s5_cfg_q.dir_p != Dir) begin
+        drop_o[DropMismatch] = 1'b1;
+      end else if (!tracking_q) begin
+        drop_o[DropEarly] = 1'b1;
+      end else if (s5_late_q) begin
+        drop_o[DropLate] = 1'b1;
+      end else if (!s5_ready_p_q) begin
+        drop_o[DropEarly] = 1'b1;
+      end else if (!s5_match_q) begin
+        drop_o[DropMismatch] = 1'b1;
+      end else if (!s5_same_q) begin
+        commit = 1'b1;
+        if (s5_cfg_q.member_n) begin
+          job_valid_o = 1'b1;
+          if (!caught_q) begin
+            catch_generate = 1'b1;
+            generated_o = 1'b1;
+            job.rows = 1'b1;
+            job.local_rows = s5_cfg_q.present_n;
+            job.fields.contributors = s5_cfg_q.present_n ? 8'd1 : 8'd0;
+            job.fields.flags[RingFlagBlank] = !s5_cfg_q.present_n;
+          end else begin
+            skip_o = 1'b1;
+            job.fields.kind = 8'(RingSkip);
+            job.fields.flags[RingFlagSkip] = 1'b1;
+          end
+        end
+      end else begin
+        commit = 1'b1;
+        job_valid_o = 1'b1;
+        if (s5_q.fields.kind == 8'(RingSkip)) begin
+          job.fields = s5_q.fields;
+          job.fields.hops = s5_q.fields.hops + 1'b1;
+        end else if (s5_cfg_q.present_n) begin
+          job.rows = 1'b1;
+          job.local_rows = 1'b1;
+          job.up_rows = 1'b1;
+          job.fields.contributors = s5_q.fields.contributors + 1'b1;
+          job.fields.flags = s5_q.fields.flags;
+          job.fields.hops = s5_q.fields.hops + 1'b1;
+        end else begin
+          job.rows = 1'b1;
+          job.up_rows = 1'b1;
+          job.fields = s5_q.fields;
+          job.fields.flags[RingFlagBlank] = 1'b1;
+          job.fields.hops = s5_q.fields.hops + 1'b1;
+        end
+      end
+      pop_o = !commit || s5_same_q;
+      release_o = pop_o && !job.up_rows;
+    end else if (valid_q[Stages] && tracking_q && s5_due_q) begin
+      commit = 1'b1;
+      if (s5_cfg_q.member_n) begin
+        job_valid_o = 1'b1;
+        generated_o = 1'b1;
+        job.rows = 1'b1;
+        job.local_rows = s5_cfg_q.present_n;
+        job.fields.contributors = s5_cfg_q.present_n ? 8'd1 : 8'd0;
+        job.fields.flags[RingFlagBlank] = !s5_cfg_q.present_n;
+      end
+    end
+
+    job_o = job;
+  end
+
+  // Generate only the first unit of a gap
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      caught_q <= 1'b0;
+    end else if (pop_o) begin
+      caught_q <= 1'b0;
+    end else if (catch_generate) begin
+      caught_q <= 1'b1;
+    end
+  end
+
+  `EBC_ASSERT_INIT(flows_fit_a, NumStreams >= 1 && NumStreams <= MaxStreams)
+  `EBC_ASSERT_INIT(units_split_a, HighUnitBits <= Half && ReadyUnits >= 2)
+  `EBC_ASSERT_NEVER(job_overflow_a, job_valid_o && job_space_i == '0, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(scan_and_rx_a, pick_rx && pick_scan, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(two_rx_in_flight_a, pick_rx && rx_inflight_q, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(commit_while_init_a, commit && init_q != '0, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(stat_cmp_skew_a, valid_q[3] != beam_p_valid, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(cmp_skew_a, {beam_n_valid, stream_p_valid, stream_n_valid} != {3{beam_p_valid}},
+                    clk_i, rst_ni)
+  `EBC_ASSERT_KNOWN(job_valid_known_a, job_valid_o, clk_i, rst_ni)
+  `EBC_ASSERT_KNOWN(pop_known_a, pop_o, clk_i, rst_ni)
+
+endmodule
