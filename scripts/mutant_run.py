@@ -10,7 +10,7 @@ import sys
 TABLE = "dv/mutants/table.tsv"
 UNITS = "dv/mutants/units.txt"
 ROOT = "build/mutants"
-TIME_LIMIT = 900
+TIME_LIMIT = 1800
 
 
 def load_rows():

@@ -278,6 +278,7 @@ module tb_spectrometer;
   int                            dumps_seen         [NumStreams];
   int                            antenna_packets;
   int                            ded_events;
+  int                            sec_events;
   int                            incomplete_words;
 
   initial clk = 1'b0;
@@ -554,6 +555,7 @@ module tb_spectrometer;
         dumps_seen[s] += int'(dump[s]);
       end
       ded_events += int'(spec_ecc.ded);
+      sec_events += int'(spec_ecc.sec);
     end
   end
 
@@ -812,6 +814,34 @@ module tb_spectrometer;
     ded_case = 1'b0;
   endtask
 
+  // Single-bit errors are corrected, so every dump stays exact
+  task automatic case_single_bit();
+    longint at;
+    int     sec_before;
+    int     ded_before;
+    int     incomplete_before;
+    begin_case("single_bit");
+    wait_released();
+    flag_percent = 0;
+    ecc_percent = 0;
+    at = next_landing();
+    for (int s = 0; s < NumStreams; s++) begin
+      arm(s, make_cfg(1, 10, 8, 81 + s), at);
+    end
+    wait_feed(at + 8 * 1024 + 3 * 1024);
+    sec_before = sec_events;
+    ded_before = ded_events;
+    incomplete_before = incomplete_words;
+    inject = '{enable: 1'b1, group: RamSpectrum, double_bit: 1'b0, bit_a: 10'd5, bit_b: 10'd0};
+    repeat (1500) @(posedge clk);
+    inject = '0;
+    wait_feed(at + 4 * 8 * 1024 + 100);
+    $display("  %0d corrected errors", sec_events - sec_before);
+    end_case(sec_events > sec_before && ded_events == ded_before &&
+             incomplete_words == incomplete_before && drops_in_case() == 0,
+             "no corrected error seen, or a word changed");
+  endtask
+
   // Core reset in mid-integration
   task automatic case_reset();
     longint at;
@@ -895,6 +925,7 @@ module tb_spectrometer;
     ecc_percent = 0;
     incomplete_words = 0;
     ded_events = 0;
+    sec_events = 0;
     antenna_packets = 0;
     for (int s = 0; s < NumStreams; s++) begin
       change_t first;
@@ -925,6 +956,7 @@ module tb_spectrometer;
     case_settings();
     case_backpressure();
     case_double_bit();
+    case_single_bit();
     case_reset();
     case_stop();
 
