@@ -32,6 +32,8 @@ all: lint test elab
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/tb.mk
 -include dv/mutants/mutants.mk
+-include dv/murphi/model.mk
+-include syn/synth.mk
 
 lint: lint-verilator lint-slang lint-format
 

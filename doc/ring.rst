@@ -433,8 +433,9 @@ Protocol models
 Two Murphi models check the rules of this document, one at the level of
 messages and one at the level of cycles. You run them with ``make model``,
 which is not part of CI. It needs the Debian package rumur, compiles each
-verifier with ``cc -O2 -mcx16`` on two threads, and fails when a model finds an
-error or has not finished after 300 s. Each model prints a ``TEST model_<name>``
+verifier with ``cc -O2 -mcx16``, runs it on ``MODEL_THREADS`` threads (2 unless
+you set it), and fails when a model finds an error or has not finished after
+300 s. Each model prints a ``TEST model_<name>``
 line and leaves its log, with the trace of any error, in ``murphi/<name>.log``
 under the build folder.
 
@@ -447,19 +448,20 @@ under the build folder.
      - Time
    * - ``ring_msg``
      - no error
-     - 1,560,383
-     - 135 to 170 s
+     - 1,510,021
+     - 176 s
    * - ``ring_pipe``
      - a skew row is overwritten (finding 2)
-     - 60,000 to 70,000 when it stops
-     - about 1 s
+     - 961,204 when it stops
+     - 20 s
    * - ``ring_pipe_short``
      - no error
      - 1,035,425
-     - about 95 s on one thread
+     - 30 s
 
-The figures were measured with ``make model`` and with the same verifiers run
-by hand, on a loaded 8-core machine.
+The figures were measured with ``make model MODEL_THREADS=1`` on a loaded
+8-core machine. With more threads the search order changes, and ``ring_pipe``
+can stop at a different trace of the same finding.
 
 Message model
 ~~~~~~~~~~~~~
@@ -558,6 +560,11 @@ The rules above are unchanged. The fixes are proposals.
      - State the channel stage latency that the limit relies on, or give it
        room: ``min(15,000, 16 SkewRows - 1,800)``, which is 14,584 in the
        default build and 2,296 in the reduced build.
+
+The ring unit test (``make test-ring-unit``) turns both findings into cases.
+``ring_deadline_race`` completes packets around the deadline of the unit before
+them and sends skip packets back to back, and ``ring_deadline_burst`` generates
+every flow of five beams at the largest deadline after four of them caught up.
 
 The transmit queue never held more than two packets in ``ring_pipe_short``,
 which agrees with the bound of 66 flits given above. ``ring_pipe`` stops at

@@ -1,0 +1,974 @@
+// Ring transport unit test
+
+module tb_ring;
+
+  import ebc_pkg::*;
+
+  localparam int unsigned Streams = 4;
+  localparam int unsigned MaxLog2 = 10;
+  localparam int unsigned Rows = 1024;
+  localparam int Flows = NumBeams * Streams;
+  localparam longint Nmax = longint'(1) << MaxLog2;
+  localparam longint ReadyOffset = 2 * Nmax + RingReadyMargin;
+
+  // Rows reach the ring 2 Nmax + 200 samples after their count, close to
+  // the channel stage of a full node, so the last row of a chunk lands
+  // about 300 samples before the chunk is ready.
+  localparam longint ChanLatency = 2 * Nmax + 200;
+
+  localparam longint LockCount = 65636;
+  localparam longint FirstUnit = 63488;
+  localparam int DeadlineLimit = 15000;
+  localparam int Amplitude = 20000;
+  localparam int MaxReports = 30;
+  localparam longint Drain = 700;
+
+  // Upstream packets of one unit are sent 35 samples (61 cycles) apart
+  // unless a case wants them back to back. The engine takes more than 33
+  // cycles per data job, so a long run at the full link rate fills the
+  // receive queue, which only the burst cases are meant to do.
+  localparam longint Spacing = 35;
+
+  `include "ring_model.svh"
+
+  logic                        clk;
+  logic                        rst_n;
+  timebase_t                   time_base;
+  stream_sw_t   [ Streams-1:0] stream_sw;
+  beam_sw_t     [NumBeams-1:0] beam_sw;
+  ring_cfg_t                   ring_cfg;
+  logic                        relock;
+  logic         [ Streams-1:0] chan_valid;
+  chan_t        [ Streams-1:0] chan;
+  ecc_inject_t                 inject;
+  logic                        init_done;
+  ecc_event_t                  ecc_skew;
+  ecc_event_t                  ecc_queue;
+  ring_flit_t   [NumLinks-1:0] link_in;
+  ring_flit_t   [NumLinks-1:0] link_out;
+  tail_flit_t   [NumLinks-1:0] tail_out;
+  link_events_t [NumLinks-1:0] link_events;
+  beam_events_t [ Streams-1:0] beam_events;
+
+  ebc_ring #(
+      .NumStreams(Streams),
+      .MaxLog2N  (MaxLog2),
+      .SkewRows  (Rows)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .time_i       (time_base),
+      .stream_sw_i  (stream_sw),
+      .beam_sw_i    (beam_sw),
+      .cfg_i        (ring_cfg),
+      .relock_i     (relock),
+      .chan_valid_i (chan_valid),
+      .chan_i       (chan),
+      .inject_i     (inject),
+      .init_done_o  (init_done),
+      .ecc_skew_o   (ecc_skew),
+      .ecc_queue_o  (ecc_queue),
+      .link_i       (link_in),
+      .link_o       (link_out),
+      .tail_o       (tail_out),
+      .link_events_o(link_events),
+      .beam_events_o(beam_events)
+  );
+
+  initial clk = 1'b0;
+  always #8 clk = ~clk;
+
+  // One packet sent upstream of the node
+  class injection;
+    int         link;
+    longint     start;
+    ring_packet packet;
+    bit         crc_bad;
+    int         bad_flit;
+    bit         may_overflow;
+  endclass
+
+  ring_model                  model;
+  injection                   plan            [      2] [            $];
+  injection                   sending         [      2];
+  logic       [FlitWidth-1:0] send_flits      [      2] [            $];
+  int                         send_index      [      2];
+
+  // Time base and stimulus state
+  longint                     cycle_index;
+  longint                     count;
+  bit                         locked;
+  longint                     inject_on;
+  longint                     inject_off;
+  int                         frame_flags     [Streams] [longint];
+
+  // Output capture
+  ring_packet                 rx_packet       [      2];
+  int                         rx_row          [      2];
+  logic       [FlitWidth-1:0] rx_header       [      2];
+  logic       [         31:0] rx_crc          [      2];
+  ring_packet                 tail_packet     [      2];
+  int                         tail_row        [      2];
+
+  // Observed counters
+  int                         seen_drops      [      2] [NumDropCauses];
+  int                         seen_skips      [      2];
+  int                         seen_generated  [      2];
+  int                         seen_flits      [      2];
+  int                         raw_flits       [      2];
+  int                         seen_tx_events  [      2];
+  int                         seen_blanks     [Streams];
+  int                         seen_tag_misses [Streams];
+  int                         seen_saturations[Streams];
+  int                         seen_ded;
+  int                         errors;
+  int                         failed_tests;
+
+  function automatic void report(string text);
+    errors++;
+    if (errors <= MaxReports) $display("  error at count %0d: %s", count, text);
+  endfunction
+
+  // Settings common to every test
+
+  function automatic void default_settings();
+    stream_cfg_t scfg;
+    beam_cfg_t   bcfg;
+    int          lengths[Streams] = '{8, 9, 10, 10};
+    for (int s = 0; s < Streams; s++) begin
+      scfg = '0;
+      scfg.enable = 1'b1;
+      scfg.log2n = log2n_t'(lengths[s]);
+      scfg.out_fmt = out_fmt_e'(s % 2);
+      scfg.epoch = 16'h0050 + 16'(s);
+      model.streams[s] = '0;
+      model.streams[s].cur = scfg;
+      model.streams[s].next = scfg;
+    end
+    for (int b = 0; b < NumBeams; b++) begin
+      bcfg = '0;
+      bcfg.role = RoleOff;
+      bcfg.dir = DirEast;
+      bcfg.out_fmt = out_fmt_e'(b % 2);
+      bcfg.epoch = 16'h0100 + 16'(b);
+      bcfg.launch_delay = 16'd200;
+      bcfg.deadline = 16'd1600;
+      for (int s = 0; s < MaxStreams; s++) begin
+        bcfg.phase_step[s] = $urandom();
+        bcfg.phase[s] = $urandom();
+      end
+      model.beams[b] = '0;
+      model.beams[b].cur = bcfg;
+      model.beams[b].next = bcfg;
+    end
+    model.hop_limit = HopLimitDefault;
+  endfunction
+
+  function automatic void set_beam(int beam, beam_role_e role, ring_dir_e dir, int deadline);
+    model.beams[beam].cur.role = role;
+    model.beams[beam].cur.dir = dir;
+    model.beams[beam].cur.deadline = 16'(deadline);
+    model.beams[beam].next = model.beams[beam].cur;
+  endfunction
+
+  function automatic longint unit_at(int index);
+    return FirstUnit + longint'(index) * ChunkSamples;
+  endfunction
+
+  function automatic longint ready_at(int index);
+    return unit_at(index) + ReadyOffset;
+  endfunction
+
+  function automatic int input_link(int beam);
+    return model.beams[beam].cur.dir == DirEast ? 1 : 0;
+  endfunction
+
+  // An upstream partial sum that passes the local checks
+  function automatic ring_packet upstream(int beam, int stream, longint t,
+                                          int amplitude = Amplitude);
+    ring_packet packet = model.local_header(beam, stream, t);
+    packet.contributors = 1 + int'($urandom_range(0, 3));
+    packet.hops = 1 + int'($urandom_range(0, 2));
+    foreach (packet.re[r, i]) begin
+      packet.re[r][i] = int'($urandom_range(0, 2 * amplitude)) - amplitude;
+      packet.im[r][i] = int'($urandom_range(0, 2 * amplitude)) - amplitude;
+    end
+    return packet;
+  endfunction
+
+  function automatic ring_packet upstream_skip(int beam, int stream, longint t);
+    ring_packet packet = model.make_skip(beam, stream, t);
+    packet.hops = 1;
+    return packet;
+  endfunction
+
+  function automatic void send(int link, longint start, ring_packet packet, bit crc_bad = 0,
+                               int bad_flit = 1, bit may_overflow = 0);
+    injection item = new();
+    int       position;
+    item.link = link;
+    item.start = start;
+    item.packet = packet;
+    item.crc_bad = crc_bad;
+    item.bad_flit = bad_flit;
+    item.may_overflow = may_overflow;
+    position = plan[link].size();
+    while (position > 0 && plan[link][position-1].start > start) position--;
+    plan[link].insert(position, item);
+  endfunction
+
+  // Give a planned packet a bad CRC by flipping a bit of one flit
+  function automatic void corrupt(int beam, int stream, longint t, int flit);
+    int link = input_link(beam);
+    foreach (plan[link][i]) begin
+      if (plan[link][i].packet.beam == beam && plan[link][i].packet.stream == stream &&
+          plan[link][i].packet.ts == t && !plan[link][i].crc_bad) begin
+        plan[link][i].crc_bad  = 1;
+        plan[link][i].bad_flit = flit;
+        return;
+      end
+    end
+    $fatal(1, "no planned packet of beam %0d stream %0d at %0d", beam, stream, t);
+  endfunction
+
+  // Send every stream of a beam for a unit, in stream order, spaced apart
+  // where a catch-up would otherwise fill the receive queue
+  function automatic void send_unit(int beam, int index, longint offset, longint spacing = Spacing);
+    for (int s = 0; s < Streams; s++) begin
+      send(input_link(beam), ready_at(index) + offset + spacing * s, upstream(
+           beam, s, unit_at(index)));
+    end
+  endfunction
+
+  // Drive the channel stage output for the count q of this slot
+  function automatic void drive_channels();
+    stream_cfg_t scfg;
+    longint      q;
+    longint      length;
+    longint      frame;
+    longint      offset;
+    int          index;
+    int          flags;
+    int          re;
+    int          im;
+    chan_t       item;
+
+    chan_valid = '0;
+    chan = '0;
+    if (!locked || !time_base.slot) return;
+    q = count - ChanLatency;
+    for (int s = 0; s < Streams; s++) begin
+      scfg = model.stream_at(s, q);
+      if (!scfg.enable) continue;
+      length = longint'(1) << scfg.log2n;
+      frame  = q - q % length;
+      offset = q % length;
+      if (offset % 8 == 7) continue;
+      index = int'(7 * (offset / 8) + offset % 8);
+      flags = frame_flags[s].exists(frame) ? frame_flags[s][frame] : 0;
+      re = int'($urandom_range(0, 254)) - 127;
+      im = int'($urandom_range(0, 254)) - 127;
+
+      item = '0;
+      item.log2n = scfg.log2n;
+      item.fmt = scfg.out_fmt;
+      item.epoch = scfg.epoch;
+      item.channel = 13'(index);
+      item.flags = frame_flags_t'(flags);
+      item.c8.re = 8'(re);
+      item.c8.im = 8'(im);
+      if (scfg.log2n <= 8) begin
+        item.chunk_index = index_t'(frame - frame % ChunkSamples);
+        item.chunk_first = index == 0 && frame % ChunkSamples == 0;
+        item.chunk_last  = index == 223 && frame % ChunkSamples != 0;
+      end else begin
+        item.chunk_index = index_t'(frame + ChunkSamples * (index / ChunkChannels));
+        item.chunk_first = index % ChunkChannels == 0;
+        item.chunk_last  = index % ChunkChannels == ChunkChannels - 1;
+      end
+      chan_valid[s] = 1'b1;
+      chan[s] = item;
+      model.channel(s, frame, int'(scfg.log2n), index, re, im, flags);
+    end
+  endfunction
+
+  // Drive one flit per link from the plan
+  function automatic void drive_links();
+    ring_packet packet;
+    for (int link = 0; link < 2; link++) begin
+      link_in[link] = '0;
+      if (sending[link] == null && plan[link].size() > 0 && plan[link][0].start <= count) begin
+        sending[link] = plan[link].pop_front();
+        packet = sending[link].packet;
+        send_flits[link].delete();
+        send_flits[link].push_back(packet.header(1));
+        if (packet.kind != 1) begin
+          for (int r = 0; r < ChunkRows; r++) send_flits[link].push_back(packet.payload(r));
+        end
+        if (sending[link].crc_bad) begin
+          int                   flit = sending[link].bad_flit % send_flits[link].size();
+          logic [FlitWidth-1:0] word = send_flits[link][flit];
+          word[flit==0?40 : 77]  = ~word[flit==0?40 : 77];
+          send_flits[link][flit] = word;
+        end
+        send_index[link] = 0;
+      end
+      if (sending[link] != null) begin
+        link_in[link].valid = 1'b1;
+        link_in[link].sop   = send_index[link] == 0;
+        link_in[link].data  = send_flits[link][send_index[link]];
+        send_index[link]++;
+        if (send_index[link] == send_flits[link].size()) begin
+          model.receive(link, sending[link].packet, sending[link].crc_bad, count,
+                        sending[link].may_overflow);
+          sending[link] = null;
+        end
+      end
+    end
+  endfunction
+
+  // Compare one finished packet with the head of its flow's queue
+  function automatic void check_packet(bit tail, int engine, ring_packet seen);
+    expectation item;
+    string      diff;
+    int         flow;
+    if (seen.beam >= NumBeams || seen.stream >= Streams) begin
+      report($sformatf(
+             "%s %0d: packet of unknown flow %s", tail ? "tail" : "link", engine, seen.name()));
+      return;
+    end
+    flow = seen.beam * Streams + seen.stream;
+    if (tail) begin
+      if (model.tail_expect[engine][flow].size() == 0) begin
+        report($sformatf("tail %0d: unexpected %s", engine, seen.name()));
+        return;
+      end
+      item = model.tail_expect[engine][flow].pop_front();
+    end else begin
+      if (model.link_expect[engine][flow].size() == 0) begin
+        report($sformatf("link %0d: unexpected %s", engine, seen.name()));
+        return;
+      end
+      item = model.link_expect[engine][flow].pop_front();
+    end
+    diff = item.main.differs(seen);
+    if (diff != "" && item.alt != null && item.alt.differs(seen) == "") begin
+      model.overflow_taken[engine]++;
+      model.drops[1-engine][DropOverflow]++;
+      model.skips[engine]++;
+      return;
+    end
+    if (diff != "") begin
+      report($sformatf(
+             "%s %0d: %s: %s (seen %s)",
+             tail ? "tail" : "link",
+             engine,
+             item.main.name(),
+             diff,
+             seen.name()
+             ));
+      return;
+    end
+    if (count < item.earliest) begin
+      report($sformatf(
+             "%s %0d: %s sent at %0d, before %0d",
+             tail ? "tail" : "link",
+             engine,
+             seen.name(),
+             count,
+             item.earliest
+             ));
+    end
+  endfunction
+
+  // Collect the ring outputs and the tail output, checking the link format
+  function automatic void monitor();
+    ring_flit_t flit;
+    tail_flit_t tflit;
+    beam_cfg_t  cfg;
+    for (int link = 0; link < 2; link++) begin
+      flit = link_out[link];
+      if (flit.valid) raw_flits[link]++;
+      if (link_events[link].tx_flit) seen_tx_events[link]++;
+      if (rx_packet[link] != null && !flit.valid) begin
+        report($sformatf("link %0d: gap inside %s", link, rx_packet[link].name()));
+        rx_packet[link] = null;
+      end
+      if (flit.valid && flit.sop) begin
+        if (rx_packet[link] != null)
+          report($sformatf("link %0d: %s cut short", link, rx_packet[link].name()));
+        rx_packet[link] = new();
+        rx_packet[link].parse_header(flit.data);
+        rx_header[link] = flit.data;
+        rx_crc[link] = crc_bits(32'hFFFF_FFFF, flit.data, 480);
+        rx_row[link] = 0;
+        if (flit.data[479:160] != '0) report($sformatf("link %0d: reserved header bits set", link));
+      end else if (flit.valid) begin
+        if (rx_packet[link] == null) begin
+          report($sformatf("link %0d: payload flit outside a packet", link));
+        end else begin
+          rx_packet[link].parse_payload(rx_row[link], flit.data);
+          rx_crc[link] = crc_bits(rx_crc[link], flit.data, FlitWidth);
+          if (flit.data[511:504] != '0)
+            report($sformatf("link %0d: reserved payload bits set", link));
+          rx_row[link]++;
+        end
+      end
+      if (rx_packet[link] != null && rx_row[link] == rx_packet[link].flit_count() - 1) begin
+        if (~rx_crc[link] != rx_header[link][511:480]) begin
+          report($sformatf("link %0d: %s has a bad CRC", link, rx_packet[link].name()));
+        end
+        seen_flits[link] += rx_packet[link].flit_count();
+        check_packet(0, link, rx_packet[link]);
+        rx_packet[link] = null;
+      end
+
+      tflit = tail_out[link];
+      if (tail_packet[link] != null && !tflit.valid) begin
+        report($sformatf("tail %0d: gap inside %s", link, tail_packet[link].name()));
+        tail_packet[link] = null;
+      end
+      if (tflit.valid && tflit.sop) begin
+        if (tail_packet[link] != null)
+          report($sformatf("tail %0d: %s cut short", link, tail_packet[link].name()));
+        tail_packet[link] = new();
+        tail_packet[link].parse_header(tflit.data);
+        tail_row[link] = 0;
+        if (tail_packet[link].beam < NumBeams) begin
+          cfg = model.beam_at(tail_packet[link].beam, tail_packet[link].ts);
+          if (tflit.fmt != cfg.out_fmt)
+            report($sformatf("tail %0d: %s has the wrong format", link, tail_packet[link].name()));
+        end
+      end else if (tflit.valid) begin
+        if (tail_packet[link] == null) begin
+          report($sformatf("tail %0d: payload flit outside a packet", link));
+        end else begin
+          tail_packet[link].parse_payload(tail_row[link], tflit.data);
+          tail_row[link]++;
+        end
+      end
+      if (tail_packet[link] != null && tail_row[link] == tail_packet[link].flit_count() - 1) begin
+        check_packet(1, link, tail_packet[link]);
+        tail_packet[link] = null;
+      end
+
+      for (int cause = 0; cause < NumDropCauses; cause++) begin
+        if (link_events[link].drop[cause]) seen_drops[link][cause]++;
+      end
+      if (link_events[link].skip_sent) seen_skips[link]++;
+      if (link_events[link].generated) seen_generated[link]++;
+    end
+    for (int s = 0; s < Streams; s++) begin
+      if (beam_events[s].blank) seen_blanks[s]++;
+      if (beam_events[s].tag_miss) seen_tag_misses[s]++;
+      if (beam_events[s].beam_sat) seen_saturations[s]++;
+    end
+    if (ecc_skew.ded) seen_ded++;
+  endfunction
+
+  // Advance one core cycle: sample at the falling edge, then drive
+  task automatic cycle();
+    @(negedge clk);
+    if (rst_n) monitor();
+    cycle_index++;
+    time_base.slot = (cycle_index % SlotCycles) % 2 == 0;
+    if (time_base.slot) count++;
+    time_base.count = count_t'(count);
+    if (!locked && count == LockCount && time_base.slot) begin
+      locked = 1;
+      model.lock(count);
+    end
+    time_base.locked = locked;
+    inject = '0;
+    if (count >= inject_on && count < inject_off) begin
+      inject.enable = 1'b1;
+      inject.group = RamSkew;
+      inject.double_bit = 1'b1;
+      inject.bit_a = 10'd3;
+      inject.bit_b = 10'd40;
+    end
+    if (locked && time_base.slot) model.step(count);
+    drive_channels();
+    drive_links();
+    for (int b = 0; b < NumBeams; b++) beam_sw[b] = model.beams[b];
+    for (int s = 0; s < Streams; s++) stream_sw[s] = model.streams[s];
+    ring_cfg.hop_limit = 8'(model.hop_limit);
+  endtask
+
+  // Start a test from reset with fresh settings
+  task automatic begin_test();
+    model = new();
+    default_settings();
+    foreach (plan[k]) plan[k].delete();
+    foreach (sending[k]) sending[k] = null;
+    foreach (frame_flags[s]) frame_flags[s].delete();
+    foreach (rx_packet[k]) begin
+      rx_packet[k]   = null;
+      tail_packet[k] = null;
+    end
+    foreach (seen_drops[k, c]) seen_drops[k][c] = 0;
+    foreach (seen_skips[k]) begin
+      seen_skips[k] = 0;
+      seen_generated[k] = 0;
+      seen_flits[k] = 0;
+      raw_flits[k] = 0;
+      seen_tx_events[k] = 0;
+    end
+    foreach (seen_blanks[s]) begin
+      seen_blanks[s] = 0;
+      seen_tag_misses[s] = 0;
+      seen_saturations[s] = 0;
+    end
+    seen_ded = 0;
+    errors = 0;
+    locked = 0;
+    count = LockCount - 200;
+    inject_on = 0;
+    inject_off = 0;
+    time_base = '0;
+    link_in = '0;
+    chan_valid = '0;
+    chan = '0;
+    inject = '0;
+    relock = 1'b0;
+  endtask
+
+  // Reset the node, wait for its RAM clear, then let time run
+  task automatic run(string name, longint stop_count);
+    int waited;
+    $display("test %s: runs to count %0d", name, stop_count);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n  = 1'b1;
+    waited = 0;
+    while (!init_done) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 200000) begin
+        report("init_done_o never rose");
+        finish_test(name);
+        return;
+      end
+    end
+    cycle_index = 0;
+    while (count < stop_count) cycle();
+    finish_test(name);
+  endtask
+
+  // Packets due in the last Drain samples may still be on their way when the
+  // test stops, so they are left out of the check and the counts
+  task automatic finish_test(string name);
+    expectation item;
+    int         pending;
+    int         open_generated[2];
+    int         open_skips    [2];
+    pending = 0;
+    open_generated = '{0, 0};
+    open_skips = '{0, 0};
+    for (int e = 0; e < 2; e++) begin
+      for (int f = 0; f < Flows; f++) begin
+        while (model.link_expect[e][f].size() > 0) begin
+          item = model.link_expect[e][f].pop_front();
+          if (item.earliest >= count - Drain) begin
+            pending++;
+            model.flits[e] -= item.main.flit_count();
+            if (item.action == ActGenerate) open_generated[e]++;
+            if (item.action == ActSkip) open_skips[e]++;
+          end else begin
+            report($sformatf("link %0d: %s never came", e, item.main.name()));
+          end
+        end
+        while (model.tail_expect[e][f].size() > 0) begin
+          item = model.tail_expect[e][f].pop_front();
+          if (item.earliest >= count - Drain) begin
+            pending++;
+            if (item.action == ActGenerate) open_generated[e]++;
+            if (item.action == ActSkip) open_skips[e]++;
+          end else begin
+            report($sformatf("tail %0d: %s never came", e, item.main.name()));
+          end
+        end
+      end
+      for (int c = 0; c < NumDropCauses; c++) begin
+        if (seen_drops[e][c] != model.drops[e][c]) begin
+          report($sformatf(
+                 "link %0d: %0d drops of cause %0d, expected %0d",
+                 e,
+                 seen_drops[e][c],
+                 c,
+                 model.drops[e][c]
+                 ));
+        end
+      end
+      if (seen_tx_events[e] != raw_flits[e]) begin
+        report($sformatf(
+               "link %0d: %0d flit events for %0d valid flits", e, seen_tx_events[e], raw_flits[e]
+               ));
+      end
+      if (seen_flits[e] != model.flits[e]) begin
+        report($sformatf("link %0d: %0d flits sent, expected %0d", e, seen_flits[e], model.flits[e]
+               ));
+      end
+      // Units due at the end may be counted before their packet leaves
+      if (seen_generated[e] < model.generated[e] - open_generated[e] ||
+          seen_generated[e] > model.generated[e])
+        report($sformatf(
+               "link %0d: %0d generated, expected %0d to %0d",
+               e,
+               seen_generated[e],
+               model.generated[e] - open_generated[e],
+               model.generated[e]
+               ));
+      if (seen_skips[e] < model.skips[e] - open_skips[e] || seen_skips[e] > model.skips[e])
+        report($sformatf(
+               "link %0d: %0d skips sent, expected %0d to %0d",
+               e,
+               seen_skips[e],
+               model.skips[e] - open_skips[e],
+               model.skips[e]
+               ));
+    end
+    for (int s = 0; s < Streams; s++) begin
+      if (seen_blanks[s] != model.blanks[s])
+        report($sformatf(
+               "stream %0d: %0d blanked rows, expected %0d", s, seen_blanks[s], model.blanks[s]));
+      if (seen_tag_misses[s] != model.tag_misses[s])
+        report(
+            $sformatf(
+            "stream %0d: %0d tag misses, expected %0d", s, seen_tag_misses[s], model.tag_misses[s]
+            ));
+      if (seen_saturations[s] != model.saturations[s])
+        report($sformatf(
+               "stream %0d: %0d saturated rows, expected %0d",
+               s,
+               seen_saturations[s],
+               model.saturations[s]
+               ));
+    end
+    if ((seen_ded > 0) != (model.ded_reads > 0))
+      report($sformatf(
+             "%0d double-bit events seen, %0d blanked reads expected", seen_ded, model.ded_reads));
+    $display(
+        "  %0d flits east, %0d west, %0d tail units, %0d due at the end not waited for, %0d errors",
+        seen_flits[0], seen_flits[1], model.tail_units[0] + model.tail_units[1], pending, errors);
+    if (errors == 0) begin
+      $display("TEST ring_%s PASS", name);
+    end else begin
+      $display("TEST ring_%s FAIL", name);
+      failed_tests++;
+    end
+  endtask
+
+  // Test cases
+
+  // Head, middle, tail and off in both directions, and a middle left alone
+  function automatic void setup_roles(int unit_count);
+    set_beam(0, RoleHead, DirEast, 1600);
+    set_beam(1, RoleMiddle, DirEast, 1600);
+    set_beam(2, RoleTail, DirEast, 2600);
+    set_beam(3, RoleOff, DirEast, 1600);
+    set_beam(4, RoleHead, DirWest, 1600);
+    set_beam(5, RoleMiddle, DirWest, 1600);
+    set_beam(6, RoleTail, DirWest, 2600);
+    set_beam(7, RoleOff, DirWest, 1600);
+    set_beam(8, RoleMiddle, DirEast, 1600);
+    for (int index = -1; index < unit_count; index++) begin
+      foreach (model.beams[b]) begin
+        if (b == 1 || b == 5) send_unit(b, index, 300);
+        if (b == 2 || b == 6) send_unit(b, index, 300 + 4 * Spacing);
+        if (b == 3 || b == 7) send_unit(b, index, 300 + 8 * Spacing);
+      end
+    end
+  endfunction
+
+  task automatic test_roles();
+    begin_test();
+    setup_roles(8);
+    run("roles", ready_at(8) + 4000);
+  endtask
+
+  task automatic test_crc();
+    begin_test();
+    setup_roles(8);
+    corrupt(1, 0, unit_at(2), 5);
+    corrupt(1, 1, unit_at(3), 0);
+    corrupt(2, 2, unit_at(4), 32);
+    corrupt(3, 0, unit_at(2), 1);
+    corrupt(5, 3, unit_at(5), 17);
+    run("crc", ready_at(8) + 4000);
+  endtask
+
+  task automatic test_late_early();
+    begin_test();
+    setup_roles(6);
+    send(1, ready_at(2) + 2300, upstream(1, 0, unit_at(2)));
+    send(1, ready_at(6) + 2300, upstream(1, 1, unit_at(6)));
+    send(1, ready_at(2) - 800, upstream(1, 2, unit_at(2)));
+    send(1, ready_at(4) - 400, upstream(2, 3, unit_at(4)));
+    run("late_early", ready_at(7) + 4000);
+  endtask
+
+  task automatic test_mismatch();
+    ring_packet packet;
+    begin_test();
+    setup_roles(6);
+    packet = upstream(1, 0, unit_at(6));
+    packet.beam_epoch++;
+    send(1, ready_at(6) + 300, packet);
+    packet = upstream(1, 1, unit_at(6));
+    packet.stream_epoch++;
+    send(1, ready_at(6) + 300, packet);
+    packet = upstream(1, 2, unit_at(6));
+    packet.log2n = 9;
+    send(1, ready_at(6) + 300, packet);
+    packet = upstream(1, 3, unit_at(6));
+    packet.chunk ^= 1;
+    send(1, ready_at(6) + 300, packet);
+    packet = upstream(2, 0, unit_at(6));
+    packet.beam_epoch += 2;
+    send(1, ready_at(6) + 300, packet);
+    send(1, ready_at(3) + 400, upstream(0, 1, unit_at(3)));
+    send(1, ready_at(3) + 400, upstream(5, 2, unit_at(3)));
+    send(0, ready_at(3) + 400, upstream(4, 3, unit_at(3)));
+    packet = upstream(1, 1, unit_at(3));
+    packet.beam = 12;
+    send(1, ready_at(3) + 400, packet);
+    packet = upstream(1, 2, unit_at(3));
+    packet.ts += 16;
+    send(1, ready_at(3) + 400, packet);
+    send_unit(1, 7, 300, 2 * Spacing);
+    send_unit(2, 7, 300 + 8 * Spacing);
+    run("mismatch", ready_at(8) + 4000);
+  endtask
+
+  task automatic test_hop_limit();
+    ring_packet packet;
+    begin_test();
+    model.hop_limit = 4;
+    setup_roles(6);
+    packet = upstream(3, 0, unit_at(6));
+    packet.hops = 3;
+    send(1, ready_at(6) + 300, packet);
+    packet = upstream(3, 1, unit_at(6));
+    packet.hops = 4;
+    send(1, ready_at(6) + 300, packet);
+    packet = upstream(1, 0, unit_at(6));
+    packet.hops = 4;
+    send(1, ready_at(6) + 300, packet);
+    packet = upstream(2, 1, unit_at(6));
+    packet.hops = 5;
+    send(1, ready_at(6) + 300, packet);
+    send_unit(1, 7, 300, 2 * Spacing);
+    send_unit(2, 7, 300 + 8 * Spacing);
+    run("hop_limit", ready_at(8) + 4000);
+  endtask
+
+  // Units lost upstream, then a later packet, and skip packets from upstream
+  task automatic test_lost_units();
+    begin_test();
+    set_beam(1, RoleMiddle, DirEast, 3000);
+    set_beam(2, RoleTail, DirEast, 3500);
+    for (int index = -1; index < 8; index++) begin
+      for (int s = 0; s < Streams; s++) begin
+        if (!(s == 0 && index >= 1 && index <= 3) && !(s == 2 && index == 2))
+          send(1, ready_at(index) + 300 + Spacing * s, upstream(1, s, unit_at(index)));
+        if (!(s == 1 && index >= 1 && index <= 2) && !(s == 3 && index == 2))
+          send(1, ready_at(index) + 300 + Spacing * (s + 4), upstream(2, s, unit_at(index)));
+      end
+      if (index == 2) begin
+        send(1, ready_at(index) + 300 + Spacing * 2, upstream_skip(1, 2, unit_at(index)));
+        send(1, ready_at(index) + 300 + Spacing * 7, upstream_skip(2, 3, unit_at(index)));
+      end
+    end
+    run("lost_units", ready_at(8) + 5000);
+  endtask
+
+  task automatic test_outage();
+    begin_test();
+    set_beam(0, RoleHead, DirEast, 1600);
+    set_beam(1, RoleMiddle, DirEast, 3000);
+    set_beam(2, RoleTail, DirEast, 3500);
+    set_beam(3, RoleOff, DirEast, 1600);
+    for (int index = -1; index < 9; index++) begin
+      if (index >= 2 && index <= 4) continue;
+      send_unit(1, index, 300, index == 5 ? 0 : 45);
+      send_unit(2, index, 300 + 4 * 45, index == 5 ? 0 : 45);
+      send_unit(3, index, 300 + 8 * 45, index == 5 ? 0 : 45);
+    end
+    run("outage", ready_at(9) + 5000);
+  endtask
+
+  task automatic test_stopped_stream();
+    begin_test();
+    setup_roles(8);
+    model.streams[1].pending = 1'b1;
+    model.streams[1].at = count_t'(unit_at(4));
+    model.streams[1].next.enable = 1'b0;
+    frame_flags[3][unit_at(4)] = 1;
+    run("stopped_stream", ready_at(8) + 4000);
+  endtask
+
+  // Double-bit errors in rows 5 to 9 of one unit, with CRC errors around them
+  task automatic test_skew_ded();
+    begin_test();
+    setup_roles(7);
+    inject_on  = unit_at(3) + 16 * 5 + 8 + ChanLatency;
+    inject_off = unit_at(3) + 16 * 10 + 8 + ChanLatency;
+    for (int s = 0; s < Streams; s++) begin
+      for (int row = 5; row < 10; row++) model.corrupt_row(s, unit_at(3), row);
+    end
+    corrupt(1, 0, unit_at(3), 9);
+    corrupt(2, 1, unit_at(3), 0);
+    corrupt(1, 2, unit_at(4), 20);
+    run("skew_ded", ready_at(7) + 4000);
+  endtask
+
+  task automatic test_saturation();
+    ring_packet packet;
+    begin_test();
+    setup_roles(6);
+    for (int index = 2; index < 4; index++) begin
+      packet = upstream(1, 2, unit_at(index));
+      foreach (packet.re[r, i]) begin
+        packet.re[r][i] = 131071 - int'($urandom_range(0, 40));
+        packet.im[r][i] = -131071 + int'($urandom_range(0, 40));
+      end
+      send(1, ready_at(index) + 1000, packet);
+    end
+    run("saturation", ready_at(6) + 4000);
+  endtask
+
+  // Twelve catch-ups arrive back to back while the engine launches eight
+  // head units, so the receive queue must overflow
+  task automatic test_rx_overflow();
+    begin_test();
+    set_beam(0, RoleHead, DirEast, 1600);
+    set_beam(4, RoleHead, DirEast, 1600);
+    model.beams[0].cur.launch_delay = 16'd100;
+    model.beams[4].cur.launch_delay = 16'd100;
+    model.beams[0].next = model.beams[0].cur;
+    model.beams[4].next = model.beams[4].cur;
+    set_beam(1, RoleMiddle, DirEast, 3000);
+    set_beam(8, RoleMiddle, DirEast, 3000);
+    set_beam(9, RoleMiddle, DirEast, 3000);
+    for (int index = -1; index < 7; index++) begin
+      if (index == 2) continue;
+      foreach (model.beams[b]) begin
+        if (b != 1 && b != 8 && b != 9) continue;
+        for (int s = 0; s < Streams; s++) begin
+          send(1, ready_at(index) + (index == 3 ? 100 : 600 + Spacing * (4 * (b % 3) + s)),
+               upstream(b, s, unit_at(index)), 0, 1, index == 3);
+        end
+      end
+    end
+    run("rx_overflow", ready_at(7) + 5000);
+    if (model.overflow_taken[0] == 0) begin
+      $display("  no receive queue overflow was reached");
+      $display("TEST ring_rx_overflow_reached FAIL");
+      failed_tests++;
+    end else begin
+      $display("TEST ring_rx_overflow_reached PASS");
+    end
+  endtask
+
+  // A packet completes close to the deadline of the unit before it, so the
+  // scan and the receive path decide on one flow a few cycles apart. Skip
+  // packets back to back give two decisions on one flow in two cycles.
+  task automatic test_deadline_race();
+    longint start;
+    begin_test();
+    set_beam(1, RoleMiddle, DirEast, 1600);
+    set_beam(8, RoleMiddle, DirEast, 1600);
+    set_beam(9, RoleMiddle, DirEast, 1600);
+    for (int s = 0; s < Streams; s++) begin
+      send(1, ready_at(-1) + 300, upstream(1, s, unit_at(-1)));
+      send(1, ready_at(-1) + 300, upstream(8, s, unit_at(-1)));
+    end
+    for (int pair = 0; pair < 8; pair++) begin
+      start = ready_at(2 * pair) + 1600 - 40 + 4 * pair;
+      send(1, start, upstream(1, pair % Streams, unit_at(2 * pair + 1)));
+      send(1, start, upstream(8, pair % Streams, unit_at(2 * pair + 1)));
+      send(1, start, upstream(8, (pair + 1) % Streams, unit_at(2 * pair + 1)));
+    end
+    for (int index = -1; index < 16; index++) begin
+      for (int s = 0; s < Streams; s++) begin
+        if (s < 2 && index >= 1 && index <= 3) begin
+          if (index == 3) begin
+            for (int skipped = 1; skipped <= 3; skipped++)
+            send(1, ready_at(3) + 300 + 200 * s, upstream_skip(9, s, unit_at(skipped)));
+          end
+        end else if (s < 2 && index == 5) begin
+          send(1, ready_at(6) + 300 + 200 * s, upstream_skip(9, s, unit_at(5)));
+          send(1, ready_at(6) + 300 + 200 * s, upstream(9, s, unit_at(6)));
+        end else if (!(s < 2 && index == 6)) begin
+          send(1, ready_at(index) + 300, upstream(9, s, unit_at(index)));
+        end
+      end
+    end
+    run("deadline_race", ready_at(16) + 3000);
+  endtask
+
+  // At the largest deadline every flow of five beams is generated at one
+  // deadline, after four of them caught up 20 units, and no skew row may
+  // be lost
+  task automatic test_deadline_burst();
+    begin_test();
+    for (int b = 0; b < 5; b++) set_beam(b, RoleMiddle, DirEast, DeadlineLimit);
+    send_unit(4, -1, 300);
+    send_unit(4, 0, 300);
+    for (int s = 0; s < Streams; s++) send(1, ready_at(21) + 60, upstream(4, s, unit_at(21)));
+    run("deadline_burst", ready_at(24) + DeadlineLimit + 1000);
+  endtask
+
+  // Five beams of four streams arrive back to back at the full link rate,
+  // the load that the five-beam rule allows, and none may be dropped
+  task automatic test_link_rate_burst();
+    begin_test();
+    for (int b = 0; b < 5; b++) set_beam(b, RoleMiddle, DirEast, 1600);
+    for (int index = -1; index < 7; index++) begin
+      for (int b = 0; b < 5; b++) send_unit(b, index, 300, 0);
+    end
+    run("link_rate_burst", ready_at(7) + 4000);
+  endtask
+
+  initial begin
+    // Pull the reset low before the first clock edge, so that no assertion
+    // sees the random state of the flops
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    build_quarter();
+    failed_tests = 0;
+    count = 0;
+    model = new();
+    begin_test();
+
+    // Leave reset from random flop contents and run a little, alone, so
+    // that an assertion stop here does not take the other tests with it
+    if ($test$plusargs("reset_only")) begin
+      set_beam(0, RoleHead, DirEast, 1600);
+      run("random_reset", LockCount + 2000);
+      $finish;
+    end
+
+    test_roles();
+    test_crc();
+    test_late_early();
+    test_mismatch();
+    test_hop_limit();
+    test_lost_units();
+    test_outage();
+    test_stopped_stream();
+    test_skew_ded();
+    test_saturation();
+    test_rx_overflow();
+    test_deadline_race();
+    test_deadline_burst();
+    test_link_rate_burst();
+
+    $display("ring unit test: %0d failed", failed_tests);
+    $finish;
+  end
+
+endmodule
