@@ -233,14 +233,11 @@ output n is the input interpolated at n - d(n):
 
    y(n) = sat16(rnd(sum_{i=0..23} h[dfrac][i] * x[n - dint - 12 + i], 6))
 
-The 24-tap, 1,024-phase interpolator and its coefficient table are not built
-yet. Until they are, the output is the tap at the integer delay:
-
-.. code-block:: text
-
-   y(n) = x[n - dint] * 2^8
-
-so an 8-bit input sample becomes a 16-bit sample with 8 fraction bits.
+The coefficients ``h[p][i]`` (1,024 phases p of 24 taps i) are 16-bit signed
+values with 14 fraction bits, loaded per stream as table 1. A coefficient of
+16,384 at tap 12 and zeros elsewhere passes ``x[n - dint] * 2^8``, so an 8-bit
+input sample becomes a 16-bit sample with 8 fraction bits. dfrac is taken from
+d(n) also when dint is clamped.
 
 Delay window
    The integer delay covers -128 to +127. An integer delay outside that range
@@ -273,10 +270,15 @@ Filled input
    An output is flagged ``fill`` when any of the 24 inputs
    ``x[n - dint - 12]`` to ``x[n - dint + 11]`` was a filled zero.
 
+RAM errors
+   A window word read with a double-bit error gives two filled zero inputs.
+   An output whose coefficient word is read with a double-bit error is zero
+   and flagged ``fill``.
+
 Counts that the ingest never presented (before the lock) read as filled
 zeros. A clamp is counted once per clamped output. A jump during the 24
-zeroed outputs is counted again and restarts the 24 outputs. A zeroed output
-never carries the ``fill`` flag. ``d(n)`` is formed in
+zeroed outputs is counted again and restarts the 24 outputs. An output zeroed
+by a refill never carries the ``fill`` flag. ``d(n)`` is formed in
 64 bits. Requantizer saturations are counted in every frame, refill frames
 included.
 

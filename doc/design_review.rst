@@ -24,14 +24,19 @@ Plan review
      - serious
      - The step is stored for N = 8,192 and shifted by log2(8,192/N) with the
        unit's own N. Kept channel 0 has the same phase for every N.
-     - Open. Needs the beam weighting and run-time lengths.
+     - ``test-ring`` (``ring_five_beams_256``: every beam packet at 256
+       points compared with the model, which shifts the step by 13 - log2 N).
+       A length change while beams run is not tested yet.
    * - 2
      - A spectrometer integration spans a length change and mixes 256-point
        and 8,192-point powers.
      - serious
      - An arm that changes the length or the spectrometer settings ends the
        integration at the last frame before C.
-     - Open. Needs the spectrometer.
+     - ``test-spectrometer`` (``spectrometer_length_change``: one short dump at
+       a change from 8,192 to 256 points and one from 256 to 8,192 points, every
+       dump checked against the model, and ``spectrometer_settings``: an
+       integration length change cuts short, an epoch change does not)
    * - 3
      - After a long link outage a node sends every skipped unit at once from
        overwritten skew rows, and everything misses the next deadline.
@@ -39,13 +44,17 @@ Plan review
      - Only the first skipped unit is generated from local data, the rest go as
        header-only skip packets. Skew rows carry a count tag. The deadline is
        capped at 60 us.
-     - Open. Needs the ring transport.
+     - ``test-ring`` (``ring_outage``: a 100 us outage of one link, with the
+       catch-up flits counted against the bound, one timestamp and epoch per
+       sum on every link, and one beam packet per unit at the tail). The
+       core reset of a middle node is not tested yet.
    * - 4
      - A middle node that stops a stream writes no rows, so no unit is ever
        ready and a restart floods the ring from stale rows.
      - serious
      - Readiness and deadlines come from the local time base alone.
-     - Open. Needs the ring transport.
+     - ``test-ring`` (``ring_stopped_member``: a stream stopped and restarted
+       on a middle node and on the tail, with no skip, late or early packet)
    * - 5
      - A 40-sample step of the gateway path makes every beat stale with no
        interrupt, and a relock moves T under running frames.
@@ -58,8 +67,9 @@ Plan review
      - Beam output headers name the beam but not the stream.
      - serious
      - Beam headers carry the stream as well as the beam.
-     - Header layout in the interface specification. The scoreboard check is
-       open until beam packets exist.
+     - The scoreboard of every ``test-ring`` test matches beam packets by
+       beam, stream and timestamp, and compares the stream epoch in bits
+       207:192.
    * - 7
      - Every stream arm restarts the delay model, and a released shadow bank
        still holds old settings, so a later arm reverts them.
@@ -86,7 +96,10 @@ Plan review
      - serious
      - A packet always covers 512 samples. Five beams per direction is a
        configuration rule, and overload drops are counted.
-     - Open. Needs the ring transport.
+     - ``test-ring`` (``ring_five_beams_256``: five beams in one direction at
+       256 points, link load read from the counters) and
+       ``make test-throughput`` (every link at 8,192 points). Overload with six
+       beams is not tested.
    * - 10
      - A FIFO sized only for the clock crossing overflows at every lock,
        because it must also hold the playout delay.
@@ -112,7 +125,10 @@ Plan review
        loaded.
      - minor
      - The shortest integration is 8,192 samples of frames.
-     - Open. Needs the spectrometer.
+     - ``test-spectrometer`` (``spectrometer_backpressure``: the shortest
+       integrations at 256 and 8,192 points with the output held back, drops
+       counted exactly). The minimum does not lower the load at 8,192 points,
+       where one frame is already 8,192 samples, and this is a known issue.
 
 Second review
 -------------
@@ -133,8 +149,9 @@ Second review
      - serious
      - The ring header carries the stream's epoch beside the beam's, and a node
        combines only when both match its own settings for the timestamp.
-     - Open. The header field is in the interface specification. The test
-       needs the ring transport.
+     - ``test-ring`` (``ring_membership``: stream 1 of one node restarts
+       with its own epoch, its neighbours drop its packets as mismatched, and
+       every link checks that a sum holds one timestamp and one epoch)
    * - S2
      - After a core reset the time base locks to a beat the gateway held while
        TREADY was low, so T trails the live input by the reset time and never

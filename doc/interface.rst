@@ -222,7 +222,8 @@ out as follows, bit 0 first.
      - log2 of the stream's FFT length for the chunk
    * - 95:32
      - timestamp
-     - Sample count of the chunk's first sample, a multiple of 512
+     - Sample count of the chunk's first sample, a multiple of 512. In a
+       spectrometer dump, the count of the integration's first frame.
    * - 111:96
      - epoch
      - Epoch of the stream's settings for the chunk, the beam epoch in a beam
@@ -232,12 +233,15 @@ out as follows, bit 0 first.
      - Node identifier register
    * - 135:128
      - chunk
-     - Chunk index within the frame, 0 at N = 256
+     - Chunk index within the frame, 0 at N = 256. In a spectrometer dump,
+       the packet number within the dump.
    * - 143:136
      - flags
      - bit 0 refill, 1 fill, 2 delay, 3 overflow, 4 RAM error. A beam chunk
        carries the ring flags, which add bit 5 (a member's local contribution
-       was missing), 6 (a sum saturated) and 7 (skip unit).
+       was missing), 6 (a sum saturated) and 7 (skip unit). A spectrometer
+       dump carries the flags of the frames it left out, adds bit 4 when a
+       word is incomplete, and sets bit 5 for a short integration.
    * - 151:144
      - contributors
      - Contributing antennas of a beam chunk, else 0
@@ -250,13 +254,18 @@ out as follows, bit 0 first.
    * - 207:192
      - stream epoch
      - Epoch of the stream's settings in a beam chunk, else 0
-   * - 511:208
+   * - 223:208
+     - left out
+     - Frames left out of a spectrometer dump, else 0
+   * - 511:224
      - reserved
      - Zero
 
 An antenna chunk or a beam chunk has 14 payload beats in 8+8 and 7 in 4+4. The
 payload layout is given in the architecture document. A beam chunk of a skip
-unit has a zero payload.
+unit has a zero payload. A spectrometer dump (kind 2, format 0) has 56 payload
+beats of 8 channels in 64 bits, or 28 at N = 256, and its fields are given in
+the spectrometer document.
 
 Ring links
 ----------
@@ -669,6 +678,17 @@ ends this way is dropped and sets STATUS.table_timeout.
      - only while every selected stream is stopped with no arm
 
 Every table can be read at any time.
+
+Every table is cleared to zero at reset. The resampler coefficients have no
+built-in default, so you must load all 1,024 phases of a stream before you
+start it. A stream started with a cleared table outputs zeros. The default
+table is given in the resampler document.
+
+A write to the resampler coefficients reads the phase word, replaces one tap
+and writes the word back. If the word holds a double-bit error, the write is
+still accepted. It stores the new tap with a fresh code, and the other 23
+taps keep the values that the decoder returned, so you repair such a phase by
+rewriting all 24 of its taps.
 
 Status, interrupt and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

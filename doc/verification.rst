@@ -30,8 +30,10 @@ Test targets
    * - ``test-ingest``
      - Gap mid-frame, late burst, gateway latency step (loss of lock), early
        step, FIFO overflow, relock, largest and smallest playout delay, reset of
-       each domain alone in traffic, the held beat after a core reset, and a
-       transfer in the first cycle after each reset.
+       each domain alone in traffic, the held beat after a core reset, a
+       transfer in the first cycle after each reset, stale beats queued behind
+       waiting ones that must drain at one per core cycle, and one-beat packets
+       that fill the count FIFO.
    * - ``test-control``
      - Every register's reset value and access type, every PSLVERR case,
        back-to-back transfers, the first access after reset, start and stop
@@ -48,24 +50,52 @@ Test targets
      - Integer crossings in both directions, a ramp, clamping at both edges,
        jumps, filled inputs, stream starts, SECDED errors and reset.
    * - ``test-channelizer``
-     - Polyphase front end and FFT against an independent NumPy model, bit for
-       bit, at N = 256 to 8,192, saturation, RAM errors, a length change, and
-       the accuracy target against a floating-point polyphase filter bank.
+     - Polyphase front end, FFT and channel stage against an independent
+       NumPy model, bit for bit, at every N from 256 to 8,192, with length
+       changes in both directions between the extremes, from odd to even
+       log2 N and at counts that are not multiples of Nmax, checking refill
+       flags, chunk marks and the fixed latency. Also saturation, RAM errors
+       and the accuracy target against a floating-point polyphase filter bank.
    * - ``test-channel``
      - Gains, requantization and saturation, kept-channel order and chunk
-       marks, start and stop, table access, an injected gain error.
+       marks, a length change with a gain bank switch in both directions, start
+       and stop, table access, an injected gain error.
    * - ``test-packetizer``
      - Packet layout, both formats, random and long backpressure with whole
-       packets dropped and counted exactly, reset in traffic.
+       packets dropped and counted exactly, reset in traffic. Beam packets
+       from both tail inputs at once, skip units, a cut packet and a full FIFO.
+       Spectrometer dump packets mixed with both, and a full dump region.
+   * - ``test-spectrometer``
+     - Spectrometer and output packetizer against a model of the
+       integrations: lengths of 256 to 8,192 points, flagged frames and
+       channels, integrations cut short by length changes both ways and by an
+       integration length change, the shortest integrations under
+       backpressure, injected double-bit errors, and reset in mid-integration.
+   * - ``test-beam``
+     - Beam lanes against an independent model of the weights and sums at
+       every length from 256 to 8,192, with saturation and blank rows. Skew
+       buffer reads and chunk lookups from both engines, tag misses on
+       overwritten rows, injected double-bit errors and a broken chunk.
+       Transmit queue CRC against a bit-serial CRC-32, back-to-back and skip
+       packets, gaps, and reset in traffic.
    * - ``test-refmodel``
      - The reference model against NumPy, exact closed forms and directed
-       cases, so that a fault in the model itself is seen.
+       cases, so that a fault in the model itself is seen. The interpolator is
+       checked against its equation, computed again in Python, on four streams
+       whose delays cover all 1,024 phases and cross integers both ways.
    * - ``test-top``
      - The whole node against the reference model: basic traffic, a packet gap
-       mid-frame, a delay crossing an integer sample inside a frame, output
-       backpressure, the 4+4 format, a reset of each domain alone in traffic,
-       the first access after each reset, the held beat after a core reset,
-       and a full-size run at 8,192 points.
+       mid-frame, a delay crossing an integer sample inside a frame through the
+       interpolator, output backpressure, the 4+4 format, a reset of each
+       domain alone in traffic, the first access after each reset, the held
+       beat after a core reset, and a full-size run at 8,192 points. Starts,
+       stops and changes go through arms. The reconfiguration target (a change
+       lands at its count, the other streams equal a run without it, the first
+       valid new-mode frame within nine frames), every length with changes
+       between the extremes in both directions, arms in the past, at a
+       duplicate count and across a reset of each domain, table writes refused
+       while a stream runs, and three random tests on fixed seeds.
+       ``dv/tb/README.rst`` lists the tests and the cover points.
    * - ``test-ring``
      - Four nodes in a ring with link models that add latency, flip bits and
        drop packets. The ring links stay idle until the ring transport exists.
@@ -77,8 +107,9 @@ The top-level scoreboard checks the three invariants of the node:
 
 * every output carries its input's sample count plus a fixed latency, and
   nothing is lost, duplicated or reordered,
-* a setting changes only at its boundary (epoch and format in the headers
-  change exactly at the start count),
+* a setting changes only at its armed boundary. The model switches every
+  setting at count C, and every header must carry the epoch, format and
+  length of the run that covers its timestamp,
 * a ring partial sum combines one timestamp and one epoch, which becomes
   testable with the ring transport.
 
@@ -105,15 +136,6 @@ lands.
    * - A resolution change on a stream in the same epoch as a membership change
        of its beam
      - commit engine, run-time lengths, beams
-   * - An arm in the past is rejected with its reason code, and an arm at the
-       count of another pending arm
-     - commit engine
-   * - A shadow bank written after its arm was checked returns PSLVERR until
-       the landing has drained and the copy is done
-     - commit engine
-   * - A gain-only arm after a segment arm leaves delay and phase continuous,
-       because the bank copy cleared the load bit
-     - commit engine
    * - A double-bit error in the skew buffer together with CRC errors on a ring
        link
      - ring transport, skew buffer

@@ -10,6 +10,10 @@ class ebc_ref_node;
   longint unsigned last_count;
   int unsigned errors;
 
+  // Ring state of this node, when it runs in a ring
+  ebc_ref_ring_node ring;
+  int unsigned handed[4];
+
   // Predicted event counts since construction
   longint unsigned clamp_count[4], jump_count[4], overflow_frames[4], requant_sat[4];
 
@@ -22,6 +26,7 @@ class ebc_ref_node;
     foreach (streams[s]) streams[s] = new(s, max_log2n, node_id, input_buffer);
     for (int s = 0; s < 4; s++) begin
       clamp_count[s] = 0;
+      handed[s] = 0;
       jump_count[s] = 0;
       overflow_frames[s] = 0;
       requant_sat[s] = 0;
@@ -53,11 +58,13 @@ class ebc_ref_node;
                              longint unsigned start_count);
     if (bad_stream(stream)) return;
     streams[stream].add_event(start_count, 1'b0, cfg);
+    if (ring != null) ring.set_stream(stream, start_count, 1'b1, cfg.epoch, cfg.log2n);
   endfunction
 
   function void stop_stream(int unsigned stream, longint unsigned stop_count);
     if (bad_stream(stream)) return;
     streams[stream].add_event(stop_count, 1'b1, '0);
+    if (ring != null) ring.stop_stream(stream, stop_count);
   endfunction
 
   // Take the ingest sample of one count and produce resampler output count - 144
@@ -77,6 +84,17 @@ class ebc_ref_node;
       overflow_frames[s] = streams[s].overflow_frames;
       requant_sat[s] = streams[s].requant_sat;
     end
+    hand_chunks();
+  endfunction
+
+  // Give new antenna chunks to the ring, which reads their 8+8 channels
+  local function void hand_chunks();
+    foreach (streams[s]) begin
+      while (handed[s] < streams[s].ready.size()) begin
+        if (ring != null) ring.take_chunk(streams[s].ready[handed[s]]);
+        handed[s]++;
+      end
+    end
   endfunction
 
   function int unsigned num_ready(int unsigned stream);
@@ -86,6 +104,7 @@ class ebc_ref_node;
 
   function ebc_ref_packet pop(int unsigned stream);
     if (stream >= num_streams || streams[stream].ready.size() == 0) return null;
+    if (handed[stream] > 0) handed[stream]--;
     return streams[stream].ready.pop_front();
   endfunction
 
@@ -94,6 +113,7 @@ class ebc_ref_node;
     int unsigned total;
     total = errors;
     foreach (streams[s]) total += streams[s].errors;
+    if (ring != null) total += ring.errors;
     return total;
   endfunction
 endclass

@@ -1,5 +1,13 @@
 // Output packet
 
+// One node's contribution to a beam partial sum
+typedef struct {
+  int unsigned node;
+  longint unsigned timestamp;
+  int unsigned beam_epoch;
+  int unsigned stream_epoch;
+} ebc_ref_part_t;
+
 class ebc_ref_packet;
   bit [511:0] beats[$];
   int unsigned
@@ -14,8 +22,18 @@ class ebc_ref_packet;
       flags,
       contributors,
       payload_beats,
-      frames;
+      frames,
+      stream_epoch;
   longint unsigned timestamp;
+
+  // The 8+8 channels of an antenna chunk, and the contributions to a beam chunk
+  bit [15:0] local_c8[];
+  ebc_ref_part_t parts[$];
+
+  function void keep_local(bit [15:0] c8[], int unsigned first);
+    local_c8 = new[ebc_pkg::ChunkChannels];
+    foreach (local_c8[c]) local_c8[c] = c8[first+c];
+  endfunction
 
   // Fill the fields from the header beat
   function void decode();
@@ -35,6 +53,7 @@ class ebc_ref_packet;
     contributors = int'(header.contributors);
     payload_beats = int'(header.payload_beats);
     frames = int'(header.frames);
+    stream_epoch = kind == int'(ebc_pkg::PktBeam) ? int'(header.reserved[15:0]) : 0;
   endfunction
 
   // Build the header beat from the fields
@@ -54,6 +73,7 @@ class ebc_ref_packet;
     header.contributors = contributors[7:0];
     header.payload_beats = payload_beats[7:0];
     header.frames = frames;
+    if (kind == int'(ebc_pkg::PktBeam)) header.reserved[15:0] = stream_epoch[15:0];
     return header;
   endfunction
 
@@ -99,6 +119,8 @@ class ebc_ref_packet;
     if (e.payload_beats != s.payload_beats)
       return $sformatf("payload beats %0d, seen %0d", e.payload_beats, s.payload_beats);
     if (e.frames != s.frames) return $sformatf("frames %0d, seen %0d", e.frames, s.frames);
+    if (e.reserved[15:0] != s.reserved[15:0])
+      return $sformatf("bits 207:192 0x%04h, seen 0x%04h", e.reserved[15:0], s.reserved[15:0]);
     return $sformatf("reserved bits 0x%0h, seen 0x%0h", e.reserved, s.reserved);
   endfunction
 

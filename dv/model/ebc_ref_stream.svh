@@ -43,6 +43,7 @@ typedef struct packed {
   logic [63:0] count;
   logic [7:0] stream;
   logic signed [31:0] dint;
+  logic [9:0] dfrac;
   logic clamped;
   logic zeroed;
   logic signed [15:0] re;
@@ -58,6 +59,8 @@ typedef struct packed {
 } ebc_ref_event_t;
 
 class ebc_ref_stream;
+  localparam int unsigned ResamplerShift = 6;
+
   int unsigned id;
   int unsigned max_log2n;
   int unsigned nmax;
@@ -68,6 +71,7 @@ class ebc_ref_stream;
   int prototype[8][];
   int gain_re[2][];
   int gain_im[2][];
+  int resampler_coef[];
 
   // Settings in force and pending
   ebc_ref_event_t events[$];
@@ -120,6 +124,7 @@ class ebc_ref_stream;
     this.node_id = node_id;
     this.input_buffer = input_buffer;
     for (int k = 0; k < 8; k++) prototype[k] = new[nmax];
+    resampler_coef = new[ebc_pkg::ResamplerPhases * ebc_pkg::ResamplerTaps];
     for (int b = 0; b < 2; b++) begin
       gain_re[b] = new[nmax * 7 / 8];
       gain_im[b] = new[nmax * 7 / 8];
@@ -151,6 +156,17 @@ class ebc_ref_stream;
     position   = events.size();
     while (position > 0 && events[position-1].at > at) position--;
     events.insert(position, entry);
+  endfunction
+
+  // Drop the settings event of a cancelled arm
+  function bit remove_event(longint unsigned at);
+    foreach (events[i]) begin
+      if (events[i].at == at) begin
+        events.delete(i);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Apply the settings events that land at output count n
@@ -205,6 +221,29 @@ class ebc_ref_stream;
     step_start = n;
   endfunction
 
+  // Fractional interpolator, y = sat16(rnd(sum h[dfrac][i] x[n - dint - 12 + i], 6))
+  function void interpolate(longint unsigned n, longint dint, int dfrac, output int y_re,
+                            output int y_im, output bit tap_fill);
+    longint acc_re;
+    longint acc_im;
+    bit hit;
+    acc_re = 0;
+    acc_im = 0;
+    tap_fill = 1'b0;
+    for (int i = 0; i < ebc_pkg::ResamplerTaps; i++) begin
+      int re, im;
+      bit fill;
+      longint h;
+      input_buffer.fetch(id, longint'(n) - dint - 12 + i, re, im, fill);
+      h = longint'(resampler_coef[dfrac*ebc_pkg::ResamplerTaps+i]);
+      acc_re += h * re;
+      acc_im += h * im;
+      tap_fill |= fill;
+    end
+    y_re = int'(ebc_ref_dsp::sat(ebc_ref_dsp::rnd(acc_re, ResamplerShift), 16, hit));
+    y_im = int'(ebc_ref_dsp::sat(ebc_ref_dsp::rnd(acc_im, ResamplerShift), 16, hit));
+  endfunction
+
   // Produce output n of the resampler and rotator
   function void process(longint unsigned n);
     longint d;
@@ -212,8 +251,8 @@ class ebc_ref_stream;
     longint offset;
     bit clamped;
     bit zeroed;
+    int dfrac;
     int x_re, x_im, y_re, y_im;
-    bit fill;
     bit tap_fill;
     bit [31:0] theta;
     bit [19:0] dither;
@@ -252,26 +291,20 @@ class ebc_ref_stream;
     zeroed = zero_left > 0;
     if (zeroed) zero_left--;
 
-    // Read the tap and the fill flags under all 24 taps
-    input_buffer.fetch(id, longint'(n) - dint, x_re, x_im, fill);
-    tap_fill = 1'b0;
-    for (int i = -12; i < 12; i++) begin
-      int unused_re, unused_im;
-      input_buffer.fetch(id, longint'(n) - dint + i, unused_re, unused_im, fill);
-      tap_fill |= fill;
-    end
+    // Interpolate over the 24 taps around the integer delay
+    dfrac = int'((d >>> (ebc_pkg::DelayFracBits - 10)) & 64'h3FF);
+    interpolate(n, dint, dfrac, x_re, x_im, tap_fill);
     if (zeroed) begin
       x_re = 0;
       x_im = 0;
     end
-    x_re = x_re * 256;
-    x_im = x_im * 256;
 
     if (trace_on) begin
       ebc_ref_trace_t record;
       record.count = n;
       record.stream = id[7:0];
       record.dint = 32'(dint);
+      record.dfrac = 10'(dfrac);
       record.clamped = clamped;
       record.zeroed = zeroed;
       record.re = 16'(x_re);
@@ -465,6 +498,7 @@ class ebc_ref_stream;
       end
       packet.beats.push_back(beat);
     end
+    packet.keep_local(c8, first);
     ready.push_back(packet);
   endfunction
 endclass

@@ -23,13 +23,28 @@ class ebc_tb_env;
   int unsigned last_tap = 4;
   int unsigned branches;
   int unsigned gain_channels;
+
+  // Resampler phases to load, wrapping past 1,023 when first_phase is above last_phase
+  int unsigned first_phase = 240;
+  int unsigned last_phase = 271;
+
+  // Streams that get their own range instead, because a broadcast word costs one write per stream
+  bit [3:0] own_phases = '0;
+  int unsigned own_first_phase[4];
+  int unsigned own_last_phase[4];
   int unsigned ring_busy_cycles = 0;
   bit check_ring = 1'b0;
 
+  // Packets kept for a comparison between two runs, by timestamp and stream
+  bit keep_packets = 1'b0;
+  ebc_ref_packet kept[longint unsigned];
+
+  ebc_tb_coverage coverage;
+
   function new(int unsigned node, int unsigned num_streams, int unsigned max_log2n,
-               longint unsigned seed, longint unsigned count_base,
-               virtual ebc_tb_node_if nif, virtual ebc_tb_axis_in_if in_vif,
-               virtual ebc_tb_axis_out_if out_vif, virtual ebc_tb_apb_if apb_vif);
+               longint unsigned seed, longint unsigned count_base, virtual ebc_tb_node_if nif,
+               virtual ebc_tb_axis_in_if in_vif, virtual ebc_tb_axis_out_if out_vif,
+               virtual ebc_tb_apb_if apb_vif);
     this.node = node;
     this.name = $sformatf("node%0d", node);
     this.num_streams = num_streams;
@@ -37,8 +52,8 @@ class ebc_tb_env;
     this.seed = seed;
     this.nif = nif;
     signal = new(mix64(seed ^ 64'h100));
-    gateway = new({name, " gateway"}, in_vif, signal, mix64(seed ^ 64'h200), num_streams,
-                  count_base);
+    gateway =
+        new({name, " gateway"}, in_vif, signal, mix64(seed ^ 64'h200), num_streams, count_base);
     cp = new({name, " cp"}, apb_vif, num_streams, max_log2n);
     sink = new({name, " sink"}, out_vif, mix64(seed ^ 64'h300));
     tracker = new({name, " tracker"}, gateway, num_streams);
@@ -53,6 +68,12 @@ class ebc_tb_env;
     nif.link_junk_percent = 0;
     branches = 1 << max_log2n;
     gain_channels = 7 * branches / 8;
+    coverage = new();
+    cp.coverage = coverage;
+  endfunction
+
+  static function longint unsigned packet_key(int unsigned stream, longint unsigned timestamp);
+    return timestamp * 4 + longint'(stream);
   endfunction
 
   function longint unsigned nmax();
@@ -64,6 +85,12 @@ class ebc_tb_env;
     forever begin
       @(posedge nif.clk_core);
       tracker.step();
+      foreach (sink.packets[i]) begin
+        ebc_ref_packet packet;
+        packet = sink.packets[i].packet;
+        if (keep_packets) kept[packet_key(packet.stream, packet.timestamp)] = packet;
+        coverage.sample_packet(packet);
+      end
       scoreboard.step();
       if (check_ring && (nif.east_valid !== 1'b0 || nif.east_sop !== 1'b0 ||
                          nif.east_data !== '0 || nif.west_valid !== 1'b0 ||
@@ -86,14 +113,14 @@ class ebc_tb_env;
 
   // Assert both resets at once, with no clock edge in between
   function void assert_resets();
-    nif.rst_core_n = 1'b0;
+    nif.rst_core_n   = 1'b0;
     nif.rst_ingest_n = 1'b0;
   endfunction
 
   // Reset both domains with a falling edge, then leave the controller a few idle cycles
   task power_on();
     #1;
-    nif.rst_core_n = 1'b0;
+    nif.rst_core_n   = 1'b0;
     nif.rst_ingest_n = 1'b0;
     repeat (20) @(posedge nif.clk_core);
     check_ring = 1'b1;
@@ -127,6 +154,100 @@ class ebc_tb_env;
     repeat (idle_cycles) @(posedge nif.clk_core);
   endtask
 
+  // Reset the ingest domain alone in traffic and resolve the flushed counts from the fill counter
+  task ingest_reset(int unsigned cycles);
+    longint unsigned filled_before;
+    longint unsigned filled_after;
+    longint unsigned estimate;
+    longint unsigned resume;
+    longint unsigned flush_from;
+    bit [31:0] value;
+    bit found;
+    cp.read_counter(RegCntFilled, filled_before);
+
+    // Assert between clock edges, with a beat on the bus
+    #5;
+    estimate = tracker.time_base_estimate();
+    tracker.hold = 1'b1;
+    tracker.hold_from = estimate - tracker.guard;
+    gateway.ingest_generation++;
+    nif.rst_ingest_n = 1'b0;
+    coverage.sample_reset(1'b0);
+    ebc_tb_log::info($sformatf("%s: ingest reset asserted near count %0d", name, estimate));
+    repeat (cycles) @(posedge nif.clk_ingest);
+    nif.rst_ingest_n <= 1'b1;
+
+    // Read a register in the first core cycle after the release
+    @(posedge nif.clk_core);
+    cp.read(RegArmPending, value);
+    wait_count(estimate + cycles + 3 * tracker.playout + 256);
+    cp.read_counter(RegCntFilled, filled_after);
+
+    // The first beat of the new generation that the node took ends the flushed range
+    found = 1'b0;
+    foreach (gateway.accepted[i]) begin
+      ebc_tb_beat beat;
+      beat = gateway.accepted[i];
+      if (beat.ingest_generation != gateway.ingest_generation) continue;
+      if (tracker.late(beat) <= longint'(tracker.playout - tracker.guard)) begin
+        resume = beat.count;
+        found  = 1'b1;
+        break;
+      end
+    end
+    if (!found) begin
+      ebc_tb_log::error($sformatf("%s: no beat was taken after the ingest reset", name));
+      tracker.hold = 1'b0;
+      return;
+    end
+    flush_from = resume - (filled_after - filled_before);
+    ebc_tb_log::info($sformatf(
+                     "%s: ingest resumed at count %0d, %0d slots filled, flushed from %0d",
+                     name,
+                     resume,
+                     filled_after - filled_before,
+                     flush_from
+                     ));
+    if (flush_from + 12 < estimate || flush_from > estimate + 12)
+      ebc_tb_log::error($sformatf(
+                        "%s: flush point %0d is outside %0d +- 12", name, flush_from, estimate));
+    tracker.flush_from = flush_from;
+    tracker.flush_generation = gateway.ingest_generation;
+    tracker.hold = 1'b0;
+  endtask
+
+  // A core reset returns INGEST_CFG to its default, so write the tracker's playout before the lock
+  task restore_playout();
+    if (tracker.playout == ebc_pkg::PlayoutDefault) return;
+    cp.write(RegIngestCfg, (32'(ebc_pkg::LossOfLockDefault) << 16) | 32'(tracker.playout));
+  endtask
+
+  // Reset the core alone in traffic, read in the first cycle after it and check the arms are gone
+  task core_reset(int unsigned cycles);
+    bit [31:0] read_data;
+    bit error;
+    #3;
+    core_reset_assert();
+    coverage.sample_reset(1'b1);
+    repeat (cycles) @(posedge nif.clk_core);
+    core_reset_release(0);
+    cp.transfer(1'b0, RegArmPending, 32'h0, 4'h0, read_data, error);
+    if (error || read_data != 0)
+      ebc_tb_log::error(
+          $sformatf(
+          "%s: ARM_PENDING reads 0x%08h (PSLVERR %b) after a core reset", name, read_data, error));
+    restore_playout();
+    cp.read(RegArmDraining, read_data);
+    if (read_data != 0)
+      ebc_tb_log::error($sformatf(
+                        "%s: ARM_DRAINING reads 0x%08h after a core reset", name, read_data));
+    cp.read(RegActiveBanks, read_data);
+    if (read_data != 0)
+      ebc_tb_log::error($sformatf(
+                        "%s: ACTIVE_BANKS reads 0x%08h after a core reset", name, read_data));
+    for (int s = 0; s < num_streams; s++) cp.check_shadow(s, "after a core reset");
+  endtask
+
   // Wait for the RAMs, load the tables and check the lock
   task bring_up();
     int unsigned accesses;
@@ -135,20 +256,45 @@ class ebc_tb_env;
     ebc_tb_log::info($sformatf("%s: RAMs ready, loading tables", name));
     cp.write(RegNodeId, node);
     accesses = cp.accesses;
-    cycles = cp.access_cycles;
+    cycles   = cp.access_cycles;
     cp.load_prototype(4'((1 << num_streams) - 1), first_tap, last_tap, branches);
     cp.load_gains(4'((1 << num_streams) - 1), 0, mix64(seed ^ 64'h400), gain_channels);
-    ebc_tb_log::info($sformatf("%s: %0d table writes took %0d cycles", name,
-                               cp.accesses - accesses, cp.access_cycles - cycles));
+    ebc_tb_log::info($sformatf(
+                     "%s: %0d prototype and gain writes took %0d cycles",
+                     name,
+                     cp.accesses - accesses,
+                     cp.access_cycles - cycles
+                     ));
+    accesses = cp.accesses;
+    cycles   = cp.access_cycles;
+    cp.load_resampler(4'((1 << num_streams) - 1) & ~own_phases, first_phase, last_phase);
+    for (int s = 0; s < num_streams; s++)
+      if (own_phases[s]) cp.load_resampler(4'(1 << s), own_first_phase[s], own_last_phase[s]);
+    ebc_tb_log::info($sformatf(
+                     "%s: %0d resampler coefficient writes took %0d cycles",
+                     name,
+                     cp.accesses - accesses,
+                     cp.access_cycles - cycles
+                     ));
+    check_table_timeout();
     cp.poll(RegLock, 32'h1, 32'h1, 20000, "lock");
     check_time();
     ebc_tb_log::info($sformatf("%s: tables loaded and locked", name));
   endtask
 
+  // A posted table write that no unit answered is dropped and only marked in STATUS
+  task check_table_timeout();
+    bit [31:0] status;
+    cp.read(RegStatus, status);
+    if (status[EBC_STATUS_TABLE_TIMEOUT_SHIFT])
+      ebc_tb_log::error($sformatf("%s: STATUS.table_timeout is set, a table write was dropped", name
+                        ));
+  endtask
+
   // The time base must sit one playout delay behind the live input
   task check_time();
     longint unsigned time_base;
-    longint signed offset;
+    longint signed   offset;
     cp.read_time(time_base);
     if (!tracker.locked) begin
       ebc_tb_log::error($sformatf("%s: node locked before any eligible packet", name));
@@ -156,8 +302,9 @@ class ebc_tb_env;
     end
     offset = longint'(time_base - tracker.time_base_estimate());
     if (offset < -12 || offset > 4)
-      ebc_tb_log::error($sformatf("%s: time base %0d is %0d samples off the expected lock", name,
-                                  time_base, offset));
+      ebc_tb_log::error(
+          $sformatf(
+          "%s: time base %0d is %0d samples off the expected lock", name, time_base, offset));
   endtask
 
   function ebc_pkg::stream_cfg_t stream_cfg(int unsigned stream, ebc_pkg::out_fmt_e format,
@@ -196,8 +343,8 @@ class ebc_tb_env;
   task wait_matched(int unsigned packets);
     for (int unsigned cycle = 0; scoreboard.total_matched() < packets; cycle++) begin
       if (cycle == 200000) begin
-        ebc_tb_log::error($sformatf("%s: fewer than %0d packets matched after 200000 cycles", name,
-                                    packets));
+        ebc_tb_log::error($sformatf(
+                          "%s: fewer than %0d packets matched after 200000 cycles", name, packets));
         return;
       end
       @(posedge nif.clk_core);
@@ -211,12 +358,14 @@ class ebc_tb_env;
     longint unsigned value;
     longint unsigned time_base;
     last_stop = 0;
-    for (int s = 0; s < num_streams; s++) begin
-      if (cp.cfg[s].enable) begin
-        longint unsigned at;
-        cp.stop_stream(s, at);
-        if (at == '1) scoreboard.still_running[s] = 1'b1;
-        else if (at > last_stop) last_stop = at;
+    begin
+      int unsigned running[$];
+      longint unsigned at;
+      for (int s = 0; s < num_streams; s++) if (cp.cfg[s].enable) running.push_back(s);
+      if (running.size() > 0) begin
+        cp.stop_streams(running, at);
+        if (at == '1) foreach (running[i]) scoreboard.still_running[running[i]] = 1'b1;
+        else last_stop = at;
       end
     end
     if (last_stop == 0) last_stop = tracker.time_base_estimate();
@@ -229,7 +378,8 @@ class ebc_tb_env;
     // Compare the node counters with the model
     for (int s = 0; s < num_streams; s++) begin
       if (scoreboard.still_running[s]) begin
-        ebc_tb_log::info($sformatf("%s: counters of stream %0d not compared, it still runs", name, s));
+        ebc_tb_log::info($sformatf("%s: counters of stream %0d not compared, it still runs", name, s
+                         ));
         continue;
       end
       cp.read_stream_counter(s, CntClamp, value);
@@ -247,8 +397,13 @@ class ebc_tb_env;
     cp.read_counter(RegCntFilled, value);
     cp.read_time(time_base);
     compare_counter("filled slots", value, tracker.fills_below(time_base));
-    ebc_tb_log::info($sformatf("%s: %0d packets matched, %0d chunks missing, %0d slots filled",
-                               name, scoreboard.total_matched(), total_missing(), value));
+    ebc_tb_log::info($sformatf(
+                     "%s: %0d packets matched, %0d chunks missing, %0d slots filled",
+                     name,
+                     scoreboard.total_matched(),
+                     total_missing(),
+                     value
+                     ));
   endtask
 
   function int unsigned total_missing();
@@ -260,7 +415,7 @@ class ebc_tb_env;
 
   function void compare_counter(string what, longint unsigned seen, longint unsigned expected);
     if (seen != expected)
-      ebc_tb_log::error($sformatf("%s: %s counter is %0d, expected %0d", name, what, seen,
-                                  expected));
+      ebc_tb_log::error($sformatf("%s: %s counter is %0d, expected %0d", name, what, seen, expected
+                        ));
   endfunction
 endclass

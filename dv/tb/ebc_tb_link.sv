@@ -1,13 +1,34 @@
 // SerDes link model
 
+// Knobs of one link, and what it did to each flit
+interface ebc_tb_link_if (
+  input logic clk
+);
+  int unsigned  latency;
+  int unsigned  flip_percent;
+  int unsigned  drop_percent;
+  int unsigned  junk_percent;
+  logic         outage;
+
+  // Flit taken at the last edge and its fate
+  logic         trace_valid;
+  logic         trace_sop;
+  logic [511:0] trace_data;
+  logic [1:0]   trace_fate;
+  int unsigned  trace_bit;
+
+  // Flit leaving toward the receiver
+  logic         out_valid;
+  logic         out_sop;
+  logic [511:0] out_data;
+endinterface
+
 module ebc_tb_link #(
   parameter int unsigned Latency = 24,
   parameter int unsigned Seed = 1
 ) (
   input  logic         clk_i,
-  input  int unsigned  flip_percent_i,
-  input  int unsigned  drop_percent_i,
-  input  int unsigned  junk_percent_i,
+  ebc_tb_link_if       ctl,
   input  logic         valid_i,
   input  logic         sop_i,
   input  logic [511:0] data_i,
@@ -15,15 +36,26 @@ module ebc_tb_link #(
   output logic         sop_o,
   output logic [511:0] data_o
 );
-  logic         valid_line[Latency];
-  logic         sop_line[Latency];
-  logic [511:0] data_line[Latency];
+  localparam logic [1:0] FatePass = 2'd0;
+  localparam logic [1:0] FateDrop = 2'd1;
+  localparam logic [1:0] FateOutage = 2'd2;
+  localparam logic [1:0] FateFlip = 2'd3;
 
-  logic         dropping;
-  int unsigned  state;
-  int unsigned  flips;
-  int unsigned  drops;
-  int unsigned  junk;
+  typedef struct {
+    longint unsigned due;
+    logic sop;
+    logic [511:0] data;
+  } flit_t;
+
+  flit_t           line[$];
+  longint unsigned cycle;
+  longint unsigned last_due;
+  logic            dropping;
+  logic            resync;
+  logic            flip_pending;
+  int unsigned     flip_flit;
+  int unsigned     flit_index;
+  int unsigned     state;
 
   // Step a private generator so that links stay independent of the test's own
   function automatic int unsigned step(ref int unsigned value);
@@ -35,58 +67,103 @@ module ebc_tb_link #(
 
   initial begin
     state = Seed * 32'h9E37_79B9 + 32'h1234_5677;
+    cycle = 0;
+    last_due = 0;
     dropping = 1'b0;
-    flips = 0;
-    drops = 0;
-    junk = 0;
-    for (int i = 0; i < Latency; i++) begin
-      valid_line[i] = 1'b0;
-      sop_line[i] = 1'b0;
-      data_line[i] = '0;
-    end
+    resync = 1'b0;
+    flip_pending = 1'b0;
+    flip_flit = 0;
+    flit_index = 0;
+    ctl.latency = Latency;
+    ctl.flip_percent = 0;
+    ctl.drop_percent = 0;
+    ctl.junk_percent = 0;
+    ctl.outage = 1'b0;
+    ctl.trace_valid = 1'b0;
+    ctl.trace_sop = 1'b0;
+    ctl.trace_data = '0;
+    ctl.trace_fate = FatePass;
+    ctl.trace_bit = 0;
+    valid_o = 1'b0;
+    sop_o = 1'b0;
+    data_o = '0;
   end
 
   always @(posedge clk_i) begin
-    logic         valid;
-    logic         sop;
-    logic [511:0] data;
+    logic            valid;
+    logic            sop;
+    logic [511:0]    data;
+    logic [1:0]      fate;
+    int unsigned     flipped;
+    flit_t           entry;
 
     valid = valid_i === 1'b1;
     sop = sop_i === 1'b1;
     data = data_i;
+    fate = FatePass;
+    flipped = 0;
+    cycle++;
 
-    // Drop whole packets, found by the start-of-packet bit
+    // Choose the fate of a packet at its header
     if (valid && sop) begin
-      dropping = (step(state) % 100) < drop_percent_i;
-      if (dropping) drops++;
-    end
-    if (dropping && valid) valid = 1'b0;
-
-    // Flip one bit of a flit
-    if (valid && (step(state) % 100) < flip_percent_i) begin
-      data[step(state) % 512] ^= 1'b1;
-      flips++;
+      dropping = (step(state) % 100) < ctl.drop_percent;
+      flip_pending = !dropping && (step(state) % 100) < ctl.flip_percent;
+      flip_flit = step(state) % ebc_pkg::RingPacketFlits;
+      flit_index = 0;
+      if (resync && !ctl.outage) resync = 1'b0;
     end
 
-    // Fill idle cycles with junk flits
-    if (!valid && (step(state) % 100) < junk_percent_i) begin
-      valid = 1'b1;
-      sop = (step(state) & 1) != 0;
-      for (int w = 0; w < 16; w++) data[32*w+:32] = step(state);
-      junk++;
+    // An outage loses every flit until the first header after it ends
+    if (ctl.outage) resync = 1'b1;
+    if (valid && resync) begin
+      fate = FateOutage;
+    end else if (valid && dropping) begin
+      fate = FateDrop;
+    end else if (valid && flip_pending && flit_index == flip_flit) begin
+      flipped = step(state) % 512;
+      data[flipped] = ~data[flipped];
+      fate = FateFlip;
+      flip_pending = 1'b0;
+    end
+    if (valid) flit_index++;
+
+    ctl.trace_valid <= valid;
+    ctl.trace_sop <= sop;
+    ctl.trace_data <= data_i;
+    ctl.trace_fate <= fate;
+    ctl.trace_bit <= flipped;
+
+    // Fill idle cycles with junk flits, which are not traced
+    if (!valid && (step(state) % 100) < ctl.junk_percent) begin
+      entry.sop = (step(state) & 1) != 0;
+      for (int w = 0; w < 16; w++) entry.data[32*w+:32] = step(state);
+      entry.due = cycle + ctl.latency > last_due ? cycle + ctl.latency : last_due + 1;
+      last_due = entry.due;
+      line.push_back(entry);
     end
 
-    for (int i = Latency - 1; i > 0; i--) begin
-      valid_line[i] <= valid_line[i-1];
-      sop_line[i] <= sop_line[i-1];
-      data_line[i] <= data_line[i-1];
+    // A shorter latency cannot overtake flits already on the line
+    if (valid && (fate == FatePass || fate == FateFlip)) begin
+      entry.sop = sop;
+      entry.data = data;
+      entry.due = cycle + ctl.latency > last_due ? cycle + ctl.latency : last_due + 1;
+      last_due = entry.due;
+      line.push_back(entry);
     end
-    valid_line[0] <= valid;
-    sop_line[0] <= sop;
-    data_line[0] <= data;
+
+    if (line.size() > 0 && line[0].due <= cycle) begin
+      entry = line.pop_front();
+      valid_o <= 1'b1;
+      sop_o <= entry.sop;
+      data_o <= entry.data;
+    end else begin
+      valid_o <= 1'b0;
+      sop_o <= 1'b0;
+      data_o <= '0;
+    end
   end
 
-  assign valid_o = valid_line[Latency-1];
-  assign sop_o = sop_line[Latency-1];
-  assign data_o = data_line[Latency-1];
+  assign ctl.out_valid = valid_o;
+  assign ctl.out_sop = sop_o;
+  assign ctl.out_data = data_o;
 endmodule

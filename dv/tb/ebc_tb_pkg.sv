@@ -12,5 +12,7 @@ package ebc_tb_pkg;
   `include "ebc_tb_tracker.svh"
   `include "ebc_tb_scoreboard.svh"
   `include "ebc_tb_env.svh"
+  `include "ebc_tb_ring.svh"
+  `include "ebc_tb_test_ring.svh"
   `include "ebc_tb_test.svh"
 endpackage

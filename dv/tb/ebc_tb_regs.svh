@@ -15,6 +15,15 @@ localparam bit [15:0] RegCntFilled = 16'(EBC_CNT_FILLED);
 localparam bit [15:0] RegCntStale = 16'(EBC_CNT_STALE);
 localparam bit [15:0] RegCntOutOfWindow = 16'(EBC_CNT_OUT_OF_WINDOW);
 
+localparam bit [15:0] RegArmTargets = 16'(EBC_ARM_TARGETS);
+localparam bit [15:0] RegArmCountLo = 16'(EBC_ARM_COUNT_LO);
+localparam bit [15:0] RegArmCountHi = 16'(EBC_ARM_COUNT_HI);
+localparam bit [15:0] RegArmCmd = 16'(EBC_ARM_CMD);
+localparam bit [15:0] RegArmResult = 16'(EBC_ARM_RESULT);
+localparam bit [15:0] RegArmPending = 16'(EBC_ARM_PENDING);
+localparam bit [15:0] RegArmDraining = 16'(EBC_ARM_DRAINING);
+localparam bit [15:0] RegActiveBanks = 16'(EBC_ACTIVE_BANKS);
+
 localparam bit [15:0] RegTblSel = 16'(EBC_TBL_SEL);
 localparam bit [15:0] RegTblIndex = 16'(EBC_TBL_INDEX);
 localparam bit [15:0] RegTblData = 16'(EBC_TBL_DATA);
@@ -32,6 +41,7 @@ localparam bit [15:0] RegStreamBase = 16'h1000;
 localparam bit [15:0] StreamStride = 16'h0200;
 localparam bit [15:0] StreamStatus = 16'h0000;
 localparam bit [15:0] StreamBank0 = 16'h0100;
+localparam bit [15:0] BankStride = 16'h0080;
 localparam bit [15:0] BankCtrl = 16'h0000;
 localparam bit [15:0] BankEpoch = 16'h0004;
 localparam bit [15:0] BankFftScale = 16'h0008;
@@ -39,7 +49,11 @@ localparam bit [15:0] BankDelayDiff = 16'h0010;
 localparam bit [15:0] BankPhaseDiff = 16'h0030;
 
 localparam bit [31:0] StreamIdleMask = EBC_STREAM_STATUS_RUNNING_MASK |
-    EBC_STREAM_STATUS_START_PENDING_MASK | EBC_STREAM_STATUS_STOP_PENDING_MASK;
+    EBC_STREAM_STATUS_START_PENDING_MASK | EBC_STREAM_STATUS_STOP_PENDING_MASK |
+    EBC_STREAM_STATUS_ARM_PENDING_MASK | EBC_STREAM_STATUS_ARM_DRAINING_MASK;
 
 localparam int unsigned StartGrid = 8192;
 localparam int unsigned StartLead = 1024;
+
+// Margin kept from every timing rule, because the time base is only estimated
+localparam int unsigned ArmMargin = 256;

@@ -23,6 +23,22 @@ class ebc_tb_scoreboard;
   int unsigned mismatches = 0;
   int unsigned discarded = 0;
 
+  // Beam packets from the tail, matched by beam, stream and timestamp
+  ebc_tb_seen beam_seen[ebc_pkg::NumFlows][$];
+  int unsigned beam_matched = 0;
+  int unsigned beam_mismatches = 0;
+  longint unsigned beam_stop_before = '1;
+  longint unsigned beam_last[ebc_pkg::NumFlows];
+  bit beam_any[ebc_pkg::NumFlows];
+
+  // Packets between two counts that carry flags, antenna chunks counted, fewest contributors
+  longint unsigned quality_from = '1;
+  longint unsigned quality_to = '1;
+  int unsigned beam_flagged = 0;
+  int unsigned beam_fewest[ebc_pkg::NumFlows];
+  int unsigned antenna_flagged = 0;
+  int unsigned quality_chunks[4];
+
   // Latency in core cycles from the ingest beat to the output header
   longint unsigned latency_min[4];
   longint unsigned latency_max[4];
@@ -42,6 +58,11 @@ class ebc_tb_scoreboard;
       latency_max[s] = 0;
       latency_samples[s] = 0;
     end
+    for (int f = 0; f < ebc_pkg::NumFlows; f++) begin
+      beam_any[f] = 1'b0;
+      beam_fewest[f] = '1;
+    end
+    for (int s = 0; s < 4; s++) quality_chunks[s] = 0;
   endfunction
 
   // Check the header against the settings software wrote for that timestamp
@@ -101,6 +122,10 @@ class ebc_tb_scoreboard;
     while (sink.packets.size() > 0) begin
       ebc_tb_seen item;
       item = sink.packets.pop_front();
+      if (item.packet.kind == int'(ebc_pkg::PktBeam)) begin
+        take_beam(item);
+        continue;
+      end
       if (item.packet.kind != int'(ebc_pkg::PktAntenna) || item.packet.stream >= num_streams) begin
         ebc_tb_log::error($sformatf("%s: unexpected packet %s", name, item.packet.sprint()));
         continue;
@@ -110,6 +135,7 @@ class ebc_tb_scoreboard;
       seen[item.packet.stream].push_back(item);
     end
     if (model == null) return;
+    compare_beams();
     for (int s = 0; s < num_streams; s++) begin
       while (model.num_ready(s) > 0) begin
         ebc_ref_packet packet;
@@ -141,8 +167,72 @@ class ebc_tb_scoreboard;
         end else begin
           matched[s]++;
         end
+        if (got.timestamp >= quality_from && got.timestamp < quality_to) begin
+          quality_chunks[s]++;
+          if (got.flags != 0) antenna_flagged++;
+        end
         void'(expected[s].pop_front());
         void'(seen[s].pop_front());
+      end
+    end
+  endfunction
+
+  // Every unit of a flow leaves the tail once and in order
+  local function void take_beam(ebc_tb_seen item);
+    ebc_ref_packet got;
+    int unsigned flow;
+    got = item.packet;
+    if (got.beam >= ebc_pkg::NumBeams || got.stream >= num_streams) begin
+      ebc_tb_log::error($sformatf("%s: unexpected beam packet %s", name, got.sprint()));
+      return;
+    end
+    flow = got.beam * 4 + got.stream;
+    if (beam_any[flow] && got.timestamp != beam_last[flow] + ChunkSamples)
+      ebc_tb_log::error($sformatf("%s: beam %0d stream %0d sent unit %0d after unit %0d", name,
+                                  got.beam, got.stream, got.timestamp, beam_last[flow]));
+    beam_any[flow]  = 1'b1;
+    beam_last[flow] = got.timestamp;
+    if (got.timestamp >= beam_stop_before) return;
+    beam_seen[flow].push_back(item);
+  endfunction
+
+  local function void compare_beams();
+    if (model == null || model.ring == null) return;
+    for (int f = 0; f < ebc_pkg::NumFlows; f++) begin
+      while (beam_seen[f].size() > 0 && model.ring.beam_out[f].size() > 0) begin
+        ebc_ref_packet want;
+        ebc_ref_packet got;
+        string why;
+        want = model.ring.beam_out[f][0];
+        got  = beam_seen[f][0].packet;
+        if (want.timestamp < got.timestamp) begin
+          beam_mismatches++;
+          ebc_tb_log::error($sformatf("%s: tail never sent %s", name, want.sprint()));
+          void'(model.ring.beam_out[f].pop_front());
+          continue;
+        end
+        if (want.timestamp > got.timestamp) begin
+          beam_mismatches++;
+          ebc_tb_log::error($sformatf("%s: tail sent %s, which the model does not predict", name,
+                                      got.sprint()));
+          void'(beam_seen[f].pop_front());
+          continue;
+        end
+        if (!want.compare(got, why)) begin
+          beam_mismatches++;
+          ebc_tb_log::error($sformatf("%s: beam %0d stream %0d unit %0d differs: %s", name, got.beam,
+                                      got.stream, got.timestamp, why));
+          ebc_tb_log::info($sformatf("%s:   expected %s", name, want.sprint()));
+          ebc_tb_log::info($sformatf("%s:   seen     %s", name, got.sprint()));
+        end else begin
+          beam_matched++;
+        end
+        if (got.timestamp >= quality_from && got.timestamp < quality_to) begin
+          if (got.flags != 0) beam_flagged++;
+          if (got.contributors < beam_fewest[f]) beam_fewest[f] = got.contributors;
+        end
+        void'(model.ring.beam_out[f].pop_front());
+        void'(beam_seen[f].pop_front());
       end
     end
   endfunction
@@ -205,6 +295,16 @@ class ebc_tb_scoreboard;
       end else if (!sink.ever_stalled && latency_spread > 0) begin
         ebc_tb_log::error($sformatf("%s: stream %0d has no latency measurement", name, s));
       end
+    end
+    for (int f = 0; f < ebc_pkg::NumFlows; f++) begin
+      if (beam_seen[f].size() > 0)
+        ebc_tb_log::error($sformatf("%s: beam %0d stream %0d sent %0d packets that the model did not predict, first %s",
+                                    name, f / 4, f % 4, beam_seen[f].size(),
+                                    beam_seen[f][0].packet.sprint()));
+      if (model != null && model.ring != null && model.ring.beam_out[f].size() > 0)
+        ebc_tb_log::error($sformatf("%s: beam %0d stream %0d lost %0d predicted packets, first %s",
+                                    name, f / 4, f % 4, model.ring.beam_out[f].size(),
+                                    model.ring.beam_out[f][0].sprint()));
     end
     if (model != null && model.error_count() > 0)
       ebc_tb_log::error($sformatf("%s: reference model reported %0d errors", name,

@@ -20,6 +20,10 @@ class ebc_tb_test;
     this.num_streams = num_streams;
     this.max_log2n = max_log2n;
     watchdog_cycles = max_log2n > 10 || num_nodes > 1 ? 64'd1_500_000 : 64'd700_000;
+
+    // Two runs, or whole tables loaded through the window
+    if (name == "top_reconfig" || name == "top_table_refused" || name.substr(0, 9) == "top_random")
+      watchdog_cycles = 64'd1_500_000;
   endfunction
 
   function void add_env(ebc_tb_env env);
@@ -31,8 +35,16 @@ class ebc_tb_test;
   endfunction
 
   task run();
-    ebc_tb_log::info($sformatf("test %s, seed %0d, %0d node(s), %0d streams, MaxLog2N %0d", name,
-                               seed, num_nodes, num_streams, max_log2n));
+    int unsigned max_errors;
+    if ($value$plusargs("MAX_ERRORS=%d", max_errors)) ebc_tb_log::max_printed = max_errors;
+    ebc_tb_log::info($sformatf(
+                     "test %s, seed %0d, %0d node(s), %0d streams, MaxLog2N %0d",
+                     name,
+                     seed,
+                     num_nodes,
+                     num_streams,
+                     max_log2n
+                     ));
     foreach (envs[i]) envs[i].start_processes();
     fork
       body();
@@ -62,7 +74,16 @@ class ebc_tb_test;
       "top_core_reset": test_core_reset();
       "top_first_access": test_first_access();
       "top_stale_beat": test_stale_beat();
-      "ring_basic": test_ring();
+      "top_reconfig": test_reconfig();
+      "top_lengths": test_lengths();
+      "top_arm_past": test_arm_past();
+      "top_arm_duplicate": test_arm_duplicate();
+      "top_arm_reset": test_arm_reset();
+      "top_interp_cross": test_interp_cross();
+      "top_table_refused": test_table_refused();
+      "top_random_a", "top_random_b", "top_random_c": test_random();
+      "ring_basic", "ring_skew_ded_crc", "ring_late", "ring_stopped_member", "ring_outage", "ring_nonmember", "ring_five_beams_256", "ring_membership", "throughput":
+      ebc_tb_test_ring::run_named(name, seed, envs, num_streams, max_log2n);
       default: ebc_tb_log::error($sformatf("no test named %s", name));
     endcase
   endtask
@@ -76,7 +97,30 @@ class ebc_tb_test;
     foreach (envs[i]) begin
       if (name == "top_basic") begin
         envs[i].first_tap = 2;
-        envs[i].last_tap = 5;
+        envs[i].last_tap  = 5;
+      end
+      // The whole coefficient table goes to stream 0, the others get the default phases
+      if (name == "top_table_refused") begin
+        envs[i].first_tap = 0;
+        envs[i].last_tap = 7;
+        envs[i].own_phases = 4'b0001;
+        envs[i].own_first_phase[0] = 0;
+        envs[i].own_last_phase[0] = ebc_pkg::ResamplerPhases - 1;
+      end
+
+      // Phases that each ramp passes through, with a margin for the last frames
+      if (name == "top_delay_cross") begin
+        envs[i].own_phases = 4'b0111;
+        envs[i].own_first_phase = '{740, 820, 900, 0};
+        envs[i].own_last_phase = '{200, 290, 400, 0};
+      end
+      if (name == "top_interp_cross") begin
+        envs[i].first_phase = 860;
+        envs[i].last_phase  = 160;
+      end
+      if (name.substr(0, 9) == "top_random") begin
+        envs[i].first_phase = 64 * int'(seed % 15);
+        envs[i].last_phase  = envs[i].first_phase + 63;
       end
       if (max_log2n > 10) begin
         envs[i].first_tap = 7;
@@ -117,7 +161,8 @@ class ebc_tb_test;
     env.cp.write(RegIrqMask, 32'h0);
     env.cp.write_expect_error(RegIrqMask, 32'hFFFF_FFFF, 4'b0111);
     env.cp.read(RegIrqMask, value);
-    if (value != 0) ebc_tb_log::error($sformatf("IRQ_MASK reads 0x%08h after a refused write", value));
+    if (value != 0)
+      ebc_tb_log::error($sformatf("IRQ_MASK reads 0x%08h after a refused write", value));
 
     env.start_all(ebc_pkg::FmtC8, 16'h0100, start);
     ebc_tb_log::info($sformatf("running %0d frames", frames));
@@ -285,7 +330,7 @@ class ebc_tb_test;
       if (beat.ingest_generation != env.gateway.ingest_generation) continue;
       if (env.tracker.late(beat) <= longint'(env.tracker.playout - env.tracker.guard)) begin
         resume = beat.count;
-        found = 1'b1;
+        found  = 1'b1;
         break;
       end
       late_beats++;
@@ -296,15 +341,21 @@ class ebc_tb_test;
       return;
     end
     flush_from = resume - (filled_after - filled_before);
-    ebc_tb_log::info($sformatf("ingest resumed at count %0d, %0d slots filled, flushed from %0d",
-                               resume, filled_after - filled_before, flush_from));
+    ebc_tb_log::info($sformatf(
+                     "ingest resumed at count %0d, %0d slots filled, flushed from %0d",
+                     resume,
+                     filled_after - filled_before,
+                     flush_from
+                     ));
     if (flush_from + 12 < estimate || flush_from > estimate + 12)
       ebc_tb_log::error($sformatf("flush point %0d is outside %0d +- 12", flush_from, estimate));
 
     // Beats held through the reset are discarded up to TLAST, and whether they are counted is open
-    ebc_tb_log::info($sformatf("%0d stale or out-of-window drops counted, %0d late beats sent",
-                               (stale_after - stale_before) + (window_after - window_before),
-                               late_beats));
+    ebc_tb_log::info($sformatf(
+                     "%0d stale or out-of-window drops counted, %0d late beats sent",
+                     (stale_after - stale_before) + (window_after - window_before),
+                     late_beats
+                     ));
     env.tracker.flush_from = flush_from;
     env.tracker.flush_generation = env.gateway.ingest_generation;
     env.tracker.hold = 1'b0;
@@ -358,8 +409,8 @@ class ebc_tb_test;
     env.core_reset_release(0);
     env.cp.transfer(1'b0, RegIngestCfg, 32'h0, 4'h0, read_data, error);
     if (error || read_data[5:0] != 6'(ebc_pkg::PlayoutDefault))
-      ebc_tb_log::error($sformatf("INGEST_CFG reads 0x%08h (PSLVERR %b) right after reset",
-                                  read_data, error));
+      ebc_tb_log::error(
+          $sformatf("INGEST_CFG reads 0x%08h (PSLVERR %b) right after reset", read_data, error));
     env.cp.write(RegIngestCfg, {read_data[31:6], 6'd40});
     env.cp.read(RegIngestCfg, value);
     if (value[5:0] != 6'd40) ebc_tb_log::error($sformatf("playout reads back %0d", value[5:0]));
@@ -381,19 +432,21 @@ class ebc_tb_test;
     env.nif.rst_ingest_n <= 1'b1;
     env.gateway.resume_at(env.gateway.due() + 1);
     accepted_before = env.gateway.accepted_total;
-    release_cycle = env.gateway.cycle;
+    release_cycle   = env.gateway.cycle;
     while (env.gateway.accepted_total == accepted_before && env.gateway.cycle < release_cycle + 64)
       @(posedge env.nif.clk_ingest);
     if (env.gateway.accepted_total == accepted_before)
       ebc_tb_log::error("no beat accepted within 64 ingest cycles of the ingest reset");
     else
-      ebc_tb_log::info($sformatf("first beat after the ingest reset accepted after %0d cycles",
-                                 env.gateway.cycle - release_cycle));
+      ebc_tb_log::info($sformatf(
+                       "first beat after the ingest reset accepted after %0d cycles",
+                       env.gateway.cycle - release_cycle
+                       ));
     env.wait_count(start + 14 * nmax());
     env.cp.read_counter(RegCntStale, stale_after);
     if (stale_after != stale_before)
-      ebc_tb_log::error($sformatf("%0d stale beats after a clean ingest reset",
-                                  stale_after - stale_before));
+      ebc_tb_log::error($sformatf(
+                        "%0d stale beats after a clean ingest reset", stale_after - stale_before));
     env.finish(chunks(14) - 2, 8);
   endtask
 
@@ -426,8 +479,666 @@ class ebc_tb_test;
     env.wait_count(start + 10 * nmax());
     env.cp.read_counter(RegCntFilled, filled_after);
     if (filled_after != filled_before)
-      ebc_tb_log::error($sformatf("%0d slots filled in steady state", filled_after - filled_before));
+      ebc_tb_log::error($sformatf("%0d slots filled in steady state", filled_after - filled_before
+                        ));
     env.finish(chunks(10) - 2, 8);
+  endtask
+
+  function longint unsigned landing_grid(int unsigned old_log2n, int unsigned new_log2n);
+    return ebc_tb_cp::landing_grid(old_log2n, new_log2n);
+  endfunction
+
+  function void expect_reason(int unsigned seen, int unsigned expected, string what);
+    if (seen != expected)
+      ebc_tb_log::error($sformatf("%s: reason %0d, expected %0d", what, seen, expected));
+  endfunction
+
+  // First packet of a stream at or after a count with the given length, and the first valid one
+  function void find_new_mode(ebc_tb_env env, int unsigned stream, longint unsigned at,
+                              int unsigned log2n, output longint unsigned first,
+                              output longint unsigned first_valid);
+    first = '1;
+    first_valid = '1;
+    foreach (env.kept[key]) begin
+      ebc_ref_packet packet;
+      packet = env.kept[key];
+      if (packet.stream != stream || packet.timestamp < at || packet.log2n != log2n) continue;
+      if (packet.timestamp < first) first = packet.timestamp;
+      if (packet.flags == 0 && packet.timestamp < first_valid) first_valid = packet.timestamp;
+    end
+  endfunction
+
+  // A change lands at its count, the other streams match a run without it
+  task test_reconfig();
+    ebc_tb_env env;
+    longint unsigned start_a;
+    longint unsigned start_b;
+    longint unsigned at;
+    longint unsigned end_a;
+    longint unsigned shift;
+    longint unsigned first;
+    longint unsigned first_valid;
+    ebc_pkg::stream_cfg_t cfg;
+    ebc_ref_packet kept_a[longint unsigned];
+    int unsigned compared[4];
+    int unsigned changed;
+    int unsigned reason;
+    env = envs[0];
+    changed = num_streams > 1 ? 1 : 0;
+    bring_up_all();
+    env.keep_packets = 1'b1;
+
+    // Run with the change: length to 256, 4+4 and a new epoch, model left running
+    env.start_all(ebc_pkg::FmtC8, 16'h0C00, start_a);
+    cfg = env.cp.cfg[changed];
+    cfg.log2n = 4'd8;
+    cfg.out_fmt = ebc_pkg::FmtC4;
+    cfg.epoch = 16'h0C80;
+    cfg.model_load = 1'b0;
+    at = start_a + 10 * nmax();
+    env.cp.change_stream(changed, cfg, at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "change arm");
+    end_a = at + 10 * nmax();
+    env.wait_count(end_a);
+    env.finish(chunks(16), 8);
+
+    // The switch is exact and the new mode is valid within nine of its frames
+    find_new_mode(env, changed, at, 8, first, first_valid);
+    if (first != at)
+      ebc_tb_log::error($sformatf("first 256-point chunk at %0d, armed at %0d", first, at));
+    if (first_valid == '1 || first_valid >= at + 9 * 256)
+      ebc_tb_log::error($sformatf(
+                        "first valid 256-point chunk at %0d, armed at %0d", first_valid, at));
+    else
+      ebc_tb_log::info($sformatf(
+                       "change at %0d, first valid new-mode chunk at %0d (%0d frames)",
+                       at,
+                       first_valid,
+                       (first_valid - at) / 256
+                       ));
+    foreach (env.kept[key]) kept_a[key] = env.kept[key];
+    env.kept.delete();
+
+    // Same run without the change, shifted by a whole number of frames
+    env.core_reset(100);
+    env.bring_up();
+    for (int s = 0; s < num_streams; s++)
+      env.cp.write_stream(s, env.stream_cfg(s, ebc_pkg::FmtC8, 16'h0C00 + s));
+    begin
+      int unsigned streams[$];
+      for (int s = 0; s < num_streams; s++) streams.push_back(s);
+      env.cp.start_streams(streams, start_b);
+    end
+    shift = start_b - start_a;
+    env.signal.offset = shift;
+    ebc_tb_log::info($sformatf("second run starts at %0d, shifted by %0d", start_b, shift));
+    env.wait_count(end_a + shift);
+    env.finish(chunks(16), 8);
+
+    // Every packet of the other streams must be identical apart from its timestamp
+    for (int s = 0; s < 4; s++) compared[s] = 0;
+    foreach (kept_a[key]) begin
+      ebc_ref_packet a;
+      ebc_ref_packet b;
+      ebc_pkg::out_hdr_t header;
+      longint unsigned key_b;
+      a = kept_a[key];
+      if (a.stream == changed || a.timestamp >= end_a) continue;
+      key_b = ebc_tb_env::packet_key(a.stream, a.timestamp + shift);
+      if (!env.kept.exists(key_b)) begin
+        ebc_tb_log::error(
+            $sformatf("stream %0d chunk %0d has no partner in the second run", a.stream, a.timestamp
+            ));
+        continue;
+      end
+      b = env.kept[key_b];
+      header = b.beats[0];
+      header.timestamp = a.timestamp;
+      if (a.beats.size() != b.beats.size() || bit'(header != a.beats[0])) begin
+        ebc_tb_log::error(
+            $sformatf("stream %0d chunk %0d header differs between the runs", a.stream, a.timestamp
+            ));
+        continue;
+      end
+      for (int i = 1; i < a.beats.size(); i++) begin
+        if (a.beats[i] != b.beats[i]) begin
+          ebc_tb_log::error(
+              $sformatf(
+              "stream %0d chunk %0d beat %0d differs between the runs", a.stream, a.timestamp, i));
+          break;
+        end
+      end
+      compared[a.stream]++;
+    end
+    for (int s = 0; s < num_streams; s++) begin
+      if (s == changed) continue;
+      ebc_tb_log::info($sformatf("stream %0d: %0d chunks compared between the runs", s, compared[s]
+                       ));
+      if (compared[s] < chunks(16))
+        ebc_tb_log::error($sformatf("stream %0d: only %0d chunks compared", s, compared[s]));
+    end
+  endtask
+
+  // Every length, with changes between the extremes in both directions
+  task test_lengths();
+    ebc_tb_env env;
+    longint unsigned start;
+    longint unsigned at;
+    int unsigned first_length[4];
+    int unsigned second_length[4];
+    int unsigned streams[$];
+    int unsigned reason;
+    env = envs[0];
+    first_length = '{8, 13, 9, 11};
+    second_length = '{13, 8, 12, 10};
+    bring_up_all();
+    for (int s = 0; s < num_streams; s++) begin
+      ebc_pkg::stream_cfg_t cfg;
+      cfg = env.stream_cfg(s, s == 3 ? ebc_pkg::FmtC4 : ebc_pkg::FmtC8, 16'h0D00 + s);
+      cfg.log2n = ebc_pkg::log2n_t'(first_length[s] > max_log2n ? max_log2n : first_length[s]);
+      env.cp.write_stream(s, cfg);
+      streams.push_back(s);
+    end
+    env.cp.start_streams(streams, start);
+
+    // One arm per stream, on counts one chunk grid apart
+    at = '0;
+    for (int s = 0; s < num_streams; s++) begin
+      ebc_pkg::stream_cfg_t cfg;
+      cfg = env.cp.cfg[s];
+      cfg.log2n = ebc_pkg::log2n_t'(second_length[s] > max_log2n ? max_log2n : second_length[s]);
+      cfg.epoch = cfg.epoch + 16'h0010;
+      cfg.model_load = 1'b0;
+      env.cp.wait_released(s);
+      if (at == 0) env.cp.next_landing(8192, at);
+      else at += 8192;
+      env.cp.change_stream(s, cfg, at, reason);
+      expect_reason(reason, ebc_ref_commit::ReasonOk, $sformatf("length arm of stream %0d", s));
+    end
+    env.wait_count(at + 3 * 8192);
+    env.finish(4, 8);
+  endtask
+
+  // Arms that must be refused leave everything as it was
+  task test_arm_past();
+    ebc_tb_env env;
+    longint unsigned start;
+    longint unsigned now;
+    longint unsigned at;
+    ebc_pkg::stream_cfg_t cfg;
+    bit [31:0] value;
+    int unsigned reason;
+    env = envs[0];
+    bring_up_all();
+    env.start_all(ebc_pkg::FmtC8, 16'h0E00, start);
+    env.cp.wait_released(0);
+    cfg = env.cp.cfg[0];
+    cfg.epoch = 16'h0E80;
+    cfg.out_fmt = ebc_pkg::FmtC4;
+    env.cp.write_stream(0, cfg);
+    env.cp.write(RegStatus, EBC_STATUS_ARM_REJECT_MASK);
+
+    // In the past, inside the guard, empty, off the chunk grid, a beam off 8,192
+    env.cp.read_time(now);
+    env.cp.arm(4'b0001, '0, next_multiple(now, 1024) - 2048, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonPast, "arm in the past");
+    env.cp.read(RegStatus, value);
+    if (!value[EBC_STATUS_ARM_REJECT_SHIFT])
+      ebc_tb_log::error("STATUS.arm_reject is clear after a refused arm");
+    env.cp.read_time(now);
+    env.cp.arm(4'b0001, '0, next_multiple(now + 256, 512), reason);
+    expect_reason(reason, ebc_ref_commit::ReasonPast, "arm inside the guard");
+    env.cp.next_landing(1024, at);
+    env.cp.arm('0, '0, at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonTargets, "empty arm");
+    env.cp.arm(4'b0001, '0, at + 256, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonStreamAlign, "arm off the chunk grid");
+    env.cp.arm(4'b0001, '0, at + 512, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonStreamAlign, "arm off the 1,024 frame");
+    env.cp.arm('0, 10'b1, next_multiple(at, 8192) + 1024, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonBeamAlign, "beam arm off 8,192");
+    env.cp.read(RegArmPending, value);
+    if (value != 0)
+      ebc_tb_log::error($sformatf("ARM_PENDING reads 0x%08h after refused arms", value));
+    env.cp.check_shadow(0, "after refused arms");
+
+    // A cancel without an arm, an accepted cancel, and one that comes too late
+    env.cp.cancel(at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonNoArm, "cancel without an arm");
+    env.cp.next_landing(8192, at);
+    at += 8192;
+    env.cp.arm(4'b0001, '0, at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "arm to cancel");
+    env.cp.cancel(at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "cancel");
+    env.wait_count(at + 2 * nmax());
+    env.cp.check_shadow(0, "after a cancel");
+    env.cp.next_landing(1024, at);
+    env.cp.arm(4'b0001, '0, at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "arm that lands");
+    env.wait_count(at - ebc_ref_commit::CancelMargin + ArmMargin / 2);
+    env.cp.cancel(at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonTooLate, "late cancel");
+    env.wait_count(at + 10 * nmax());
+    env.finish(chunks(12), 8);
+  endtask
+
+  // Two arms at one count, and two arms on one stream
+  task test_arm_duplicate();
+    ebc_tb_env env;
+    longint unsigned start;
+    longint unsigned at;
+    ebc_pkg::stream_cfg_t cfg;
+    int unsigned reason;
+    env = envs[0];
+    bring_up_all();
+    env.start_all(ebc_pkg::FmtC8, 16'h0F00, start);
+    for (int s = 0; s < num_streams; s++) env.cp.wait_released(s);
+
+    // Stream 0 lands at a count, stream 1 asks for the same one
+    cfg = env.cp.cfg[0];
+    cfg.epoch = 16'h0F80;
+    cfg.log2n = 4'd9;
+    env.cp.write_stream(0, cfg);
+    env.cp.next_landing(8192, at);
+    at += nmax();
+    env.cp.arm(4'b0001, '0, at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "first arm");
+    if (num_streams > 1) begin
+      cfg = env.cp.commit.shadow_cfg(1);
+      cfg.epoch = 16'h0F81;
+      cfg.out_fmt = ebc_pkg::FmtC4;
+      env.cp.write_stream(1, cfg);
+      env.cp.arm(4'b0010, '0, at, reason);
+      expect_reason(reason, ebc_ref_commit::ReasonDuplicate, "arm at the same count");
+      env.cp.arm(4'b0011, '0, at + 1024, reason);
+      expect_reason(reason, ebc_ref_commit::ReasonBusy, "arm naming a pending stream");
+      env.cp.arm(4'b0010, '0, at + 1024, reason);
+      expect_reason(reason, ebc_ref_commit::ReasonOk, "second arm one frame later");
+    end
+
+    // A locked shadow bank refuses writes
+    cfg.epoch = 16'h0F82;
+    env.cp.write_stream(0, cfg);
+    env.wait_count(at + 10 * nmax());
+    env.finish(chunks(12), 8);
+  endtask
+
+  // An arm pending across an ingest reset lands, one pending at a core reset is gone
+  task test_arm_reset();
+    ebc_tb_env env;
+    longint unsigned start;
+    longint unsigned at;
+    ebc_pkg::stream_cfg_t cfg;
+    int unsigned reason;
+    env = envs[0];
+    bring_up_all();
+    env.start_all(ebc_pkg::FmtC8, 16'h1000, start);
+    env.cp.wait_released(0);
+    cfg = env.cp.cfg[0];
+    cfg.epoch = 16'h1080;
+    cfg.log2n = 4'd8;
+    cfg.model_load = 1'b0;
+    env.cp.next_landing(8192, at);
+    at += 2 * nmax();
+    env.cp.change_stream(0, cfg, at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "arm before the ingest reset");
+    env.wait_count(at - nmax());
+    env.ingest_reset(120);
+    env.wait_count(at + 10 * 256 + 4 * nmax());
+
+    // Arm stream 1 and reset the core before it lands
+    if (num_streams > 1) begin
+      env.cp.wait_released(1);
+      cfg = env.cp.cfg[1];
+      cfg.epoch = 16'h1081;
+      env.cp.next_landing(8192, at);
+      at += 2 * nmax();
+      env.cp.change_stream(1, cfg, at, reason);
+      expect_reason(reason, ebc_ref_commit::ReasonOk, "arm before the core reset");
+    end
+    env.scoreboard.step();
+    env.core_reset(60);
+    env.bring_up();
+    env.start_all(ebc_pkg::FmtC8, 16'h1100, start);
+    env.wait_count(start + 10 * nmax());
+    env.finish(chunks(10), 8);
+  endtask
+
+  // Fractional delays that cross integers inside frames, through the interpolator
+  task test_interp_cross();
+    ebc_tb_env env;
+    longint unsigned start;
+    ebc_pkg::stream_cfg_t cfg[4];
+    int unsigned streams[$];
+    real delay0[4];
+    real rate[4];
+    env = envs[0];
+    bring_up_all();
+    delay0 = '{2.97, 5.03, -7.05, 30.05};
+    rate   = '{0.8e-5, -0.8e-5, 0.0, 0.0};
+    for (int s = 0; s < num_streams; s++) begin
+      cfg[s] = env.stream_cfg(s, ebc_pkg::FmtC8, 16'h1200 + s);
+      cfg[s].delay_diff[0] = ebc_pkg::diff_t'(longint'(delay0[s] * 2.0 ** 39));
+      cfg[s].delay_diff[1] = ebc_pkg::diff_t'(longint'(rate[s] * 64.0 * 2.0 ** 55));
+      env.cp.write_stream(s, cfg[s]);
+      streams.push_back(s);
+      env.model.streams[s].trace_on = s < 2;
+    end
+    env.cp.start_streams(streams, start);
+    env.wait_count(start + 12 * nmax());
+
+    // The crossings must fall inside a frame
+    for (int s = 0; s < 2 && s < num_streams; s++) begin
+      int crossings;
+      crossings = 0;
+      for (int i = 1; i < env.model.streams[s].trace.size(); i++) begin
+        ebc_ref_trace_t now;
+        ebc_ref_trace_t previous;
+        now = env.model.streams[s].trace[i];
+        previous = env.model.streams[s].trace[i-1];
+        if (now.dint == previous.dint) continue;
+        crossings++;
+        env.coverage.sample_crossing(now.dint > previous.dint);
+        ebc_tb_log::info($sformatf(
+                         "stream %0d delay crosses to %0d at count %0d, frame offset %0d",
+                         s,
+                         now.dint,
+                         now.count,
+                         now.count % nmax()
+                         ));
+        if (now.count % nmax() == 0) ebc_tb_log::error("the crossing falls on a frame boundary");
+      end
+      if (crossings != 1)
+        ebc_tb_log::error($sformatf("stream %0d crossed %0d integers, expected 1", s, crossings));
+      env.model.streams[s].trace.delete();
+      env.model.streams[s].trace_on = 1'b0;
+    end
+    env.finish(chunks(12), 8);
+  endtask
+
+  // Table writes that a running or locked stream refuses, and a gain bank switch by arm
+  task test_table_refused();
+    ebc_tb_env env;
+    longint unsigned start;
+    longint unsigned at;
+    ebc_pkg::stream_cfg_t cfg;
+    bit [31:0] value;
+    int unsigned reason;
+    env = envs[0];
+    bring_up_all();
+
+    // Read back the last words of the whole tables through the posted writes
+    env.cp.write(RegTblSel, 32'(ebc_pkg::TblResamplerCoef) | 32'h10);
+    env.cp.write(RegTblIndex, ebc_pkg::ResamplerPhases * ebc_pkg::ResamplerTaps - 1);
+    env.cp.read(RegTblData, value);
+    if (value != 32'(ebc_tb_coef::values[ebc_pkg::ResamplerPhases*ebc_pkg::ResamplerTaps-1]))
+      ebc_tb_log::error($sformatf("last resampler coefficient reads 0x%08h", value));
+    env.cp.load_gains(4'((1 << num_streams) - 1), 1, mix64(seed ^ 64'h500), env.gain_channels);
+    env.start_all(ebc_pkg::FmtC8, 16'h1300, start);
+    env.wait_count(start + 64);
+
+    // A running stream refuses its static tables and its active gain bank
+    env.cp.load_resampler(4'b0001, 5, 5);
+    env.coverage.sample_refused(1);
+    env.cp.read(RegTblIndex, value);
+    if (value != 5 * ebc_pkg::ResamplerTaps)
+      ebc_tb_log::error($sformatf("TBL_INDEX stepped to %0d on refused writes", value));
+    env.cp.load_prototype(4'b0001, 3, 3, 16);
+    env.coverage.sample_refused(2);
+    env.cp.load_gains(4'b0001, 0, mix64(seed ^ 64'h600), 16);
+    env.coverage.sample_refused(0);
+
+    // Switch stream 0 to gain bank 1, which is locked until the release
+    // Keep the released copy, whose model_load is clear, so the segment runs on
+    env.cp.wait_released(0);
+    cfg = env.cp.commit.shadow_cfg(0);
+    cfg.gain_bank = 1'b1;
+    cfg.epoch = 16'h1380;
+    env.cp.next_landing(8192, at);
+    env.cp.change_stream(0, cfg, at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "gain bank arm");
+    env.cp.load_gains(4'b0001, 1, mix64(seed ^ 64'h700), 16);
+    env.cp.load_gains(4'b0001, 0, mix64(seed ^ 64'h800), 16);
+    env.wait_count(at + 2 * nmax());
+    env.cp.wait_released(0);
+
+    // After the release bank 0 is free again
+    env.cp.load_gains(4'b0001, 0, mix64(seed ^ 64'h900), 32);
+    env.wait_count(at + 10 * nmax());
+    env.finish(chunks(12), 8);
+  endtask
+
+  // Random settings, arms, impairments, backpressure, table traffic and resets on a fixed seed
+  task test_random();
+    ebc_tb_env env;
+    ebc_tb_rand_stream stream_rand;
+    ebc_tb_rand_impairment impairment;
+    ebc_tb_rand_backpressure backpressure;
+    ebc_tb_rand_action step;
+    longint unsigned start;
+    int unsigned playout;
+    int unsigned actions;
+    env = envs[0];
+    env.scoreboard.allow_drops = 1'b1;
+    stream_rand = new();
+    stream_rand.max_log2n = max_log2n;
+    stream_rand.first_phase = env.first_phase + 16;
+    stream_rand.phase_span = 32;
+    stream_rand.rate_limit = 60;
+    impairment = new();
+    backpressure = new();
+    step = new();
+    step.num_streams = num_streams;
+    process::self().srandom(int'(seed));
+
+    // Playout is written before the first lock, so the tracker knows it
+    playout = 16 + int'(seed % 33);
+    impairment.max_latency = playout - 12;
+    bring_up_all_with_playout(playout);
+    random_start(env, stream_rand, start);
+
+    actions = 0;
+    while (actions < 10) begin
+      if (step.randomize() != 1) ebc_tb_log::error("action randomize failed");
+      actions++;
+      ebc_tb_log::info(
+          $sformatf("random step %0d: %s on stream %0d", actions, step.action.name(), step.stream));
+      case (step.action)
+        ebc_tb_rand_action::ActChange: random_change(env, stream_rand, step);
+        ebc_tb_rand_action::ActPast: random_bad_arm(env, step, 0);
+        ebc_tb_rand_action::ActMisaligned: random_bad_arm(env, step, 1);
+        ebc_tb_rand_action::ActDuplicate: random_duplicate(env, stream_rand, step);
+        ebc_tb_rand_action::ActCancel: random_cancel(env, stream_rand, step);
+        ebc_tb_rand_action::ActImpair: begin
+          if (impairment.randomize() != 1) ebc_tb_log::error("impairment randomize failed");
+          random_impair(env, impairment, stream_rand);
+        end
+        ebc_tb_rand_action::ActBackpressure: begin
+          if (backpressure.randomize() != 1) ebc_tb_log::error("backpressure randomize failed");
+          random_backpressure(env, backpressure);
+        end
+        ebc_tb_rand_action::ActTable: random_table(env, step);
+        ebc_tb_rand_action::ActIngestReset: env.ingest_reset(step.reset_cycles);
+        ebc_tb_rand_action::ActCoreReset: begin
+          env.core_reset(step.reset_cycles);
+          env.bring_up();
+          random_start(env, stream_rand, start);
+        end
+        default: ;
+      endcase
+      env.wait_count(env.tracker.time_base_estimate() + step.wait_frames * nmax());
+    end
+    env.wait_count(env.tracker.time_base_estimate() + 4 * nmax());
+    env.finish(4, 0);
+  endtask
+
+  // Write the playout delay in the first cycles after power-on, before any lock
+  task bring_up_all_with_playout(int unsigned playout);
+    ebc_tb_env env;
+    env = envs[0];
+    $assertoff;
+    #1;
+    env.assert_resets();
+    repeat (4) @(posedge env.nif.clk_core);
+    $asserton;
+    env.sink.armed = 1'b1;
+    env.tracker.playout = playout;
+    env.power_on();
+    env.cp.write(RegIngestCfg, (32'(ebc_pkg::LossOfLockDefault) << 16) | 32'(playout));
+    ebc_tb_log::info($sformatf("playout delay %0d", playout));
+    env.bring_up();
+  endtask
+
+  task random_start(ebc_tb_env env, ebc_tb_rand_stream stream_rand, output longint unsigned start);
+    int unsigned streams[$];
+    for (int s = 0; s < num_streams; s++) begin
+      if (stream_rand.randomize() != 1) ebc_tb_log::error("stream randomize failed");
+      stream_rand.gain_bank = 1'b0;
+      env.cp.write_stream(s, stream_rand.cfg());
+      streams.push_back(s);
+    end
+    env.cp.start_streams(streams, start);
+  endtask
+
+  // New random settings for one stream at a count on the grid of both lengths
+  task random_change(ebc_tb_env env, ebc_tb_rand_stream stream_rand, ebc_tb_rand_action step);
+    ebc_pkg::stream_cfg_t cfg;
+    longint unsigned at;
+    int unsigned reason;
+    if (stream_rand.randomize() != 1) ebc_tb_log::error("stream randomize failed");
+    cfg = stream_rand.cfg();
+    cfg.enable = env.cp.cfg[step.stream].enable;
+    cfg.gain_bank = 1'b0;
+    cfg.model_load = stream_rand.dither;
+    env.cp.wait_released(step.stream);
+    env.cp.next_landing(landing_grid(env.cp.cfg[step.stream].log2n, cfg.log2n), at);
+    at += step.lead_frames * landing_grid(env.cp.cfg[step.stream].log2n, cfg.log2n);
+    env.cp.change_stream(step.stream, cfg, at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "random change");
+  endtask
+
+  // An arm in the past or off the grid of a stream, refused and changing nothing
+  task random_bad_arm(ebc_tb_env env, ebc_tb_rand_action step, bit misaligned);
+    longint unsigned now;
+    longint unsigned at;
+    int unsigned reason;
+    env.cp.wait_released(step.stream);
+    if (misaligned) begin
+      env.cp.next_landing(8192, at);
+      at += 256;
+      env.cp.arm(4'(1 << step.stream), '0, at, reason);
+      expect_reason(reason, ebc_ref_commit::ReasonStreamAlign, "misaligned arm");
+    end else begin
+      env.cp.read_time(now);
+      at = next_multiple(now, 8192) - 8192 * step.lead_frames;
+      env.cp.arm(4'(1 << step.stream), '0, at, reason);
+      expect_reason(reason, ebc_ref_commit::ReasonPast, "arm in the past");
+    end
+  endtask
+
+  // Two streams asking for one count, the second refused
+  task random_duplicate(ebc_tb_env env, ebc_tb_rand_stream stream_rand, ebc_tb_rand_action step);
+    ebc_pkg::stream_cfg_t cfg;
+    longint unsigned at;
+    int unsigned reason;
+    if (num_streams < 2) return;
+    env.cp.wait_released(step.stream);
+    env.cp.wait_released(step.other);
+    if (stream_rand.randomize() != 1) ebc_tb_log::error("stream randomize failed");
+    cfg = env.cp.cfg[step.stream];
+    cfg.epoch = stream_rand.epoch;
+    cfg.model_load = 1'b0;
+    env.cp.write_stream(step.stream, cfg);
+    env.cp.next_landing(8192, at);
+    env.cp.arm(4'(1 << step.stream), '0, at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "first arm");
+    env.cp.arm(4'(1 << step.other), '0, at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonDuplicate, "second arm at the same count");
+  endtask
+
+  // An arm that is cancelled in time
+  task random_cancel(ebc_tb_env env, ebc_tb_rand_stream stream_rand, ebc_tb_rand_action step);
+    ebc_pkg::stream_cfg_t cfg;
+    longint unsigned at;
+    int unsigned reason;
+    env.cp.wait_released(step.stream);
+    if (stream_rand.randomize() != 1) ebc_tb_log::error("stream randomize failed");
+    cfg = stream_rand.cfg();
+    cfg.enable = env.cp.cfg[step.stream].enable;
+    cfg.gain_bank = 1'b0;
+    env.cp.write_stream(step.stream, cfg);
+    env.cp.next_landing(8192, at);
+    at += 8192;
+    env.cp.arm(4'(1 << step.stream), '0, at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "arm to cancel");
+    env.cp.cancel(at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "cancel");
+  endtask
+
+  task random_impair(ebc_tb_env env, ebc_tb_rand_impairment impairment,
+                     ebc_tb_rand_stream stream_rand);
+    longint unsigned from;
+    case (impairment.kind)
+      0: begin
+        from = env.gateway.due() + 256 + impairment.gap_offset;
+        env.gateway.skip(from, from + impairment.gap_length);
+        env.coverage.sample_impairment(0);
+        ebc_tb_log::info($sformatf(
+                         "gap of counts %0d to %0d", from, from + impairment.gap_length - 1));
+      end
+      1: begin
+        env.coverage.sample_impairment(1);
+        ebc_tb_log::info($sformatf("gateway latency steps to %0d samples", impairment.latency));
+        env.gateway.latency = impairment.latency;
+        env.wait_count(env.tracker.time_base_estimate() + nmax());
+        env.gateway.latency = 0;
+      end
+      default: begin
+        // Hold a first beat through a short core reset, then start over
+        longint unsigned start;
+        env.coverage.sample_impairment(2);
+        env.gateway.pause_at(env.gateway.due() + 16);
+        repeat (100) @(posedge env.nif.clk_core);
+        #3;
+        env.core_reset_assert();
+        env.coverage.sample_reset(1'b1);
+        @(posedge env.nif.clk_ingest);
+        env.gateway.resume_at(env.gateway.due() + 1);
+        repeat (40) @(posedge env.nif.clk_ingest);
+        env.core_reset_release(0);
+        env.restore_playout();
+        env.bring_up();
+        random_start(env, stream_rand, start);
+      end
+    endcase
+  endtask
+
+  task random_backpressure(ebc_tb_env env, ebc_tb_rand_backpressure backpressure);
+    ebc_tb_log::info($sformatf(
+                     "backpressure %0d%% for %0d cycles, stall %0d",
+                     backpressure.low_percent,
+                     backpressure.duration,
+                     backpressure.stall
+                     ));
+    env.coverage.sample_impairment(backpressure.stall > 0 ? 4 : 3);
+    env.sink.low_percent = backpressure.low_percent;
+    if (backpressure.stall > 0) env.sink.stall(backpressure.stall);
+    repeat (backpressure.duration + backpressure.stall) @(posedge env.nif.clk_core);
+    env.sink.low_percent = 0;
+  endtask
+
+  // Table traffic: the free gain bank is accepted, the static tables of a running stream refused
+  task random_table(ebc_tb_env env, ebc_tb_rand_action step);
+    bit free_bank;
+    free_bank = !env.cp.commit.active_cfg(step.stream).gain_bank;
+    env.cp.load_gains(4'(1 << step.stream), free_bank, mix64(seed ^ 64'(step.lead_frames)), 64);
+    env.cp.load_resampler(4'(1 << step.stream), step.lead_frames, step.lead_frames);
+    env.cp.load_prototype(4'(1 << step.stream), step.wait_frames, step.wait_frames, 8);
+    if (env.cp.commit.static_table_refused(step.stream)) begin
+      env.coverage.sample_refused(1);
+      env.coverage.sample_refused(2);
+    end
   endtask
 
   task test_ring();
@@ -455,7 +1166,7 @@ class ebc_tb_test;
     end
     wait fork;
     foreach (envs[i])
-      ebc_tb_log::info($sformatf("%s: ring outputs busy in %0d cycles", envs[i].name,
-                                 envs[i].ring_busy_cycles));
+      ebc_tb_log::info(
+          $sformatf("%s: ring outputs busy in %0d cycles", envs[i].name, envs[i].ring_busy_cycles));
   endtask
 endclass

@@ -99,37 +99,42 @@ module ebc_tb_top #(
     assign node_if.west_data = west_data_o[i];
 
     // Links leaving this node
+    ebc_tb_link_if link_east_if (.clk(clk_core));
+    ebc_tb_link_if link_west_if (.clk(clk_core));
+
     ebc_tb_link #(
       .Latency(LinkLatency),
       .Seed   (2 * i + 1)
     ) u_link_east (
-      .clk_i         (clk_core),
-      .flip_percent_i(node_if.link_flip_percent),
-      .drop_percent_i(node_if.link_drop_percent),
-      .junk_percent_i(node_if.link_junk_percent),
-      .valid_i       (east_valid_o[i]),
-      .sop_i         (east_sop_o[i]),
-      .data_i        (east_data_o[i]),
-      .valid_o       (west_valid_i[Next]),
-      .sop_o         (west_sop_i[Next]),
-      .data_o        (west_data_i[Next])
+      .clk_i  (clk_core),
+      .ctl    (link_east_if),
+      .valid_i(east_valid_o[i]),
+      .sop_i  (east_sop_o[i]),
+      .data_i (east_data_o[i]),
+      .valid_o(west_valid_i[Next]),
+      .sop_o  (west_sop_i[Next]),
+      .data_o (west_data_i[Next])
     );
 
     ebc_tb_link #(
       .Latency(LinkLatency + 3),
       .Seed   (2 * i + 2)
     ) u_link_west (
-      .clk_i         (clk_core),
-      .flip_percent_i(node_if.link_flip_percent),
-      .drop_percent_i(node_if.link_drop_percent),
-      .junk_percent_i(node_if.link_junk_percent),
-      .valid_i       (west_valid_o[Next]),
-      .sop_i         (west_sop_o[Next]),
-      .data_i        (west_data_o[Next]),
-      .valid_o       (east_valid_i[i]),
-      .sop_o         (east_sop_i[i]),
-      .data_o        (east_data_i[i])
+      .clk_i  (clk_core),
+      .ctl    (link_west_if),
+      .valid_i(west_valid_o[Next]),
+      .sop_i  (west_sop_o[Next]),
+      .data_i (west_data_o[Next]),
+      .valid_o(east_valid_i[i]),
+      .sop_o  (east_sop_i[i]),
+      .data_o (east_data_i[i])
     );
+
+    // The west link of node i runs from node i+1 to node i, so it leaves node i+1
+    initial begin
+      ebc_tb_ring_vifs::links[2*i] = link_east_if;
+      ebc_tb_ring_vifs::links[2*Next+1] = link_west_if;
+    end
 
     initial begin
       node_vifs[i] = node_if;

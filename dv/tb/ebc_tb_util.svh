@@ -37,6 +37,9 @@ endclass
 // Tone plus Gaussian noise per stream, a pure function of the count
 class ebc_tb_signal;
   longint unsigned seed;
+
+  // A run shifted by offset sees at count c + offset what an unshifted run sees at c
+  longint unsigned offset = 0;
   int unsigned tone_step[4];
   real amplitude[4];
   real sigma[4];
@@ -67,11 +70,13 @@ class ebc_tb_signal;
     return 8'(rounded);
   endfunction
 
-  function ebc_pkg::cplx8_t sample(int unsigned stream, longint unsigned count);
+  function ebc_pkg::cplx8_t sample (int unsigned stream, longint unsigned shifted);
     ebc_pkg::cplx8_t value;
     bit [31:0] turn;
     real angle;
     longint unsigned hash;
+    longint unsigned count;
+    count = shifted - offset;
     turn = 32'(longint'(tone_step[stream]) * count);
     angle = 6.283185307179586 * real'(turn) / 4294967296.0;
     hash = mix64(seed ^ (count << 2) ^ longint'(stream));
@@ -83,7 +88,7 @@ class ebc_tb_signal;
   function bit [63:0] beat(longint unsigned count, int unsigned num_streams);
     bit [63:0] data;
     data = '0;
-    for (int s = 0; s < num_streams; s++) data[16*s+:16] = sample(s, count);
+    for (int s = 0; s < num_streams; s++) data[16*s+:16] = sample (s, count);
     return data;
   endfunction
 endclass
@@ -102,4 +107,246 @@ class ebc_tb_log;
   static function void info(string text);
     $display("[%0t] %s", $time, text);
   endfunction
+endclass
+
+// Cover points of the test plan, read back from the coverage data file
+class ebc_tb_coverage;
+  int unsigned reason;
+  bit cancel;
+  int unsigned old_log2n;
+  int unsigned new_log2n;
+  bit [1:0] enables;
+  int unsigned packet_log2n;
+  bit packet_c4;
+  bit [4:0] packet_flags;
+  bit core_domain;
+  int unsigned impairment;
+  int unsigned refused_table;
+  bit crossing_up;
+
+  covergroup arm_cg;
+    result: coverpoint reason {bins code[] = {[0 : 10]};}
+    kind: coverpoint cancel;
+  endgroup
+
+  covergroup change_cg;
+    from_length: coverpoint old_log2n {bins length[] = {[8 : 13]};}
+    to_length: coverpoint new_log2n {bins length[] = {[8 : 13]};}
+    lengths: cross from_length, to_length;
+    enable: coverpoint enables {bins start = {2'b01}; bins stop = {2'b10}; bins change = {2'b11};}
+  endgroup
+
+  covergroup packet_cg;
+    length: coverpoint packet_log2n {bins length[] = {[8 : 13]};}
+    format: coverpoint packet_c4;
+    format_length: cross length, format;
+    refill: coverpoint packet_flags[0];
+    fill: coverpoint packet_flags[1];
+    delay: coverpoint packet_flags[2];
+    overflow: coverpoint packet_flags[3];
+  endgroup
+
+  covergroup reset_cg;
+    domain: coverpoint core_domain;
+  endgroup
+
+  // Gap, latency step, held beat, random backpressure, long stall
+  covergroup impairment_cg;
+    kind: coverpoint impairment {bins kind[] = {[0 : 4]};}
+  endgroup
+
+  // Gain, resampler coefficients, prototype
+  covergroup table_cg;
+    refused: coverpoint refused_table {bins table_id[] = {0, 1, 2};}
+  endgroup
+
+  covergroup crossing_cg;
+    direction: coverpoint crossing_up;
+  endgroup
+
+  function new();
+    arm_cg = new();
+    change_cg = new();
+    packet_cg = new();
+    reset_cg = new();
+    impairment_cg = new();
+    table_cg = new();
+    crossing_cg = new();
+  endfunction
+
+  function void sample_arm(int unsigned code, bit is_cancel);
+    reason = code;
+    cancel = is_cancel;
+    arm_cg.sample();
+  endfunction
+
+  function void sample_change(ebc_pkg::stream_cfg_t old_cfg, ebc_pkg::stream_cfg_t new_cfg);
+    old_log2n = old_cfg.log2n;
+    new_log2n = new_cfg.log2n;
+    enables   = {old_cfg.enable, new_cfg.enable};
+    change_cg.sample();
+  endfunction
+
+  function void sample_packet(ebc_ref_packet packet);
+    packet_log2n = packet.log2n;
+    packet_c4 = packet.fmt == 1;
+    packet_flags = 5'(packet.flags);
+    packet_cg.sample();
+  endfunction
+
+  function void sample_reset(bit core);
+    core_domain = core;
+    reset_cg.sample();
+  endfunction
+
+  function void sample_impairment(int unsigned kind);
+    impairment = kind;
+    impairment_cg.sample();
+  endfunction
+
+  function void sample_refused(int unsigned table_id);
+    refused_table = table_id;
+    table_cg.sample();
+  endfunction
+
+  function void sample_crossing(bit up);
+    crossing_up = up;
+    crossing_cg.sample();
+  endfunction
+endclass
+
+// Settings of one stream within the specification's ranges
+class ebc_tb_rand_stream;
+  int unsigned max_log2n = 10;
+
+  // Fractional delays stay inside the loaded resampler phases, with a slow rate
+  int unsigned first_phase = 0;
+  int unsigned phase_span = 1024;
+  int rate_limit = 65000;
+  rand bit [3:0] log2n;
+  rand bit c4;
+  rand bit dither;
+  rand bit gain_bank;
+  rand bit scale_all;
+  rand int delay_whole;
+  rand bit [9:0] delay_frac;
+  rand int delay_rate;
+  rand bit [47:0] phase_start;
+  rand int phase_rate;
+  rand bit [15:0] epoch;
+
+  constraint c_length {log2n inside {[8 : max_log2n]};}
+  constraint c_delay {
+    delay_whole inside {[-120 : 119]};
+    delay_frac >= first_phase;
+    delay_frac < first_phase + phase_span;
+  }
+
+  // Units of 2^-24 samples per 64-sample step, inside the +-2^-8 of the first difference
+  constraint c_rate {
+    delay_rate >= -rate_limit;
+    delay_rate <= rate_limit;
+  }
+  constraint c_phase {phase_rate inside {[-2000000 : 2000000]};}
+
+  function ebc_pkg::stream_cfg_t cfg();
+    ebc_pkg::stream_cfg_t value;
+    value = '0;
+    value.log2n = ebc_pkg::log2n_t'(log2n);
+    value.out_fmt = c4 ? ebc_pkg::FmtC4 : ebc_pkg::FmtC8;
+    value.dither = dither;
+    value.model_load = 1'b1;
+    value.gain_bank = gain_bank;
+    value.epoch = epoch;
+    if (scale_all) value.fft_scale = 13'h1FFF;
+    else for (int unsigned k = 0; k + 4 < log2n; k++) value.fft_scale[13-log2n+k] = 1'b1;
+    value.delay_diff[0] = ebc_pkg::diff_t'((longint'(delay_whole) <<< 39) +
+                                           (longint'(delay_frac) <<< 29));
+    value.delay_diff[1] = ebc_pkg::diff_t'(longint'(delay_rate) <<< 31);
+    value.phase_diff[0] = phase_start;
+    value.phase_diff[1] = ebc_pkg::diff_t'(longint'(phase_rate) <<< 20);
+    return value;
+  endfunction
+endclass
+
+// Gateway impairment: a gap, a latency step or a beat held through a core reset
+class ebc_tb_rand_impairment;
+  int unsigned max_latency = 12;
+  rand int unsigned kind;
+  rand int unsigned gap_offset;
+  rand int unsigned gap_length;
+  rand int unsigned latency;
+
+  constraint c_kind {kind inside {[0 : 2]};}
+  constraint c_gap {
+    gap_offset inside {[0 : 1023]};
+    gap_length inside {[1 : 300]};
+  }
+  constraint c_latency {latency inside {[1 : max_latency]};}
+endclass
+
+// Output backpressure, random low cycles and long stalls
+class ebc_tb_rand_backpressure;
+  rand int unsigned low_percent;
+  rand int unsigned stall;
+  rand int unsigned duration;
+
+  constraint c_low {low_percent inside {[0 : 70]};}
+  constraint c_stall {
+    stall dist {
+      0 := 1,
+      [1 : 4000] := 1,
+      [4001 : 30000] := 1
+    };
+  }
+  constraint c_duration {duration inside {[2000 : 12000]};}
+endclass
+
+// One step of a random test
+class ebc_tb_rand_action;
+  typedef enum int {
+    ActChange,
+    ActPast,
+    ActMisaligned,
+    ActDuplicate,
+    ActCancel,
+    ActImpair,
+    ActBackpressure,
+    ActTable,
+    ActIngestReset,
+    ActCoreReset
+  } action_e;
+
+  rand action_e action;
+  rand int unsigned stream;
+  rand int unsigned other;
+  rand int unsigned lead_frames;
+  rand int unsigned wait_frames;
+  rand int unsigned reset_cycles;
+  int unsigned num_streams = 4;
+
+  constraint c_action {
+    action dist {
+      ActChange := 6,
+      ActPast := 1,
+      ActMisaligned := 1,
+      ActDuplicate := 1,
+      ActCancel := 1,
+      ActImpair := 2,
+      ActBackpressure := 1,
+      ActTable := 1,
+      ActIngestReset := 1,
+      ActCoreReset := 1
+    };
+  }
+  constraint c_streams {
+    stream < num_streams;
+    other < num_streams;
+    other != stream;
+  }
+  constraint c_frames {
+    lead_frames inside {[1 : 6]};
+    wait_frames inside {[1 : 4]};
+    reset_cycles inside {[20 : 200]};
+  }
 endclass

@@ -15,13 +15,14 @@ TB_DEPS := $(wildcard rtl/*.f rtl/*/*.sv rtl/include/*.svh dv/model/* dv/tb/*.sv
 TB_PARAMS_tb10 := -GNumNodes=1 -GNumStreams=4 -GMaxLog2N=10
 TB_PARAMS_tb13 := -GNumNodes=1 -GNumStreams=4 -GMaxLog2N=13
 TB_PARAMS_ring := -GNumNodes=4 -GNumStreams=4 -GMaxLog2N=10
+TB_PARAMS_ring13 := -GNumNodes=4 -GNumStreams=4 -GMaxLog2N=13
 
-TB_TOP_NAMES := $(shell awk '!/^\#/ && NF == 3 && $$2 != "ring" { print $$1 }' $(TB_LIST))
+TB_TOP_NAMES := $(shell awk '!/^\#/ && NF == 3 && $$2 !~ /^ring/ { print $$1 }' $(TB_LIST))
 TB_RING_NAMES := $(shell awk '!/^\#/ && NF == 3 && $$2 == "ring" { print $$1 }' $(TB_LIST))
 
 TOP_TESTS += test-top test-ring
 
-.PHONY: test-top test-ring
+.PHONY: test-top test-ring test-throughput
 
 # Turn the plain defines of the register header into SystemVerilog parameters
 $(TB_BUILD)/gen/ebc_regs.svh: sw/ebc_regs.h
@@ -44,7 +45,7 @@ tb-run-$(1): $(TB_BUILD)/$(2)/sim
 	@dv/tb/run_tests.sh $(TB_BUILD) $(2) $(TB_LIST) $(1) \
 	  && touch $(TB_BUILD)/$(1).pass || rm -f $(TB_BUILD)/$(1).pass
 endef
-$(foreach name,$(TB_TOP_NAMES) $(TB_RING_NAMES),$(eval $(call TB_TEST_RULE,$(name),$(shell awk '$$1 == "$(name)" { print $$2 }' $(TB_LIST)))))
+$(foreach name,$(TB_TOP_NAMES) $(TB_RING_NAMES) throughput,$(eval $(call TB_TEST_RULE,$(name),$(shell awk '$$1 == "$(name)" { print $$2 }' $(TB_LIST)))))
 
 test-top: $(addprefix tb-run-,$(TB_TOP_NAMES))
 	@failed=0; for name in $(TB_TOP_NAMES); do \
@@ -55,3 +56,7 @@ test-ring: $(addprefix tb-run-,$(TB_RING_NAMES))
 	@failed=0; for name in $(TB_RING_NAMES); do \
 	  [ -f $(TB_BUILD)/$$name.pass ] || { echo "tb: $$name failed"; failed=1; }; done; \
 	exit $$failed
+
+# The throughput target at 8,192 points on the four-node ring, outside CI
+test-throughput: tb-run-throughput
+	@[ -f $(TB_BUILD)/throughput.pass ]

@@ -114,6 +114,10 @@ module tb_ingest;
   longint unsigned gw_skipped_counts = 0;
   int              gw_late_skips = 0;
 
+  // Beats driven by a test task instead of the gateway, logged in the order presented
+  bit              manual = 1'b0;
+  longint unsigned manual_counts            [$];
+
   // Mirror of the ingest packet rules, and the first TREADY cycle it predicts
   bit              mirror_in_packet = 1'b0;
   bit              mirror_held = 1'b0;
@@ -210,7 +214,7 @@ module tb_ingest;
       mirror_held = 1'b0;
     end
     if (handshake) begin
-      count = gw_next + ucount_t'(gw_beat) - gw_shift;
+      count = manual ? manual_counts.pop_front() : gw_next + ucount_t'(gw_beat) - gw_shift;
       first = !mirror_in_packet;
       keep  = first ? !mirror_held : !mirror_discard;
       if (first) begin
@@ -256,14 +260,16 @@ module tb_ingest;
     ready_predicted_q = (ready_edges == 3);
 
     // Advance the gateway
-    if (handshake) begin
+    if (manual) begin
+      // the test task drives the bus
+    end else if (handshake) begin
       gw_beat++;
       if (gw_beat == gw_len) begin
         gw_in_packet = 1'b0;
         gw_next += ucount_t'(gw_len);
       end
     end
-    if (tvalid && !tready) begin
+    if (manual || (tvalid && !tready)) begin
       // hold the beat, as AXI requires
     end else if (gw_in_packet) begin
       present_beat();
@@ -387,6 +393,12 @@ module tb_ingest;
   longint          fill_run = 0;
   bit              relock_seen = 1'b0;
 
+  // Write-side drops of the count-FIFO case leave written beats untaken
+  bit              write_drops_expected = 1'b0;
+  longint          fills_written = 0;
+  longint          allowed_unaccounted = 0;
+  longint          stale_off_slot = 0;
+
   always @(posedge clk_core) begin
     longint unsigned count;
     core_cycle++;
@@ -395,6 +407,7 @@ module tb_ingest;
       last_valid = 1'b0;
     end else begin
       if (status.stale) stale_pulses++;
+      if (status.stale && !(time_base.locked && time_base.slot)) stale_off_slot++;
       if (status.out_of_window) window_pulses++;
       if (status.filled) fill_pulses++;
       if (status.overflow) overflow_pulses++;
@@ -496,6 +509,8 @@ module tb_ingest;
           if (measuring) fills_seen++;
           if (!written_time.exists(count)) begin
             if (measuring) fills_unwritten++;
+          end else if (write_drops_expected) begin
+            if (measuring) fills_written++;
           end else if (must_take(runs[runs.size()-1], count, written_time[count], $time)) begin
             fail($sformatf(
                  "count %0h filled, written %0d ns before its slot",
@@ -743,7 +758,7 @@ module tb_ingest;
     if (stale_pulses < must_stale) fail("fewer stale drops than late beats");
     if (window_pulses < must_window) fail("fewer out-of-window drops than early beats");
     if (fill_pulses != slots_seen - takes_seen) fail("fill pulses differ from filled slots");
-    expect_range("unaccounted beats", unaccounted, 0, 0);
+    expect_range("unaccounted beats", unaccounted, 0, allowed_unaccounted);
     expect_range("overflow pulses", overflow_pulses, tb_overflow, tb_overflow);
   endfunction
 
@@ -1001,6 +1016,100 @@ module tb_ingest;
     expect_range("stale", stale_pulses, 0, 0);
   endtask
 
+  // Present one packet of consecutive counts from a test task, holding each beat until taken
+  task automatic manual_packet(longint unsigned first, int beats, bit idle_after = 1'b1);
+    for (int i = 0; i < beats; i++) begin
+      manual_counts.push_back(first + ucount_t'(i));
+      tvalid <= 1'b1;
+      tdata  <= sample_of(first + ucount_t'(i));
+      tuser  <= (i == 0) ? first : ~first;
+      tlast  <= (i == beats - 1);
+      do @(posedge clk_ingest); while (!tready);
+    end
+    if (idle_after) begin
+      tvalid <= 1'b0;
+      tlast  <= 1'b0;
+    end
+  endtask
+
+  task automatic hand_over();
+    gw_run = 1'b0;
+    while (gw_in_packet) @(posedge clk_ingest);
+    @(posedge clk_ingest);
+    manual = 1'b1;
+  endtask
+
+  // Stale beats queued behind waiting ones must drain at one per core cycle, not one per slot
+  task automatic test_stale_drain();
+    longint unsigned now;
+    longint stale_before;
+    int taken_late;
+    start_up(32, 1000, 64);
+    wait_samples(1500);
+    hand_over();
+    now = time_base.count;
+    stale_before = stale_pulses;
+    $display("[%0t] 8 beats 40 ahead of T %0h, 56 stale beats, then 64 beats 92 ahead", $time, now);
+
+    // The early packet holds the head while the stale one queues behind it
+    manual_packet(now + 40, 8);
+    manual_packet(now - 300, 56);
+
+    // The last packet waits at the head only if the stale beats drained at one per cycle
+    manual_packet(now + 92, 64);
+    wait_samples(300);
+    manual = 1'b0;
+    stop_gateway();
+    report(1'b1);
+    taken_late = 0;
+    for (int i = 0; i < 64; i++) if (!taken.exists(now + 92 + ucount_t'(i))) taken_late++;
+    expect_range("stale drops of the queued packet", stale_pulses - stale_before, 56, 56);
+    expect_range("beats of the last packet not taken", taken_late, 0, 0);
+    if (stale_off_slot == 0) fail("no stale beat was dropped outside a slot cycle");
+    $display("%0d of %0d stale drops fell in cycles without a slot", stale_off_slot,
+             stale_pulses - stale_before);
+  endtask
+
+  // One-beat packets with gaps fill the count FIFO, and its discontinuous beats are dropped
+  task automatic test_count_fifo_full();
+    longint unsigned now;
+    longint window_before;
+    longint stale_before;
+    int taken_here;
+    int missing;
+    start_up(48, 1000, 64);
+    wait_samples(1500);
+    hand_over();
+    now = time_base.count;
+    window_before = window_pulses;
+    stale_before = stale_pulses;
+    write_drops_expected = 1'b1;
+    $display("[%0t] 90 one-beat packets three counts apart from T %0h + 24", $time, now);
+    for (int i = 0; i < 90; i++) manual_packet(now + 24 + 3 * ucount_t'(i), 1, i == 89);
+    wait_samples(400);
+    manual = 1'b0;
+    stop_gateway();
+    allowed_unaccounted = window_pulses - window_before;
+    report(1'b1);
+
+    // Every beat is taken or dropped as out of window, none can be stale
+    taken_here = 0;
+    missing = 0;
+    for (int i = 0; i < 90; i++) begin
+      if (taken.exists(now + 24 + 3 * ucount_t'(i))) taken_here++;
+      else if (missing++ < 12) $display("beat %0d (count %0h) not taken", i, now + 24 + 3 * i);
+    end
+    if (window_pulses == window_before) fail("no beat was dropped with the count FIFO full");
+    expect_range("stale drops", stale_pulses - stale_before, 0, 0);
+    expect_range("beats taken or dropped as out of window",
+                 taken_here + window_pulses - window_before, 90, 90);
+    expect_range("TREADY low cycles", tready_low_cycles, 0, 0);
+    expect_range("fills of written beats", fills_written, window_pulses - window_before,
+                 window_pulses - window_before);
+    $display("%0d taken, %0d out of window, %0d stale", taken_here, window_pulses - window_before,
+             stale_pulses - stale_before);
+  endtask
+
   initial begin
     errors = 0;
     occupancy_check = 1'b0;
@@ -1027,6 +1136,8 @@ module tb_ingest;
           "first_cycle_ingest": test_first_cycle(1'b0);
           "far_stale": test_far_stale();
           "relock_gap": test_relock_gap();
+          "stale_drain": test_stale_drain();
+          "count_fifo_full": test_count_fifo_full();
           default: fail({"unknown test ", test_name});
         endcase
       end

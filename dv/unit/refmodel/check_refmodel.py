@@ -139,10 +139,85 @@ def lfsr_states(seed, count):
     return states
 
 
+def interpolate(coef, inputs, n, dint, dfrac):
+    """y(n) = sat16(rnd(sum_i h[dfrac][i] x[n - dint - 12 + i], 6)), with the fill of its taps"""
+    acc_re = acc_im = 0
+    fill = False
+    for i in range(24):
+        re, im, filled = inputs.get(n - dint - 12 + i, (0, 0, True))
+        h = coef[dfrac * 24 + i]
+        acc_re += h * re
+        acc_im += h * im
+        fill = fill or filled
+    limit = 2 ** 15 - 1
+    y_re = max(-limit, min(limit, (acc_re + 32) >> 6))
+    y_im = max(-limit, min(limit, (acc_im + 32) >> 6))
+    return y_re, y_im, fill
+
+
+def check_interp(dump_dir):
+    lines = read_lines(dump_dir / "interp.txt")
+    coef = {}
+    inputs = [{} for _ in range(4)]
+    outputs = []
+    segments = {}
+    errors = None
+    for line in lines:
+        fields = line.split()
+        if not fields:
+            continue
+        if fields[0] == "h":
+            coef[int(fields[1])] = int(fields[2])
+        elif fields[0] == "x":
+            inputs[int(fields[2])][int(fields[1])] = (int(fields[3]), int(fields[4]),
+                                                      fields[5] == "1")
+        elif fields[0] == "segment":
+            segments[int(fields[1])] = (int(fields[2]), [wrap_signed(int(v), 48) for v in fields[3:7]])
+        elif fields[0] == "y":
+            outputs.append([int(v) for v in fields[1:]])
+        elif fields[0] == "errors":
+            errors = int(fields[1])
+    ok = len(coef) == 1024 * 24 and len(segments) == 4 and len(outputs) > 4 * 8000 and errors == 0
+    wrong = 0
+    phases = set()
+    filled = 0
+    up = down = 0
+    previous = {}
+    for stream, n, dint_seen, dfrac_seen, re, im, fill, delay in outputs:
+        # Delay of output n from the exact closed form of its step
+        start, delay_diff = segments[stream]
+        k = (n - start) // 64
+        step_delay, step_inc, _, _ = closed_form(delay_diff, [0, 0, 0, 0], k)
+        d = step_delay + (n - start - 64 * k) * step_inc
+        dint = max(-128, min(127, d >> 40))
+        dfrac = (d >> 30) & 1023
+        y_re, y_im, y_fill = interpolate(coef, inputs[stream], n, dint, dfrac)
+        phases.add(dfrac)
+        filled += y_fill
+        if stream in previous:
+            up += dint > previous[stream]
+            down += dint < previous[stream]
+        previous[stream] = dint
+        if (dint_seen, dfrac_seen, re, im, fill, delay) != (dint, dfrac, y_re, y_im, int(y_fill), 0):
+            if wrong < 5:
+                print(f"  stream {stream} output {n}: seen dint {dint_seen} dfrac {dfrac_seen} "
+                      f"({re}, {im}) fill {fill} delay {delay}, expected dint {dint} dfrac {dfrac} "
+                      f"({y_re}, {y_im}) fill {int(y_fill)}")
+            wrong += 1
+    # The case must cross integers both ways, use every phase and see the filled burst
+    if wrong or up == 0 or down == 0 or len(phases) < 1024 or filled < 4 * 26:
+        ok = False
+    return report("refmodel_interp_numpy", ok,
+                  f"{len(outputs)} outputs against the interpolator equation, {wrong} differ, "
+                  f"{up} upward and {down} downward integer steps, {len(phases)} phases, "
+                  f"{filled} fill-flagged")
+
+
 def check_chain(dump_dir):
     lines = read_lines(dump_dir / "chain.txt")
     prototype = np.zeros((8, 8192), dtype=np.int64)
     gains = np.zeros(448, dtype=complex)
+    coef = {}
     inputs = {}
     rotated = {}
     chunks = []
@@ -161,6 +236,8 @@ def check_chain(dump_dir):
             chunks[-1][2].append(int(fields[1]) + 1j * int(fields[2]))
         elif tag == "p":
             prototype[int(fields[1]), int(fields[2])] = int(fields[3])
+        elif tag == "h":
+            coef[int(fields[1])] = int(fields[2])
         elif tag == "g":
             gains[int(fields[1])] = int(fields[2]) + 1j * int(fields[3])
         elif tag == "chunk":
@@ -175,11 +252,14 @@ def check_chain(dump_dir):
     stride = 8192 // n
     frames = 20
 
-    # Resampler at a constant integer delay
-    dint = delay0 >> 39
+    # Resampler at a constant delay, 40 fraction bits
+    dint = (2 * delay0) >> 40
+    dfrac = ((2 * delay0) >> 30) & 1023
     counts = np.arange(start, start + frames * n)
-    x_re = np.array([inputs[c - dint][0] for c in counts], dtype=np.int64) * 256
-    x_im = np.array([inputs[c - dint][1] for c in counts], dtype=np.int64) * 256
+    present = {c: (v[0], v[1], False) for c, v in inputs.items()}
+    resampled = [interpolate(coef, present, int(c), dint, dfrac) for c in counts]
+    x_re = np.array([v[0] for v in resampled], dtype=np.int64)
+    x_im = np.array([v[1] for v in resampled], dtype=np.int64)
 
     # Rotator phase from the exact linear phase model
     b0 = (phase0 % (1 << 48)) << 65
@@ -193,7 +273,7 @@ def check_chain(dump_dir):
     quarter = round_away((2 ** 17 - 1) * np.sin(2 * np.pi * (np.arange(1024) + 0.5) / 4096))
     quarter = quarter.astype(np.int64)
 
-    ok = len(chunks) == 2 * frames and errors == 0
+    ok = len(chunks) == 2 * frames and errors == 0 and len(coef) == 1024 * 24
     details = []
     for stream, bits in ((1, 8), (0, 4)):
         # Dither from the stream's own LFSR seed
@@ -320,7 +400,8 @@ def main():
     for name, check in (("refmodel_fft_numpy", check_fft),
                         ("refmodel_model_closed_form", check_model),
                         ("refmodel_tables", check_tables),
-                        ("refmodel_chain_numpy", check_chain)):
+                        ("refmodel_chain_numpy", check_chain),
+                        ("refmodel_interp_numpy", check_interp)):
         print(f"refmodel: {name}")
         try:
             results.append(check(dump_dir))

@@ -59,6 +59,19 @@ module tb_refmodel;
     end
   endfunction
 
+  // Centre tap only, so that every phase gives x[n - dint] * 2^8
+  function automatic ebc_ref_node centre_tap_node(int unsigned streams, int unsigned max_log2n,
+                                                  int unsigned node_id);
+    ebc_ref_node node;
+    node = new(streams, max_log2n, node_id);
+    foreach (node.streams[s]) begin
+      foreach (node.streams[s].resampler_coef[i]) node.streams[s].resampler_coef[i] = 0;
+      for (int p = 0; p < ResamplerPhases; p++)
+      node.streams[s].resampler_coef[p*ResamplerTaps+12] = 1 << 14;
+    end
+    return node;
+  endfunction
+
   // Boxcar over the eight taps, unity gain
   function automatic void boxcar_prototype(ebc_ref_node node, int unsigned stream);
     for (int k = 0; k < 8; k++) begin
@@ -252,6 +265,14 @@ module tb_refmodel;
       end
       if (c < 448) $fdisplay(fd, "g %0d %0d %0d", c, g_re, g_im);
     end
+    for (int i = 0; i < ResamplerPhases * ResamplerTaps; i++) begin
+      int value;
+      value = $urandom_range(1400) - 700;
+      if (i % ResamplerTaps == 12) value += 12000;
+      node.streams[0].resampler_coef[i] = value;
+      node.streams[1].resampler_coef[i] = value;
+      $fdisplay(fd, "h %0d %0d", i, value);
+    end
     node.start_stream(1, cfg, start);
     cfg.out_fmt = FmtC4;
     node.start_stream(0, cfg, start);
@@ -300,6 +321,85 @@ module tb_refmodel;
               node.overflow_frames[1], node.error_count());
     $fclose(fd);
     $display("  wrote %0d chain packets", packets);
+  endtask
+
+  // Interpolator on moving delays, checked against its equation by the Python script
+  task automatic dump_interp();
+    ebc_ref_node node;
+    stream_cfg_t cfg;
+    longint unsigned start;
+    longint unsigned last;
+    cplx8_t samples[4];
+    diff_t delay_diff[4];
+    real delay0[4];
+    real rate;
+    int fd;
+    int outputs;
+    fd = $fopen({dump_dir, "/interp.txt"}, "w");
+    if (fd == 0) begin
+      $display("  cannot write %s/interp.txt", dump_dir);
+      return;
+    end
+    node  = new(4, 10, 0);
+    start = 64'h0000_0001_0000_0000 - 64'd4096;
+    last  = start + 8600 + ResamplerLatency;
+
+    // Random taps over every phase, with a strong centre so that the output stays in range
+    for (int i = 0; i < ResamplerPhases * ResamplerTaps; i++) begin
+      int value;
+      value = $urandom_range(4000) - 2000;
+      if (i % ResamplerTaps == 12) value += 9000;
+      for (int s = 0; s < 4; s++) node.streams[s].resampler_coef[i] = value;
+      $fdisplay(fd, "h %0d %0d", i, value);
+    end
+
+    // Half a sample each at the largest rate, so the four streams cover every phase and
+    // streams 0 and 1 cross an integer upward and downward
+    delay0[0] = -60.26;
+    delay0[1] = 3.26;
+    delay0[2] = 17.24;
+    delay0[3] = -9.24;
+    rate = 0.97 * (2.0 ** -14);
+    for (int s = 0; s < 4; s++) begin
+      cfg = make_cfg(10, 1'b0, 16'h0040, delay0[s], s % 2 == 0 ? rate : -rate);
+      for (int i = 0; i < 4; i++) delay_diff[i] = cfg.delay_diff[i];
+      $fdisplay(fd, "segment %0d %0d %0d %0d %0d %0d", s, start, delay_diff[0], delay_diff[1],
+                delay_diff[2], delay_diff[3]);
+      node.start_stream(s, cfg, start);
+      node.streams[s].trace_on = 1'b1;
+    end
+
+    // Random input with a short burst of filled counts
+    for (longint unsigned t = start - 512; t <= last; t++) begin
+      bit present;
+      present = !(t >= start + 1500 && t < start + 1503);
+      for (int s = 0; s < 4; s++) begin
+        int re, im;
+        samples[s] = cplx8_t'($urandom());
+        re = present ? int'(samples[s].re) : 0;
+        im = present ? int'(samples[s].im) : 0;
+        $fdisplay(fd, "x %0d %0d %0d %0d %0d", t, s, re, im, !present);
+      end
+      node.push(t, present, samples);
+    end
+    outputs = 0;
+    for (int s = 0; s < 4; s++) begin
+      foreach (node.streams[s].trace[i]) begin
+        ebc_ref_trace_t record;
+        int dint;
+        int re, im;
+        record = node.streams[s].trace[i];
+        dint = record.dint;
+        re = record.re;
+        im = record.im;
+        $fdisplay(fd, "y %0d %0d %0d %0d %0d %0d %0d %0d", s, record.count, dint, record.dfrac, re,
+                  im, record.fill, record.delay);
+        outputs++;
+      end
+    end
+    $fdisplay(fd, "errors %0d", node.error_count());
+    $fclose(fd);
+    $display("  wrote %0d interpolator outputs", outputs);
   endtask
 
   // Tables, checked against numpy by the Python script
@@ -363,7 +463,7 @@ module tb_refmodel;
     longint previous_used;
     string name;
     name = growing ? "refmodel_delay_crossing_up" : "refmodel_delay_crossing_down";
-    node = new(1, 13, 0);
+    node = centre_tap_node(1, 13, 0);
     start = 8192;
     delay0 = growing ? 3.99 : 4.01;
     rate = growing ? 2.0 ** -15 : -(2.0 ** -15);
@@ -424,7 +524,7 @@ module tb_refmodel;
     jump_at = start + 8192;
     clamp_at = start + 32768;
     last = clamp_at + 4095 + ResamplerLatency;
-    node = new(1, 13, 0);
+    node = centre_tap_node(1, 13, 0);
     unity_gains(node, 0);
     boxcar_prototype(node, 0);
     node.start_stream(0, make_cfg(10, 1'b0, 16'h0002, 0.0, 0.0), start);
@@ -492,7 +592,7 @@ module tb_refmodel;
     start = 8192;
     gap   = start + 5120 + 11;
     last  = start + 512 * 24 - 1 + ResamplerLatency;
-    node  = new(2, 13, 3);
+    node  = centre_tap_node(2, 13, 3);
     for (int s = 0; s < 2; s++) begin
       unity_gains(node, s);
       boxcar_prototype(node, s);
@@ -586,7 +686,7 @@ module tb_refmodel;
     int expected_channel[4];
     longint unsigned start, last;
     cplx8_t samples[4];
-    node  = new(4, 13, 0);
+    node  = centre_tap_node(4, 13, 0);
     start = 8192;
     last  = start + 9 * 8192 - 1 + ResamplerLatency;
     for (int s = 0; s < 4; s++) begin
@@ -657,7 +757,7 @@ module tb_refmodel;
     longint unsigned start, change, stop, last, gap;
     cplx8_t samples[4];
     int unsigned old_packets, new_packets;
-    node   = new(1, 13, 0);
+    node   = centre_tap_node(1, 13, 0);
     start  = 8192;
     change = start + 16384;
     stop   = change + 8192;
@@ -743,7 +843,7 @@ module tb_refmodel;
     ebc_ref_node node;
     longint unsigned start, last, expected_ts;
     int unsigned packets;
-    node  = new(2, 13, 16'h0ABC);
+    node  = centre_tap_node(2, 13, 16'h0ABC);
     start = 16384;
     last  = start + 10 * 1024 - 1 + ResamplerLatency;
     unity_gains(node, 1);
@@ -822,6 +922,7 @@ module tb_refmodel;
     dump_model();
     dump_tables();
     dump_chain();
+    dump_interp();
     $display("refmodel: rotator");
     test_rotator();
     $display("refmodel: delay crossings");

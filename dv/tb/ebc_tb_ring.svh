@@ -1,0 +1,549 @@
+// Ring links, beam settings and ring checks
+
+// Link interfaces, set by the harness
+class ebc_tb_ring_vifs;
+  static virtual ebc_tb_link_if links[8];
+endclass
+
+// Register offsets of the beam windows and the ring counters
+localparam bit [15:0] RegBeamBase = 16'h2000;
+localparam bit [15:0] BeamStride = 16'h0100;
+localparam bit [15:0] BeamBankStride = 16'h0080;
+localparam bit [15:0] BeamCtrl = 16'h0000;
+localparam bit [15:0] BeamEpoch = 16'h0004;
+localparam bit [15:0] BeamLaunch = 16'h0008;
+localparam bit [15:0] BeamDeadline = 16'h000C;
+localparam bit [15:0] BeamPhaseStep = 16'h0010;
+localparam bit [15:0] BeamPhase = 16'h0014;
+localparam bit [15:0] RegLinkCntBase = 16'h0400;
+localparam bit [15:0] LinkCntStride = 16'h0040;
+localparam bit [15:0] RegStreamRingCntBase = 16'h0154;
+
+// Link counter offsets, in the order of ebc_pkg::ring_drop_e
+localparam bit [15:0] LinkDropOffset[ebc_pkg::NumDropCauses] = '{
+    16'h00, 16'h04, 16'h08, 16'h0C, 16'h10, 16'h14
+};
+localparam bit [15:0] LinkSkipSent = 16'h18;
+localparam bit [15:0] LinkGenerated = 16'h1C;
+localparam bit [15:0] LinkTxFlits = 16'h20;
+localparam bit [15:0] LinkCycles = 16'h24;
+localparam bit [15:0] LinkBeamOutDrop = 16'h28;
+
+// One packet on one link, from the sender's first flit to the receiver
+class ebc_tb_flight;
+  bit [511:0] flits[$];
+  int unsigned length;
+  int unsigned delivered = 0;
+  int unsigned emerged = 0;
+  bit flipped = 1'b0;
+  bit closed = 1'b0;
+  bit checked = 1'b0;
+  bit arrived = 1'b0;
+  bit handled = 1'b0;
+  longint unsigned closed_cycle;
+  longint unsigned arrival_count;
+  ebc_ref_ring_packet model;
+endclass
+
+// Sender side and receiver side of one link
+class ebc_tb_link_agent;
+  string name;
+  virtual ebc_tb_link_if vif;
+  ebc_ref_ring ring;
+  ebc_tb_env envs[$];
+  int unsigned node;
+  int unsigned dir;
+  int unsigned receiver;
+
+  ebc_tb_flight flights[$];
+  ebc_tb_flight open;
+  longint unsigned cycle = 0;
+  int unsigned wait_limit = 6000;
+
+  // Results
+  int unsigned matched = 0;
+  int unsigned mismatched = 0;
+  int unsigned lost = 0;
+  int unsigned corrupted = 0;
+  int unsigned cut = 0;
+  int unsigned arrivals = 0;
+  longint unsigned flits_seen = 0;
+  longint unsigned window_flits = 0;
+  longint unsigned window_cycles = 0;
+  bit window_on = 1'b0;
+
+  function new(int unsigned node, int unsigned dir, virtual ebc_tb_link_if vif, ebc_ref_ring ring,
+               ebc_tb_env envs[$]);
+    this.node = node;
+    this.dir = dir;
+    this.vif = vif;
+    this.ring = ring;
+    this.envs = envs;
+    this.receiver = ring.downstream(node, dir);
+    this.name = $sformatf("link %0d%s", node, dir == 0 ? "E" : "W");
+    open = null;
+  endfunction
+
+  // Sender-side flits with their fate, one cycle late
+  local function void take_sent();
+    ebc_pkg::ring_hdr_t header;
+    if (vif.trace_valid !== 1'b1) return;
+    flits_seen++;
+    if (window_on) window_flits++;
+    if (vif.trace_sop === 1'b1) begin
+      if (open != null) begin
+        ebc_tb_log::error($sformatf("%s: packet of %0d flits cut short by the sender", name,
+                                    open.flits.size()));
+        close(open);
+      end
+      open = new();
+      header = vif.trace_data;
+      open.length = header.kind == 8'd1 ? 1 : ebc_pkg::RingPacketFlits;
+      flights.push_back(open);
+    end
+    if (open == null) begin
+      ebc_tb_log::error($sformatf("%s: flit outside a packet", name));
+      return;
+    end
+    open.flits.push_back(vif.trace_data);
+    case (vif.trace_fate)
+      2'd0: open.delivered++;
+      2'd3: begin
+        open.delivered++;
+        open.flipped = 1'b1;
+      end
+      default: ;
+    endcase
+    if (open.flits.size() == open.length) begin
+      close(open);
+      open = null;
+    end
+  endfunction
+
+  local function void close(ebc_tb_flight flight);
+    flight.closed = 1'b1;
+    flight.closed_cycle = cycle;
+    if (flight.delivered == 0) lost++;
+    else if (flight.delivered < flight.length) cut++;
+    else if (flight.flipped) corrupted++;
+    if (flight.delivered == flight.emerged && flight.delivered > 0) arrive(flight);
+  endfunction
+
+  local function void arrive(ebc_tb_flight flight);
+    flight.arrived = 1'b1;
+    flight.arrival_count = envs[receiver].tracker.time_base_estimate();
+    arrivals++;
+  endfunction
+
+  // Receiver-side flits, assigned to packets in order
+  local function void take_delivered();
+    if (vif.out_valid !== 1'b1) return;
+    foreach (flights[i]) begin
+      if (flights[i].emerged < flights[i].delivered) begin
+        flights[i].emerged++;
+        if (flights[i].closed && flights[i].emerged == flights[i].delivered) arrive(flights[i]);
+        return;
+      end
+    end
+    ebc_tb_log::error($sformatf("%s: a flit reached node %0d that no packet accounts for", name,
+                                receiver));
+  endfunction
+
+  // Compare what the sender sent with the model, per flow in order
+  local function void check_sent(ebc_tb_flight flight);
+    ebc_pkg::ring_hdr_t header;
+    ebc_ref_ring_packet want;
+    int unsigned flow;
+    string why;
+    header = flight.flits[0];
+    flow = int'(header.beam) * 4 + int'(header.stream);
+    if (header.beam >= ebc_pkg::NumBeams || header.stream >= 4 || header.kind > 1) begin
+      ebc_tb_log::error($sformatf("%s: header names beam %0d stream %0d kind %0d", name,
+                                  header.beam, header.stream, header.kind));
+      flight.checked = 1'b1;
+      return;
+    end
+    while (ring.nodes[node].sent[dir][flow].size() > 0) begin
+      want = ring.nodes[node].sent[dir][flow][0];
+      if (want.timestamp >= header.timestamp) break;
+      mismatched++;
+      ebc_tb_log::error($sformatf("%s: node %0d never sent %s", name, node, want.sprint()));
+      void'(ring.nodes[node].sent[dir][flow].pop_front());
+    end
+    if (ring.nodes[node].sent[dir][flow].size() == 0 ||
+        ring.nodes[node].sent[dir][flow][0].timestamp != header.timestamp) begin
+      if (cycle - flight.closed_cycle < wait_limit) return;
+      mismatched++;
+      ebc_tb_log::error($sformatf(
+          "%s: node %0d sent beam %0d stream %0d unit %0d (kind %0d, contributors %0d), which the model does not predict",
+          name, node, header.beam, header.stream, header.timestamp, header.kind,
+          header.contributors));
+      flight.checked = 1'b1;
+      return;
+    end
+    want = ring.nodes[node].sent[dir][flow].pop_front();
+    flight.model = want;
+    flight.checked = 1'b1;
+    if (!want.compare(flight.flits, why)) begin
+      mismatched++;
+      ebc_tb_log::error($sformatf("%s: beam %0d stream %0d unit %0d differs: %s", name, header.beam,
+                                  header.stream, header.timestamp, why));
+      ebc_tb_log::info($sformatf("%s:   expected %s", name, want.sprint()));
+    end else begin
+      matched++;
+    end
+    check_parts(header, want);
+  endfunction
+
+  // A partial sum combines contributions of one timestamp and one epoch
+  local function void check_parts(ebc_pkg::ring_hdr_t header, ebc_ref_ring_packet want);
+    if (int'(header.contributors) != want.parts.size())
+      ebc_tb_log::error($sformatf("%s: unit %0d of beam %0d stream %0d claims %0d contributors, %0d went into it",
+                                  name, header.timestamp, header.beam, header.stream,
+                                  header.contributors, want.parts.size()));
+    foreach (want.parts[i]) begin
+      if (want.parts[i].timestamp != header.timestamp ||
+          want.parts[i].beam_epoch != int'(header.beam_epoch) ||
+          want.parts[i].stream_epoch != int'(header.stream_epoch))
+        ebc_tb_log::error($sformatf(
+            "%s: unit %0d (epochs 0x%04h/0x%04h) of beam %0d stream %0d holds the contribution of node %0d for unit %0d (epochs 0x%04h/0x%04h)",
+            name, header.timestamp, header.beam_epoch, header.stream_epoch, header.beam,
+            header.stream, want.parts[i].node, want.parts[i].timestamp, want.parts[i].beam_epoch,
+            want.parts[i].stream_epoch));
+    end
+  endfunction
+
+  // Hand arrived packets to the receiver's model once the sender side is matched
+  local function void hand_over();
+    foreach (flights[i]) begin
+      ebc_tb_flight flight;
+      flight = flights[i];
+      if (flight.closed && !flight.checked) check_sent(flight);
+      if (!flight.arrived || !flight.checked || flight.handled) continue;
+      flight.handled = 1'b1;
+      if (flight.model == null) continue;
+      ring.nodes[receiver].receive(dir, flight.model,
+                                   flight.delivered == flight.length && !flight.flipped,
+                                   flight.arrival_count);
+    end
+    while (flights.size() > 0 && flights[0].closed && flights[0].checked &&
+           (flights[0].handled || flights[0].delivered == 0))
+      void'(flights.pop_front());
+  endfunction
+
+  function void step();
+    cycle++;
+    if (window_on) window_cycles++;
+    take_sent();
+    take_delivered();
+    hand_over();
+  endfunction
+
+  function void start_window();
+    window_on = 1'b1;
+    window_flits = 0;
+    window_cycles = 0;
+  endfunction
+
+  function real load();
+    return window_cycles == 0 ? 0.0 : real'(window_flits) / real'(window_cycles);
+  endfunction
+endclass
+
+// Ring model, link agents and beam settings of a four-node test
+class ebc_tb_ring;
+  ebc_tb_env envs[$];
+  ebc_ref_ring ring;
+  ebc_tb_link_agent agents[$];
+  int unsigned num_nodes;
+  int unsigned num_streams;
+  int unsigned max_log2n;
+  bit running = 1'b0;
+  longint unsigned last_arm = 0;
+  longint unsigned end_unit = '1;
+
+  // Active bank of every beam on every node, and what it holds
+  bit active_bank[4][ebc_pkg::NumBeams];
+
+  function new(ebc_tb_env envs[$], int unsigned num_streams, int unsigned max_log2n);
+    this.envs = envs;
+    this.num_nodes = envs.size();
+    this.num_streams = num_streams;
+    this.max_log2n = max_log2n;
+    ring = new(num_nodes, num_streams, max_log2n);
+    foreach (envs[n]) begin
+      envs[n].model.ring = ring.nodes[n];
+      for (int b = 0; b < ebc_pkg::NumBeams; b++) active_bank[n][b] = 1'b0;
+      for (int d = 0; d < 2; d++) begin
+        ebc_tb_link_agent agent;
+        agent = new(n, d, ebc_tb_ring_vifs::links[2*n+d], ring, envs);
+        agents.push_back(agent);
+      end
+    end
+  endfunction
+
+  function ebc_tb_link_agent agent(int unsigned node, int unsigned dir);
+    return agents[2*node+dir];
+  endfunction
+
+  function virtual ebc_tb_link_if link(int unsigned node, int unsigned dir);
+    return ebc_tb_ring_vifs::links[2*node+dir];
+  endfunction
+
+  // Keep the model in step with every node's time base and every link
+  task run();
+    longint unsigned cycle;
+    running = 1'b1;
+    cycle = 0;
+    forever begin
+      @(posedge envs[0].nif.clk_core);
+      cycle++;
+      if (cycle % 50000 == 0) progress(cycle);
+      foreach (envs[n]) begin
+        if (!envs[n].tracker.locked) continue;
+        if (!ring.nodes[n].locked) ring.nodes[n].lock(envs[n].tracker.lock_count);
+        ring.nodes[n].advance(envs[n].tracker.time_base_estimate());
+      end
+      foreach (agents[i]) agents[i].step();
+    end
+  endtask
+
+  function void start();
+    fork
+      run();
+    join_none
+  endfunction
+
+  // Write one beam's shadow bank
+  task write_beam(int unsigned node, int unsigned beam, ebc_pkg::beam_cfg_t cfg);
+    bit [15:0] bank;
+    ebc_tb_cp cp;
+    cp = envs[node].cp;
+    bank = RegBeamBase + BeamStride * 16'(beam) + BeamBankStride * 16'(!active_bank[node][beam]);
+    cp.write(bank + BeamCtrl, {28'h0, cfg.out_fmt == ebc_pkg::FmtC4, cfg.dir, cfg.role});
+    cp.write(bank + BeamEpoch, 32'(cfg.epoch));
+    cp.write(bank + BeamLaunch, 32'(cfg.launch_delay));
+    cp.write(bank + BeamDeadline, 32'(cfg.deadline));
+    for (int s = 0; s < 4; s++) begin
+      cp.write(bank + BeamPhaseStep + 16'(8 * s), cfg.phase_step[s]);
+      cp.write(bank + BeamPhase + 16'(8 * s), cfg.phase[s]);
+    end
+  endtask
+
+  // Arm written beam banks to land at a count, and mirror them into the model
+  task arm_beams(int unsigned node, ebc_pkg::beam_cfg_t cfg[ebc_pkg::NumBeams], bit [9:0] beams,
+                 longint unsigned at, output bit accepted);
+    int unsigned reason;
+    envs[node].cp.arm(4'h0, beams, at, reason);
+    accepted = reason == int'(EBC_ARM_REASON_OK);
+    if (!accepted) begin
+      ebc_tb_log::error($sformatf("node%0d: beam arm 0x%03h at %0d refused, reason %0d", node, beams,
+                                  at, reason));
+      return;
+    end
+    for (int b = 0; b < ebc_pkg::NumBeams; b++) begin
+      if (!beams[b]) continue;
+      ring.nodes[node].set_beam(b, at, cfg[b]);
+      active_bank[node][b] = !active_bank[node][b];
+    end
+    ebc_tb_log::info($sformatf("node%0d: beams 0x%03h land at %0d", node, beams, at));
+  endtask
+
+  // Arm the same beam settings on every node at one count after a given one
+  task land_beams(ebc_pkg::beam_cfg_t cfg[4][ebc_pkg::NumBeams], bit [9:0] beams,
+                  longint unsigned after, output longint unsigned at);
+    longint unsigned now;
+
+    // Write the shadow banks of all nodes side by side
+    fork
+      begin
+        foreach (envs[n]) begin
+          automatic int node = n;
+          fork
+            for (int b = 0; b < ebc_pkg::NumBeams; b++)
+              if (beams[b]) write_beam(node, b, cfg[node][b]);
+          join_none
+        end
+        wait fork;
+      end
+    join
+
+    // Choose one count that every node can still arm
+    at = next_multiple(after + 1, StartGrid);
+    foreach (envs[n]) begin
+      envs[n].cp.read_time(now);
+      if (at < now + StartLead + 2 * ArmMargin)
+        at = next_multiple(now + StartLead + 2 * ArmMargin, StartGrid);
+    end
+    foreach (envs[n]) begin
+      bit accepted;
+      ebc_pkg::beam_cfg_t node_cfg[ebc_pkg::NumBeams];
+      for (int b = 0; b < ebc_pkg::NumBeams; b++) node_cfg[b] = cfg[n][b];
+      arm_beams(n, node_cfg, beams, at, accepted);
+    end
+    last_arm = at;
+  endtask
+
+  // Inject double-bit errors into every skew-buffer write between two counts
+  task inject_skew(int unsigned node, longint unsigned on_count, longint unsigned off_count);
+    longint unsigned on_time, off_time;
+    ebc_tb_cp cp;
+    bit [31:0] inject;
+    cp = envs[node].cp;
+
+    // Enable, group, double, bit_a and bit_b from bit 0 up
+    inject = {6'h0, 10'd17, 10'd3, 1'b1, 4'(ebc_pkg::RamSkew), 1'b1};
+    envs[node].wait_count(on_count);
+    cp.read_time(on_time);
+    ring.nodes[node].add_injection(on_time);
+    cp.write(16'(EBC_ECC_INJECT), inject);
+    ebc_tb_log::info($sformatf("node%0d: skew-buffer errors injected from %0d", node, on_time));
+    envs[node].wait_count(off_count);
+    cp.write(16'(EBC_ECC_INJECT), 32'h0);
+    cp.read_time(off_time);
+    ring.nodes[node].end_injection(off_time);
+    ebc_tb_log::info($sformatf("node%0d: skew-buffer injection off by %0d", node, off_time));
+  endtask
+
+  // Time-base count of a node
+  function longint unsigned now(int unsigned node);
+    return envs[node].tracker.time_base_estimate();
+  endfunction
+
+  // Switch every beam off at one count, wait until every unit before it is decided and check
+  task finish();
+    ebc_pkg::beam_cfg_t off[4][ebc_pkg::NumBeams];
+    longint unsigned at;
+    longint unsigned limit;
+    longint unsigned quiet;
+    foreach (envs[n]) envs[n].wait_count(last_arm + 8 * ring.nodes[0].nmax + 64);
+    foreach (off[n, b]) begin
+      off[n][b] = '0;
+      off[n][b].deadline = 16'(ebc_pkg::DeadlineDefault);
+    end
+    land_beams(off, 10'h3FF, 0, at);
+    end_unit = at;
+
+    // Wait until the last unit's deadline has passed on every node
+    limit = 0;
+    foreach (ring.nodes[n]) begin
+      quiet = ring.nodes[n].ready(at) + ring.nodes[n].longest_wait() + 2048;
+      if (quiet > limit) limit = quiet;
+    end
+    ebc_tb_log::info($sformatf("ring: every beam is off from unit %0d, waiting for count %0d", at,
+                               limit));
+    foreach (envs[n]) envs[n].wait_count(limit);
+    repeat (2000) @(posedge envs[0].nif.clk_core);
+    check_leftovers();
+    check_counters();
+    report();
+    if (ring.error_count() > 0)
+      ebc_tb_log::error($sformatf("ring: reference model reported %0d errors (%0d timing calls)",
+                                  ring.error_count(), total_ambiguous()));
+  endtask
+
+  function int unsigned total_ambiguous();
+    int unsigned total;
+    total = 0;
+    foreach (ring.nodes[n]) total += ring.nodes[n].ambiguous;
+    return total;
+  endfunction
+
+  // Every predicted packet must have been seen
+  function void check_leftovers();
+    foreach (ring.nodes[n]) begin
+      for (int d = 0; d < 2; d++) begin
+        for (int f = 0; f < ebc_pkg::NumFlows; f++) begin
+          if (ring.nodes[n].sent[d][f].size() > 0)
+            ebc_tb_log::error($sformatf("node%0d: %0d predicted packets never sent on link %s, first %s",
+                                        n, ring.nodes[n].sent[d][f].size(), d == 0 ? "E" : "W",
+                                        ring.nodes[n].sent[d][f][0].sprint()));
+        end
+      end
+    end
+    foreach (agents[i]) begin
+      ebc_tb_link_agent agent;
+      agent = agents[i];
+      for (int j = 0; j < agent.flights.size(); j++) begin
+        if (agent.flights[j].closed && !agent.flights[j].checked)
+          ebc_tb_log::error($sformatf("%s: a packet sent was never compared", agent.name));
+      end
+    end
+  endfunction
+
+  // Ring counters of every node against the model
+  task check_counters();
+    longint unsigned value;
+    foreach (envs[n]) begin
+      ebc_tb_cp cp;
+      cp = envs[n].cp;
+      for (int link = 0; link < 2; link++) begin
+        int unsigned in_dir;
+        in_dir = 1 - link;
+        for (int c = 0; c < ebc_pkg::NumDropCauses; c++) begin
+          cp.read_counter(RegLinkCntBase + LinkCntStride * 16'(link) + LinkDropOffset[c], value);
+          envs[n].compare_counter($sformatf("link %0d drop cause %0d", link, c), value,
+                                  ring.nodes[n].drops[in_dir][c]);
+        end
+        cp.read_counter(RegLinkCntBase + LinkCntStride * 16'(link) + LinkSkipSent, value);
+        envs[n].compare_counter($sformatf("link %0d skips sent", link), value,
+                                ring.nodes[n].skips_sent[link]);
+        cp.read_counter(RegLinkCntBase + LinkCntStride * 16'(link) + LinkGenerated, value);
+        envs[n].compare_counter($sformatf("link %0d packets generated", link), value,
+                                ring.nodes[n].generated[link]);
+        cp.read_counter(RegLinkCntBase + LinkCntStride * 16'(link) + LinkBeamOutDrop, value);
+        envs[n].compare_counter($sformatf("link %0d beam output drops", link), value, 0);
+      end
+      for (int s = 0; s < num_streams; s++) begin
+        cp.read_counter(RegStreamRingCntBase + StreamCntStride * 16'(s), value);
+        envs[n].compare_counter($sformatf("stream %0d blanked rows", s), value,
+                                ring.nodes[n].blanks[s]);
+        cp.read_counter(RegStreamRingCntBase + StreamCntStride * 16'(s) + 16'h4, value);
+        envs[n].compare_counter($sformatf("stream %0d tag misses", s), value,
+                                ring.nodes[n].tag_misses[s]);
+        cp.read_counter(RegStreamRingCntBase + StreamCntStride * 16'(s) + 16'h8, value);
+        envs[n].compare_counter($sformatf("stream %0d beam saturations", s), value,
+                                ring.nodes[n].beam_sats[s]);
+      end
+    end
+  endtask
+
+  // Link load from the counters of one link, cleared at the start of the window
+  task clear_load(int unsigned node, int unsigned link);
+    envs[node].cp.write(RegLinkCntBase + LinkCntStride * 16'(link) + LinkTxFlits, 32'h0);
+  endtask
+
+  task read_load(int unsigned node, int unsigned link, output longint unsigned flits,
+                 output longint unsigned cycles);
+    envs[node].cp.read_counter(RegLinkCntBase + LinkCntStride * 16'(link) + LinkTxFlits, flits);
+    envs[node].cp.read_counter(RegLinkCntBase + LinkCntStride * 16'(link) + LinkCycles, cycles);
+  endtask
+
+  function void progress(longint unsigned cycle);
+    int unsigned packets;
+    int unsigned beams;
+    packets = 0;
+    beams = 0;
+    foreach (agents[i]) packets += agents[i].matched;
+    foreach (envs[n]) beams += envs[n].scoreboard.beam_matched;
+    ebc_tb_log::info($sformatf("ring: cycle %0d, node0 count %0d, %0d ring packets and %0d beam packets matched",
+                               cycle, now(0), packets, beams));
+  endfunction
+
+  function void report();
+    foreach (agents[i])
+      ebc_tb_log::info($sformatf(
+          "%s: %0d packets matched, %0d differ, %0d lost, %0d cut, %0d corrupted, %0d flits", agents[i].name,
+          agents[i].matched, agents[i].mismatched, agents[i].lost, agents[i].cut,
+          agents[i].corrupted, agents[i].flits_seen));
+    foreach (ring.nodes[n])
+      ebc_tb_log::info($sformatf(
+          "node%0d: drops E-in crc %0d late %0d early %0d mismatch %0d, W-in crc %0d late %0d early %0d mismatch %0d, skips %0d/%0d, generated %0d/%0d, blanks %0d",
+          n, ring.nodes[n].drops[1][0], ring.nodes[n].drops[1][1], ring.nodes[n].drops[1][2],
+          ring.nodes[n].drops[1][3], ring.nodes[n].drops[0][0], ring.nodes[n].drops[0][1],
+          ring.nodes[n].drops[0][2], ring.nodes[n].drops[0][3], ring.nodes[n].skips_sent[0],
+          ring.nodes[n].skips_sent[1], ring.nodes[n].generated[0], ring.nodes[n].generated[1],
+          ring.nodes[n].blanks[0] + ring.nodes[n].blanks[1] + ring.nodes[n].blanks[2] +
+          ring.nodes[n].blanks[3]));
+  endfunction
+endclass

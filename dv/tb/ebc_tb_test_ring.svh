@@ -1,0 +1,570 @@
+// Four-node ring tests
+
+class ebc_tb_test_ring;
+  string name;
+  longint unsigned seed;
+  ebc_tb_env envs[$];
+  int unsigned num_nodes;
+  int unsigned num_streams;
+  int unsigned max_log2n;
+  ebc_tb_ring ring;
+  ebc_tb_prng prng;
+
+  // Beam plan: roles by node ('H', 'M', 'T' or '-'), direction, format and launch delay
+  string roles[ebc_pkg::NumBeams];
+  int unsigned dirs[ebc_pkg::NumBeams];
+  int unsigned formats[ebc_pkg::NumBeams];
+  int unsigned launches[ebc_pkg::NumBeams];
+  int unsigned deadline_base = 1500;
+  int unsigned deadline_step = 1500;
+  ebc_pkg::beam_cfg_t plan[4][ebc_pkg::NumBeams];
+  bit [9:0] planned = '0;
+
+  longint unsigned starts[$];
+  longint unsigned beams_at;
+  int unsigned stream_epoch = 16'h0C00;
+  int unsigned log2n;
+
+  function new(string name, longint unsigned seed, ebc_tb_env envs[$], int unsigned num_streams,
+               int unsigned max_log2n);
+    this.name = name;
+    this.seed = seed;
+    this.envs = envs;
+    this.num_nodes = envs.size();
+    this.num_streams = num_streams;
+    this.max_log2n = max_log2n;
+    this.log2n = max_log2n;
+    prng = new(mix64(seed ^ 64'h7269_6E67));
+  endfunction
+
+  static task run_named(string name, longint unsigned seed, ebc_tb_env envs[$],
+                        int unsigned num_streams, int unsigned max_log2n);
+    ebc_tb_test_ring test;
+    test = new(name, seed, envs, num_streams, max_log2n);
+    test.body();
+  endtask
+
+  function longint unsigned nmax();
+    return longint'(1) << max_log2n;
+  endfunction
+
+  task body();
+    if (envs.size() != 4) begin
+      ebc_tb_log::error($sformatf("%s needs the four-node harness", name));
+      return;
+    end
+    case (name)
+      "ring_basic": test_basic();
+      "ring_skew_ded_crc": test_skew_ded_crc();
+      "ring_late": test_late();
+      "ring_stopped_member": test_stopped_member();
+      "ring_outage": test_outage();
+      "ring_nonmember": test_nonmember();
+      "ring_five_beams_256": test_five_beams_256();
+      "ring_membership": test_membership();
+      "throughput": test_throughput();
+      default: ebc_tb_log::error($sformatf("no ring test named %s", name));
+    endcase
+  endtask
+
+  // Put a beam on the ring: roles by node, direction 0 east or 1 west
+  function void add_beam(int unsigned beam, string node_roles, int unsigned dir,
+                         int unsigned format, int unsigned launch);
+    roles[beam] = node_roles;
+    dirs[beam] = dir;
+    formats[beam] = format;
+    launches[beam] = launch;
+    planned[beam] = 1'b1;
+  endfunction
+
+  // Settings of every node, deadlines staggered by the distance from the head
+  function void make_plan(int unsigned epoch);
+    for (int b = 0; b < ebc_pkg::NumBeams; b++) begin
+      int head;
+      head = -1;
+      for (int n = 0; n < num_nodes; n++) if (planned[b] && roles[b][n] == "H") head = n;
+      for (int n = 0; n < num_nodes; n++) begin
+        ebc_pkg::beam_cfg_t cfg;
+        int unsigned distance;
+        cfg = '0;
+        cfg.deadline = 16'(ebc_pkg::DeadlineDefault);
+        if (planned[b]) begin
+          case (roles[b][n])
+            "H": cfg.role = ebc_pkg::RoleHead;
+            "M": cfg.role = ebc_pkg::RoleMiddle;
+            "T": cfg.role = ebc_pkg::RoleTail;
+            default: cfg.role = ebc_pkg::RoleOff;
+          endcase
+          distance = head < 0 ? 1 : dirs[b] == 0 ? (n - head + 4) % 4 : (head - n + 4) % 4;
+          cfg.dir = ebc_pkg::ring_dir_e'(dirs[b]);
+          cfg.out_fmt = ebc_pkg::out_fmt_e'(formats[b]);
+          cfg.epoch = 16'(epoch + b);
+          cfg.launch_delay = 16'(launches[b]);
+          cfg.deadline = 16'(launches[b] + deadline_base + deadline_step * (distance - 1));
+          for (int s = 0; s < 4; s++) begin
+            cfg.phase_step[s] = 32'(prng.next64());
+            cfg.phase[s] = 32'(prng.next64());
+          end
+        end
+        plan[n][b] = cfg;
+      end
+    end
+
+    // Every node steers a beam with its own weights
+    for (int b = 0; b < ebc_pkg::NumBeams; b++)
+      ebc_tb_log::info($sformatf("beam %0d: roles %s, %s, %s, launch %0d", b, planned[b] ? roles[b] : "----",
+                                 dirs[b] == 0 ? "east" : "west", formats[b] == 1 ? "4+4" : "8+8",
+                                 launches[b]));
+  endfunction
+
+  function ebc_pkg::stream_cfg_t stream_cfg(int unsigned node, int unsigned stream);
+    ebc_pkg::stream_cfg_t cfg;
+    cfg = envs[node].stream_cfg(stream, stream == 3 ? ebc_pkg::FmtC4 : ebc_pkg::FmtC8,
+                                stream_epoch + stream);
+    if (log2n != max_log2n) begin
+      cfg.log2n = ebc_pkg::log2n_t'(log2n);
+      cfg.fft_scale = '0;
+      for (int unsigned k = 0; k < log2n - 4; k++) cfg.fft_scale[13-log2n+k] = 1'b1;
+    end
+    return cfg;
+  endfunction
+
+  // Reset every node, load the tables and wait for the lock
+  task bring_up();
+    foreach (envs[i]) begin
+      envs[i].first_tap = 4;
+      envs[i].last_tap = 4;
+      envs[i].branches = 256;
+      envs[i].gain_channels = 448;
+
+      // The constant delays of the streams use phase 256 only
+      envs[i].first_phase = 252;
+      envs[i].last_phase = 259;
+      if (max_log2n > 10) begin
+        envs[i].first_tap = 7;
+        envs[i].last_tap = 7;
+        envs[i].branches = 2048;
+        envs[i].gain_channels = 1024;
+      end
+    end
+    ring = new(envs, num_streams, max_log2n);
+    $assertoff;
+    #1;
+    foreach (envs[i]) envs[i].assert_resets();
+    repeat (4) @(posedge envs[0].nif.clk_core);
+    $asserton;
+    foreach (envs[i]) envs[i].sink.armed = 1'b1;
+    foreach (envs[i]) envs[i].power_on();
+
+    // The ring outputs carry traffic now, which the link agents check
+    foreach (envs[i]) envs[i].check_ring = 1'b0;
+    ring.start();
+
+    // Wait for the bring-ups alone, the ring process runs on
+    fork
+      begin
+        foreach (envs[i]) begin
+          automatic int index = i;
+          fork
+            envs[index].bring_up();
+          join_none
+        end
+        wait fork;
+      end
+    join
+  endtask
+
+  // Start every stream of every node with the same epochs, then land the beams
+  task start();
+    longint unsigned latest;
+    latest = 0;
+    foreach (envs[n]) begin
+      int unsigned streams[$];
+      longint unsigned at;
+      for (int s = 0; s < num_streams; s++) begin
+        envs[n].cp.write_stream(s, stream_cfg(n, s));
+        streams.push_back(s);
+      end
+      envs[n].cp.start_streams(streams, at);
+      starts.push_back(at);
+      if (at > latest) latest = at;
+    end
+    ring.land_beams(plan, planned, latest, beams_at);
+    ebc_tb_log::info($sformatf("streams start by %0d, beams land at %0d", latest, beams_at));
+  endtask
+
+  // Check the ring, then stop the streams and check each node's own books
+  task finish(int unsigned slack);
+    int unsigned min_chunks;
+    ring.finish();
+    min_chunks = chunks_until(ring.end_unit) > slack ? chunks_until(ring.end_unit) - slack : 0;
+    fork
+      begin
+        foreach (envs[i]) begin
+          automatic int index = i;
+          fork
+            envs[index].finish(min_chunks, 8);
+          join_none
+        end
+        wait fork;
+      end
+    join
+  endtask
+
+  // Chunks of a stream from the start to a count
+  function int unsigned chunks_until(longint unsigned count);
+    return count > starts[0] + 1024 ? int'((count - starts[0]) / 512) - 2 : 0;
+  endfunction
+
+  task wait_all(longint unsigned count);
+    foreach (envs[n]) envs[n].wait_count(count);
+  endtask
+
+  task wait_units(int unsigned units);
+    wait_all(ring.ring.nodes[0].ready(beams_at + 512 * units) + 6000);
+  endtask
+
+  task test_basic();
+    bring_up();
+
+    // Five beams each way, every node a head, middle, tail and outside some beam
+    add_beam(0, "HMMT", 0, 0, 150);
+    add_beam(1, "THMM", 0, 1, 200);
+    add_beam(2, "T-HM", 0, 0, 336);
+    add_beam(3, "-HT-", 0, 0, 472);
+    add_beam(4, "M-TH", 0, 1, 608);
+    add_beam(5, "TMMH", 1, 0, 150);
+    add_beam(6, "HTMM", 1, 0, 200);
+    add_beam(7, "MHT-", 1, 1, 336);
+    add_beam(8, "-TH-", 1, 0, 472);
+    add_beam(9, "MH-T", 1, 0, 608);
+    make_plan(16'h0D00);
+    start();
+    wait_units(24);
+    finish(0);
+  endtask
+
+  task test_skew_ded_crc();
+    longint unsigned frame;
+    longint unsigned gap1, gap2;
+    longint unsigned flip_on, flip_off;
+    virtual ebc_tb_link_if link;
+    bring_up();
+    add_beam(0, "HMMT", 0, 0, 150);
+    add_beam(1, "HMMT", 0, 0, 400);
+    add_beam(5, "TMMH", 1, 0, 150);
+    add_beam(6, "MHTM", 1, 1, 400);
+    make_plan(16'h0E00);
+    start();
+
+    // Fill flags from two gaps frame the injection window on node 1, so that its
+    // edges fall on rows that are never read. Frame F + 8 between them is clean.
+    frame = beams_at / nmax() + 2;
+    gap1 = frame * nmax() + nmax() / 2 - 12;
+    gap2 = (frame + 9) * nmax() + nmax() / 2 - 12;
+    envs[1].gateway.skip(gap1, gap1 + 128);
+    ebc_tb_log::info($sformatf("node1: gaps at %0d and %0d, clean frame %0d", gap1, gap2,
+                               (frame + 8) * nmax()));
+    fork
+      ring.inject_skew(1, (frame + 4) * nmax() + 2 * nmax() + 220 + 512,
+                       (frame + 12) * nmax() + 2 * nmax() + 220 + 512);
+      begin
+        envs[1].wait_count(gap1 + 256);
+        envs[1].gateway.skip(gap2, gap2 + 128);
+      end
+      begin
+        // CRC errors on the link into node 1 while the clean frame's units travel
+        flip_on = ring.ring.nodes[1].ready((frame + 7) * nmax());
+        flip_off = ring.ring.nodes[1].ready((frame + 10) * nmax());
+        link = ring.link(0, 0);
+        envs[0].wait_count(flip_on);
+        link.flip_percent = 40;
+        ebc_tb_log::info("link 0E flips a bit in 40% of packets");
+        envs[0].wait_count(flip_off);
+        link.flip_percent = 0;
+      end
+    join
+    wait_units(40);
+    finish(40);
+
+    // The case must have happened
+    if (ring.ring.nodes[1].drops[0][ebc_pkg::DropCrc] == 0)
+      ebc_tb_log::error("no CRC error reached node 1");
+    if (ring.ring.nodes[1].blanks[0] + ring.ring.nodes[1].blanks[1] == 0)
+      ebc_tb_log::error("no skew-buffer row was blanked on node 1");
+  endtask
+
+  task test_late();
+    virtual ebc_tb_link_if link;
+    bring_up();
+
+    // Beam 0: node 1 gives up on the head long before the head launches
+    add_beam(0, "HMMT", 0, 0, 3000);
+    add_beam(1, "HMMT", 0, 0, 150);
+    add_beam(5, "TMMH", 1, 0, 150);
+    make_plan(16'h0F00);
+    plan[1][0].deadline = 1000;
+    plan[2][0].deadline = 5000;
+    plan[3][0].deadline = 7000;
+    start();
+    wait_units(8);
+
+    // Then the link from node 1 to node 2 gets slower than node 2 waits for
+    link = ring.link(1, 0);
+    link.latency = 6000;
+    ebc_tb_log::info("link 1E latency steps to 6000 cycles");
+    wait_units(24);
+    finish(0);
+    if (ring.ring.nodes[1].drops[0][ebc_pkg::DropLate] == 0 ||
+        ring.ring.nodes[2].drops[0][ebc_pkg::DropLate] == 0)
+      ebc_tb_log::error("no late packet was dropped on node 1 or node 2");
+  endtask
+
+  task test_stopped_member();
+    longint unsigned stop;
+    longint unsigned restart;
+    bring_up();
+    add_beam(0, "HMMT", 0, 0, 150);
+    add_beam(1, "HMMT", 0, 1, 300);
+    add_beam(5, "TMMH", 1, 0, 150);
+    make_plan(16'h1000);
+    start();
+    wait_units(4);
+
+    // Stop stream 2 on middle node 1 and stream 1 on tail node 3, then restart both
+    envs[1].cp.stop_stream(2, stop);
+    envs[3].cp.stop_stream(1, stop);
+    ebc_tb_log::info($sformatf("streams stopped at %0d", stop));
+    wait_all(stop + 6 * nmax());
+    envs[1].cp.start_stream(2, stream_cfg(1, 2), restart);
+    envs[3].cp.start_stream(1, stream_cfg(3, 1), restart);
+    ebc_tb_log::info($sformatf("streams restart at %0d", restart));
+    wait_all(restart + 10 * nmax() + 4096);
+    finish(40);
+
+    // A stopped member forwards, and its restart neither floods nor skips
+    foreach (ring.ring.nodes[n]) begin
+      if (ring.ring.nodes[n].skips_sent[0] + ring.ring.nodes[n].skips_sent[1] != 0)
+        ebc_tb_log::error($sformatf("node%0d sent skip packets", n));
+      for (int d = 0; d < 2; d++)
+        if (ring.ring.nodes[n].drops[d][ebc_pkg::DropLate] + ring.ring.nodes[n].drops[d][ebc_pkg::DropEarly] != 0)
+          ebc_tb_log::error($sformatf("node%0d dropped late or early packets", n));
+    end
+  endtask
+
+  task test_outage();
+    virtual ebc_tb_link_if link;
+    longint unsigned flits_before;
+    longint unsigned skips_before;
+    longint unsigned burst;
+    longint unsigned bound;
+    int unsigned arrivals;
+    bring_up();
+    add_beam(0, "HMMT", 0, 0, 150);
+    add_beam(1, "HMMT", 0, 1, 400);
+    add_beam(5, "TMMH", 1, 0, 150);
+
+    // Node 1 has four units outstanding when the link returns, so its catch-up
+    // sends three skip packets per flow. More than five back to back would
+    // overflow the receive queue of node 2, which the model does not predict.
+    deadline_base = 2300;
+    deadline_step = 3000;
+    make_plan(16'h1100);
+    start();
+    wait_units(8);
+
+    // Cut the link from node 0 to node 1 for 100 us (43,750 core cycles)
+    link = ring.link(0, 0);
+    link.outage = 1'b1;
+    ebc_tb_log::info("link 0E outage for 43750 cycles");
+    repeat (43750) @(posedge envs[0].nif.clk_core);
+    link.outage = 1'b0;
+    arrivals = ring.agent(0, 0).arrivals;
+
+    // Measure what node 1 sends while it catches up
+    skips_before = ring.ring.nodes[1].skips_sent[0];
+    while (ring.agent(0, 0).arrivals == arrivals) @(posedge envs[0].nif.clk_core);
+    flits_before = ring.agent(1, 0).flits_seen;
+    repeat (2000) @(posedge envs[0].nif.clk_core);
+    burst = ring.agent(1, 0).flits_seen - flits_before;
+    bound = (ring.ring.nodes[1].skips_sent[0] - skips_before) + 8 * 2 * 33 + 2000 * 8 * 33 / 896;
+    ebc_tb_log::info($sformatf("node1: %0d flits in 2000 cycles after the outage, bound %0d, %0d skips",
+                               burst, bound, ring.ring.nodes[1].skips_sent[0] - skips_before));
+    if (burst > bound) ebc_tb_log::error("the catch-up burst exceeds its bound");
+    if (ring.ring.nodes[1].skips_sent[0] == skips_before)
+      ebc_tb_log::error("node 1 sent no skip packet after the outage");
+    wait_units(80);
+    finish(40);
+  endtask
+
+  task test_nonmember();
+    bring_up();
+
+    // Off nodes between members in both directions, and a beam that has no tail
+    add_beam(0, "H-MT", 0, 0, 150);
+    add_beam(1, "T--H", 1, 0, 200);
+    add_beam(2, "-HT-", 0, 1, 336);
+    add_beam(3, "--H-", 0, 0, 472);
+    make_plan(16'h1200);
+
+    // Node 1 drops the headless beam's packets at the hop limit
+    envs[1].cp.write(16'(EBC_RING_CFG), 32'd2);
+    ring.ring.nodes[1].hop_limit = 2;
+    start();
+    wait_units(24);
+    finish(0);
+    if (ring.ring.nodes[1].drops[0][ebc_pkg::DropHops] == 0)
+      ebc_tb_log::error("node 1 dropped no packet at the hop limit");
+  endtask
+
+  task test_five_beams_256();
+    longint unsigned flits[3], cycles[3];
+    bring_up();
+    log2n = 8;
+    for (int b = 0; b < 5; b++) add_beam(b, "HMMT", 0, b % 2, 150 + 100 * b);
+    make_plan(16'h1300);
+    start();
+    wait_units(4);
+
+    // Load of the three loaded links, from their counters
+    for (int n = 0; n < 3; n++) begin
+      ring.clear_load(n, 0);
+      ring.agent(n, 0).start_window();
+    end
+    wait_units(20);
+    for (int n = 0; n < 3; n++) begin
+      real counted, seen;
+      ring.read_load(n, 0, flits[n], cycles[n]);
+      counted = cycles[n] == 0 ? 0.0 : 100.0 * real'(flits[n]) / real'(cycles[n]);
+      seen = 100.0 * ring.agent(n, 0).load();
+      ebc_tb_log::info($sformatf("link %0dE: %0d flits in %0d cycles, load %0.2f %% (%0.2f %% on the wire)",
+                                 n, flits[n], cycles[n], counted, seen));
+      if (cycles[n] == 0 || counted >= 75.0) ebc_tb_log::error($sformatf("link %0dE load is not below 75 %%", n));
+      if (counted - seen > 1.0 || seen - counted > 1.0)
+        ebc_tb_log::error($sformatf("link %0dE counters disagree with the wire", n));
+    end
+    finish(0);
+  endtask
+
+  task test_membership();
+    ebc_pkg::beam_cfg_t change[4][ebc_pkg::NumBeams];
+    ebc_pkg::stream_cfg_t cfg;
+    longint unsigned at;
+    longint unsigned stop;
+    longint unsigned restart;
+    bring_up();
+    add_beam(0, "HMMT", 0, 0, 150);
+    add_beam(1, "HMMT", 0, 0, 300);
+    add_beam(5, "TMMH", 1, 0, 150);
+    make_plan(16'h1400);
+    start();
+    wait_all(ring.last_arm + 8 * nmax() + 64);
+
+    // Beam 0 drops node 2, and beam 5 takes node 1 out of its middle, with new epochs
+    change = plan;
+    change[2][0].role = ebc_pkg::RoleOff;
+    change[1][5].role = ebc_pkg::RoleOff;
+    for (int n = 0; n < 4; n++) begin
+      change[n][0].epoch = 16'h1480;
+      change[n][5].epoch = 16'h1485;
+    end
+    ring.land_beams(change, 10'h021, 0, at);
+    ebc_tb_log::info($sformatf("membership of beams 0 and 5 changes at %0d", at));
+    wait_all(ring.ring.nodes[0].ready(at) + 8 * 512);
+
+    // Stream 1 of node 2 alone takes a new epoch, as after an arm refused elsewhere
+    envs[2].cp.stop_stream(1, stop);
+    wait_all(stop + 2 * nmax());
+    cfg = stream_cfg(2, 1);
+    cfg.epoch = 16'h14F1;
+    envs[2].cp.start_stream(1, cfg, restart);
+    ebc_tb_log::info($sformatf("node2: stream 1 restarts at %0d with epoch 0x%04h", restart,
+                               cfg.epoch));
+    wait_all(ring.ring.nodes[0].ready(restart + 8 * nmax()) + 4096);
+    finish(40);
+    if (ring.ring.nodes[2].drops[0][ebc_pkg::DropMismatch] == 0)
+      ebc_tb_log::error("node 2 dropped no packet of the other stream epoch");
+  endtask
+
+  task test_throughput();
+    longint unsigned valid_from;
+    longint unsigned counted_to;
+    longint unsigned flits[8], cycles[8];
+    bit failed;
+    bring_up();
+    add_beam(0, "HMMT", 0, 0, 150);
+    add_beam(1, "THMM", 0, 0, 400);
+    add_beam(2, "MTHM", 0, 0, 736);
+    add_beam(3, "MMTH", 0, 0, 1072);
+    add_beam(4, "HMMT", 0, 0, 1408);
+    add_beam(5, "TMMH", 1, 0, 150);
+    add_beam(6, "HTMM", 1, 0, 400);
+    add_beam(7, "MHTM", 1, 0, 736);
+    add_beam(8, "MMHT", 1, 0, 1072);
+    add_beam(9, "TMMH", 1, 0, 1408);
+    make_plan(16'h1500);
+    start();
+
+    // Count 200,000 samples per stream from the first valid frame of every stream
+    valid_from = starts[0];
+    foreach (starts[i]) if (starts[i] > valid_from) valid_from = starts[i];
+    valid_from += ebc_pkg::RefillFrames * nmax();
+    counted_to = valid_from + next_multiple(200000, nmax());
+    foreach (envs[n]) begin
+      envs[n].scoreboard.quality_from = valid_from;
+      envs[n].scoreboard.quality_to = counted_to;
+    end
+    ebc_tb_log::info($sformatf("throughput: counting samples %0d to %0d", valid_from, counted_to));
+    wait_all(valid_from + ring.ring.nodes[0].ready(0));
+    foreach (envs[n]) begin
+      for (int l = 0; l < 2; l++) begin
+        ring.clear_load(n, l);
+        ring.agent(n, l).start_window();
+      end
+    end
+    while (ring.ring.nodes[0].ready(counted_to) > ring.now(0)) begin
+      wait_all(ring.now(0) + 16384);
+      ebc_tb_log::info($sformatf("throughput: count %0d of %0d", ring.now(0) - 2 * nmax() - 1024,
+                                 counted_to));
+    end
+    foreach (envs[n]) begin
+      for (int l = 0; l < 2; l++) ring.read_load(n, l, flits[2*n+l], cycles[2*n+l]);
+    end
+    finish(0);
+
+    // Figures
+    failed = 1'b0;
+    foreach (envs[n]) begin
+      for (int l = 0; l < 2; l++) begin
+        real load;
+        load = cycles[2*n+l] == 0 ? 100.0 : 100.0 * real'(flits[2*n+l]) / real'(cycles[2*n+l]);
+        ebc_tb_log::info($sformatf("throughput: node%0d link %s load %0.2f %% (counters), %0.2f %% (wire)",
+                                   n, l == 0 ? "E" : "W", load, 100.0 * ring.agent(n, l).load()));
+        if (load >= 75.0) failed = 1'b1;
+      end
+      ebc_tb_log::info($sformatf(
+          "throughput: node%0d %0d antenna and %0d beam packets flagged among the counted samples",
+          n, envs[n].scoreboard.antenna_flagged, envs[n].scoreboard.beam_flagged));
+      if (envs[n].scoreboard.beam_flagged != 0 || envs[n].scoreboard.antenna_flagged != 0)
+        failed = 1'b1;
+      for (int s = 0; s < num_streams; s++) begin
+        longint unsigned samples;
+        samples = longint'(envs[n].scoreboard.quality_chunks[s]) * 512;
+        ebc_tb_log::info($sformatf("throughput: node%0d stream %0d %0d valid samples compared", n, s,
+                                   samples));
+        if (samples < 200000) failed = 1'b1;
+      end
+      for (int f = 0; f < ebc_pkg::NumFlows; f++) begin
+        int unsigned members;
+        members = 0;
+        for (int m = 0; m < 4; m++) if (roles[f/4][m] != "-") members++;
+        if (envs[n].scoreboard.beam_fewest[f] != '1 && envs[n].scoreboard.beam_fewest[f] < members) begin
+          ebc_tb_log::info($sformatf("throughput: node%0d beam %0d stream %0d had a unit of %0d contributors",
+                                     n, f / 4, f % 4, envs[n].scoreboard.beam_fewest[f]));
+          failed = 1'b1;
+        end
+      end
+    end
+    if (failed) ebc_tb_log::error("throughput target missed");
+  endtask
+endclass
