@@ -89,7 +89,9 @@ A delay-line word holds 36 data bits and the five frame flag bits. A line of
 line is a shift register of flops (64 x 41 = 2,624 bits at most). A RAM line is
 read in the sample's slot, and the butterfly meets the read data two cycles
 later, when the difference is written back. The same address is read again
-one span later, so the write always lands first.
+one span later, so the write always lands first. In ``make synth`` every RAM
+line is built from ASAP7 ``fakeregfile_128x64`` one-read one-write macros (one
+tile per 128 words), while the shorter lines stay in flops.
 
 .. list-table::
    :header-rows: 1

@@ -3,6 +3,11 @@ rtl/pkg/ebc_pkg.sv
 rtl/pkg/ebc_secded_pkg.sv
 rtl/common/ebc_secded_enc.sv
 rtl/common/ebc_secded_dec.sv
+rtl/common/ebc_ram_macro_pkg.sv
+rtl/common/ebc_ram_macro_1p.sv
+rtl/common/ebc_ram_macro_1r1w.sv
+rtl/common/ebc_ram_tiles_1p.sv
+rtl/common/ebc_ram_tiles_1r1w.sv
 rtl/common/ebc_ram_array_1p.sv
 rtl/common/ebc_ram_array_1r1w.sv
 rtl/common/ebc_ram_1p.sv
