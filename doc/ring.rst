@@ -103,20 +103,23 @@ Receive
 A packet is a header flit and 32 payload flits, or a header flit alone for a
 skip packet (kind 1). The link format and the CRC are given in the interface
 specification. Every link input is received store-and-forward into a queue of
-four packets. A packet is only acted on once its last flit has arrived and its
-CRC has been checked. A packet that finds the queue full at its header flit is
-dropped whole. A header flit that arrives before the packet in progress is
-complete cuts that packet short, and the cut packet is dropped as a CRC
-failure.
+eight data packets and 16 headers. A skip packet takes a header entry only, so
+a run of skip packets can arrive at the link rate while the data slots are in
+use. A packet is only acted on once its last flit has arrived and its CRC has
+been checked. A packet that finds no free header entry at its header flit, or a
+data packet that finds no free data slot, is dropped whole. A header flit that
+arrives before the packet in progress is complete cuts that packet short, and
+the cut packet is dropped as a CRC failure.
 
 The receiver checks the CRC one cycle after the last flit, and a packet that
-fails the check, or is cut, never reaches the queue. A queue slot is reserved
-at the header flit and freed once the engine has decided the packet and read
-its last payload row. A valid flit without the start-of-packet bit outside a
-packet is ignored and not counted, and so is every flit that arrives while the
-RAMs are being cleared after a reset. Payload rows are stored without their 8
-reserved bits, so a forwarded packet carries zeros there and in the reserved
-bits of its header.
+fails the check, or is cut, never reaches the queue. A header entry and, for a
+data packet, a data slot are reserved at the header flit. The header entry is
+freed when the engine decides the packet, and the data slot once the engine has
+decided the packet and read its last payload row. A valid flit without the
+start-of-packet bit outside a packet is ignored and not counted, and so is
+every flit that arrives while the RAMs are being cleared after a reset. Payload
+rows are stored without their 8 reserved bits, so a forwarded packet carries
+zeros there and in the reserved bits of its header.
 
 A complete packet of flow (b, s) with timestamp p is checked in this order.
 The first check that fails decides.
@@ -345,20 +348,31 @@ decision order.
        T at or after ``ready(p)`` and p at or after ``next``
    * - 4
      - Compare T - ``next`` with that sum, and the epochs, log2n and chunk
-       with the local settings
+       with the local settings, and compare the ``next`` the candidate
+       carries with the flow table
    * - 5
-     - Decide, write ``next``, free or keep the receive slot, queue the job
+     - Decide or replay, write ``next``, free or keep the receive entry,
+       queue the job
 
-A received packet is picked before the scan, and only one received packet is
-in the pipeline at a time. Otherwise the scan visits one flow per cycle, beam
-by beam and stream by stream within a beam. A candidate is not picked while
-another one of the same flow is in the pipeline, so every decision sees
-``next`` as the previous decision on its flow wrote it. A candidate is also
-held back unless the job queue has room for it and every candidate ahead of
-it. A catch-up is decided one lost unit per pass. The packet stays at the
-head of the receive queue, each pass generates or skips one unit and advances
+Received packets are picked before the scan, one per cycle in arrival order.
+Otherwise the scan visits one flow per cycle, beam by beam and stream by
+stream within a beam. A scan candidate is not picked while another candidate
+of the same flow is in the pipeline, and a received packet is not picked while
+a scan candidate of its flow is. A received packet that follows another
+received packet of its flow in the pipeline carries ``next`` as the packet
+ahead will leave it if that one is accepted in sequence (its p + 512). Stage 5
+checks the value against the flow table, and a packet whose value was wrong is
+replayed: nothing is counted or sent, and it is picked again. Every decision
+therefore sees ``next`` as the previous decision on its flow wrote it. A
+candidate is also held back unless the job queue has room for it and every
+candidate ahead of it.
+
+A catch-up is decided one lost unit per pass. The packet stays at the head of
+the receive queue, each pass generates or skips one unit and advances
 ``next``, and the packet itself is decided in the pass that finds p equal to
-``next``.
+``next``. When a received packet leaves stage 5 without being popped (a
+catch-up pass or a replay), every received packet behind it in the pipeline is
+removed, and picking restarts from the head of the queue in the next cycle.
 
 After a reset, and after every relock or loss of lock, the engine stops the
 scan. At the first locked cycle with an empty pipeline it captures T, computes
@@ -370,7 +384,7 @@ Row path
 
 The header of a packet carries the saturated and RAM error flags of all its
 rows, while the transmit queue computes the CRC in the order it is written.
-The row path therefore writes the 32 sums into a staging buffer of two banks
+The row path therefore writes the 32 sums into a staging buffer of three banks
 of 32 rows (RAM group 9) and sends the header before reading them back. A job
 with rows starts once a bank is free, and starts every 33 cycles at most, the
 rate of a full link. A skip job is only a header and takes one cycle. For a
@@ -421,11 +435,30 @@ later cycle, so the counts are exact but can lag by a few cycles.
 Limits
 ~~~~~~
 
-Received packets are decided one at a time, at most one every 6 cycles. A run
-of more than five skip packets arriving back to back therefore overflows the
-receive queue, and the excess is dropped and counted. The same holds for a
-catch-up, which spends 6 cycles per lost unit while its packet holds the head
-of the queue.
+Received packets are decided at up to one per cycle, so a run of skip packets
+arriving back to back is taken at the link rate. Their jobs wait in the job
+queue behind any data job ahead of them, whose header leaves about 50 cycles
+after its decision. A long run of skip packets right behind a data packet
+therefore fills the job queue and then the 16 header entries, and the packets
+that find no entry are dropped and counted as receive queue full.
+
+A catch-up spends 6 cycles per lost unit while its packet holds the head of
+the queue. Data packets that arrive meanwhile wait in the eight data slots, and
+a ninth is dropped and counted. The same happens when the heads of a node
+launch many units at one count while upstream packets keep arriving, because
+the row path sends one data packet per 33 cycles. In the rx_overflow case of
+``make test-ring-unit``, eight slots absorb a launch of eight units (two head
+beams) against upstream packets 61 cycles apart. You can stagger the launch
+delays of head beams to stay clear of this.
+
+A staging bank is held for about 80 cycles, from its first row to its last
+read, so the three banks let the row path start a data job every 33 cycles,
+the rate of a full link. With two banks it would fall behind a link loaded
+with back-to-back data packets.
+
+The pipeline model (``ring_pipe``) keeps one received packet in the pipeline
+at a time and does not cover the guessed ``next`` and the replay of this
+section.
 
 Protocol models
 ---------------

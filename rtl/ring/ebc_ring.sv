@@ -90,6 +90,11 @@ module ebc_ring #(
     logic                          head_valid;
     ring_fields_t                  head;
     slot_t                         head_slot;
+    unit_t                         head_unit_next;
+    entry_t                        head_entry;
+    entry_t                        oldest_entry;
+    logic                          pick;
+    logic                          rewind;
     logic                          pop;
     logic                          release_head;
     slot_t                         release_slot;
@@ -115,6 +120,11 @@ module ebc_ring #(
         .head_valid_o       (head_valid),
         .head_o             (head),
         .head_slot_o        (head_slot),
+        .head_unit_next_o   (head_unit_next),
+        .head_entry_o       (head_entry),
+        .oldest_entry_o     (oldest_entry),
+        .pick_i             (pick),
+        .rewind_i           (rewind),
         .pop_i              (pop),
         .release_i          (release_head),
         .release_slot_i     (release_slot),
@@ -137,28 +147,33 @@ module ebc_ring #(
         .Dir       (EngineDir),
         .JobDepth  (JobDepth)
     ) u_engine (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .time_i        (time_i),
-        .relock_i      (relock_i),
-        .stream_sw_i   (stream_sw_i),
-        .beam_sw_i     (beam_sw_i),
-        .cfg_i         (cfg_i),
-        .head_valid_i  (head_valid),
-        .head_i        (head),
-        .head_slot_i   (head_slot),
-        .pop_o         (pop),
-        .release_o     (release_head),
-        .release_slot_o(release_slot),
-        .stat_req_o    (stat_req[engine]),
-        .stat_valid_o  (stat_valid[engine]),
-        .stat_rsp_i    (stat_rsp[engine]),
-        .job_space_i   (job_space),
-        .job_valid_o   (job_valid),
-        .job_o         (job),
-        .drop_o        (engine_drop[Input]),
-        .generated_o   (engine_generated[engine]),
-        .skip_o        (engine_skip[engine])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .time_i          (time_i),
+        .relock_i        (relock_i),
+        .stream_sw_i     (stream_sw_i),
+        .beam_sw_i       (beam_sw_i),
+        .cfg_i           (cfg_i),
+        .head_valid_i    (head_valid),
+        .head_i          (head),
+        .head_slot_i     (head_slot),
+        .head_unit_next_i(head_unit_next),
+        .head_entry_i    (head_entry),
+        .oldest_entry_i  (oldest_entry),
+        .pick_o          (pick),
+        .rewind_o        (rewind),
+        .pop_o           (pop),
+        .release_o       (release_head),
+        .release_slot_o  (release_slot),
+        .stat_req_o      (stat_req[engine]),
+        .stat_valid_o    (stat_valid[engine]),
+        .stat_rsp_i      (stat_rsp[engine]),
+        .job_space_i     (job_space),
+        .job_valid_o     (job_valid),
+        .job_o           (job),
+        .drop_o          (engine_drop[Input]),
+        .generated_o     (engine_generated[engine]),
+        .skip_o          (engine_skip[engine])
     );
 
     ebc_ring_rows #(

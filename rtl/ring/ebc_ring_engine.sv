@@ -16,6 +16,11 @@ module ebc_ring_engine #(
     input  logic                                                    head_valid_i,
     input  ebc_ring_pkg::ring_fields_t                              head_i,
     input  ebc_ring_pkg::slot_t                                     head_slot_i,
+    input  ebc_ring_pkg::unit_t                                     head_unit_next_i,
+    input  ebc_ring_pkg::entry_t                                    head_entry_i,
+    input  ebc_ring_pkg::entry_t                                    oldest_entry_i,
+    output logic                                                    pick_o,
+    output logic                                                    rewind_o,
     output logic                                                    pop_o,
     output logic                                                    release_o,
     output ebc_ring_pkg::slot_t                                     release_slot_o,
@@ -60,9 +65,11 @@ module ebc_ring_engine #(
     beam_id_t             beam;
     stream_index_t        stream;
     logic [SlotWidth-1:0] slot;
+    entry_t               entry;
     ring_fields_t         fields;
     unit_t                next;
     unit_t                unit;
+    unit_t                unit_next;
   } cand_t;
 
   // Settings of the unit, picked by bank
@@ -130,9 +137,13 @@ module ebc_ring_engine #(
   logic                             s5_same_q;
   logic                             s5_due_q;
   logic                             s5_match_q;
+  logic                             s5_table_same_q;
+  logic                             s5_after_same_q;
+  logic                             s5_behind_q;
+  logic                             commit_q;
+  logic                             s5_stale;
 
   // Insertion
-  logic                             rx_inflight_q;
   logic                             caught_q;
   beam_id_t                         scan_beam_q;
   stream_index_t                    scan_stream_q;
@@ -140,7 +151,10 @@ module ebc_ring_engine #(
   beam_id_t                         head_beam;
   stream_index_t                    head_stream;
   logic                             head_busy;
+  logic                             head_follows;
+  unit_t                            head_next;
   logic                             scan_busy;
+  logic                             squash;
   logic                             space_ok;
   logic          [  SpaceWidth-1:0] inflight;
   logic                             pick_rx;
@@ -171,7 +185,7 @@ module ebc_ring_engine #(
   stream_cfg_t                      stream_n;
   logic                             unused_fields;
   logic                             commit;
-  logic                             rx_done;
+  logic                             replay;
   logic                             catch_generate;
   ring_fields_t                     local_fields;
 
@@ -227,8 +241,10 @@ module ebc_ring_engine #(
     end
   end
 
-  // Find the flows in flight. A flow in the pipeline is not picked again,
-  // because its next is only written by the decision five cycles later.
+  // Find the flows in flight. A flow in the pipeline is only picked again for
+  // a received packet behind a received packet, with next taken as the one
+  // that the packet ahead will leave if it is accepted in sequence. Stage 5
+  // replays the packet when that guess was wrong.
   assign head_bad = 32'(head_i.beam) >= NumBeams || 32'(head_i.stream) >= NumStreams ||
       head_i.kind > 8'(RingSkip) || head_i.timestamp[UnitShift-1:0] != '0;
   assign head_beam = head_bad ? '0 : beam_id_t'(head_i.beam);
@@ -237,24 +253,33 @@ module ebc_ring_engine #(
   assign held = {s5_q, s4_q, s3_q, s2_q, s1_q};
 
   always_comb begin
+    logic found;
+
     head_busy = 1'b0;
+    head_follows = 1'b0;
+    head_next = '0;
     scan_busy = 1'b0;
-    inflight  = '0;
+    inflight = '0;
+    found = 1'b0;
     for (int stage = 1; stage <= Stages; stage++) begin
       if (valid_q[stage]) begin
         inflight = inflight + 1'b1;
-        head_busy = head_busy ||
-            (held[stage].beam == head_beam && held[stage].stream == head_stream);
         scan_busy = scan_busy ||
             (held[stage].beam == scan_beam_q && held[stage].stream == scan_stream_q);
+        if (!found && held[stage].beam == head_beam && held[stage].stream == head_stream) begin
+          found = 1'b1;
+          head_follows = held[stage].rx;
+          head_busy = !held[stage].rx;
+          head_next = held[stage].unit_next;
+        end
       end
     end
   end
 
   // Pick a received packet first, then the scan
   assign space_ok = job_space_i > inflight;
-  assign pick_rx = head_valid_i && !rx_inflight_q && !head_busy && space_ok && !arm_q &&
-      init_q == '0;
+  assign pick_rx = head_valid_i && !head_busy && space_ok && !arm_q && init_q == '0 && !squash;
+  assign pick_o = pick_rx;
   assign scan_step = tracking_q && space_ok && !pick_rx && !arm_q && init_q == '0;
   assign pick_scan = scan_step && !scan_busy;
 
@@ -266,9 +291,11 @@ module ebc_ring_engine #(
       pick.beam = head_beam;
       pick.stream = head_stream;
       pick.slot = head_slot_i;
+      pick.entry = head_entry_i;
       pick.fields = head_i;
-      pick.next = next_q[head_beam][head_stream];
+      pick.next = head_follows ? head_next : next_q[head_beam][head_stream];
       pick.unit = head_i.timestamp[CountWidth-1:UnitShift];
+      pick.unit_next = head_unit_next_i;
     end else begin
       pick.beam   = scan_beam_q;
       pick.stream = scan_stream_q;
@@ -281,7 +308,6 @@ module ebc_ring_engine #(
     if (!rst_ni) begin
       scan_beam_q   <= '0;
       scan_stream_q <= '0;
-      rx_inflight_q <= 1'b0;
     end else begin
       if (scan_step) begin
         if (32'(scan_stream_q) == NumStreams - 1) begin
@@ -291,20 +317,23 @@ module ebc_ring_engine #(
           scan_stream_q <= scan_stream_q + 1'b1;
         end
       end
-      if (pick_rx) begin
-        rx_inflight_q <= 1'b1;
-      end else if (rx_done) begin
-        rx_inflight_q <= 1'b0;
-      end
     end
   end
 
-  // Move the candidates along
+  // Move the candidates along, dropping the received ones behind a packet
+  // that was not popped
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
       valid_q <= {valid_q[Stages-1:1], pick_rx || pick_scan};
+      if (squash) begin
+        for (int stage = 1; stage < Stages; stage++) begin
+          if (held[stage].rx) begin
+            valid_q[stage+1] <= 1'b0;
+          end
+        end
+      end
     end
   end
 
@@ -478,6 +507,24 @@ module ebc_ring_engine #(
         8'(s4_cfg_q.log2n_p) == s4_q.fields.log2n && s4_cfg_q.chunk_p == s4_q.fields.chunk;
   end
 
+  // Check the guessed next of a received packet against the flow table, and
+  // against the decision in stage 5, which is only written at this edge
+  always_ff @(posedge clk_i) begin
+    s5_table_same_q <= s4_q.next == next_q[s4_q.beam][s4_q.stream];
+    s5_after_same_q <= s4_q.next == s5_inc_q;
+    s5_behind_q <= valid_q[Stages] && s5_q.beam == s4_q.beam && s5_q.stream == s4_q.stream;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_q <= 1'b0;
+    end else begin
+      commit_q <= commit;
+    end
+  end
+
+  assign s5_stale = s5_behind_q && commit_q ? !s5_after_same_q : !s5_table_same_q;
+
   // Settings fields that no check reads
   assign unused_fields = ^{time_i.slot, beam_p, stream_p, stream_n, s5_cfg_q};
 
@@ -498,7 +545,7 @@ module ebc_ring_engine #(
     ring_job_t job;
 
     commit = 1'b0;
-    rx_done = 1'b0;
+    replay = 1'b0;
     catch_generate = 1'b0;
     pop_o = 1'b0;
     release_o = 1'b0;
@@ -519,7 +566,6 @@ module ebc_ring_engine #(
     job.fields = local_fields;
 
     if (valid_q[Stages] && s5_q.rx) begin
-      rx_done = 1'b1;
       if (s5_q.fields.hops >= cfg_i.hop_limit) begin
         drop_o[DropHops] = 1'b1;
       end else if (s5_q.bad) begin
@@ -533,6 +579,8 @@ module ebc_ring_engine #(
         job.fields.hops = s5_q.fields.hops + 1'b1;
       end else if (s5_cfg_q.role_p == RoleHead || s5_cfg_q.dir_p != Dir) begin
         drop_o[DropMismatch] = 1'b1;
+      end else if (s5_stale) begin
+        replay = 1'b1;
       end else if (!tracking_q) begin
         drop_o[DropEarly] = 1'b1;
       end else if (s5_late_q) begin
@@ -579,8 +627,8 @@ module ebc_ring_engine #(
           job.fields.hops = s5_q.fields.hops + 1'b1;
         end
       end
-      pop_o = !commit || s5_same_q;
-      release_o = pop_o && !job.up_rows;
+      pop_o = !replay && (!commit || s5_same_q);
+      release_o = pop_o && !job.up_rows && s5_q.fields.kind != 8'(RingSkip);
     end else if (valid_q[Stages] && tracking_q && s5_due_q) begin
       commit = 1'b1;
       if (s5_cfg_q.member_n) begin
@@ -595,6 +643,9 @@ module ebc_ring_engine #(
 
     job_o = job;
   end
+
+  assign squash   = valid_q[Stages] && s5_q.rx && !pop_o;
+  assign rewind_o = squash;
 
   // Generate only the first unit of a gap
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -611,9 +662,9 @@ module ebc_ring_engine #(
   `EBC_ASSERT_INIT(units_split_a, HighUnitBits <= Half && ReadyUnits >= 2)
   `EBC_ASSERT_NEVER(job_overflow_a, job_valid_o && job_space_i == '0, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(scan_and_rx_a, pick_rx && pick_scan, clk_i, rst_ni)
-  `EBC_ASSERT_NEVER(two_rx_in_flight_a, pick_rx && rx_inflight_q, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(pop_not_oldest_a, pop_o && s5_q.entry != oldest_entry_i, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(commit_while_init_a, commit && init_q != '0, clk_i, rst_ni)
-  `EBC_ASSERT_NEVER(stat_cmp_skew_a, valid_q[3] != beam_p_valid, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(stat_cmp_skew_a, valid_q[3] && !beam_p_valid, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(cmp_skew_a, {beam_n_valid, stream_p_valid, stream_n_valid} != {3{beam_p_valid}},
                     clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(job_valid_known_a, job_valid_o, clk_i, rst_ni)

@@ -4,7 +4,16 @@ package ebc_ring_pkg;
 
   import ebc_pkg::*;
 
-  typedef logic [$clog2(RxQueuePackets)-1:0] slot_t;
+  // Receive header entries. A skip packet takes only an entry, so that a run
+  // of them can arrive at the link rate while the data slots are full.
+  localparam int unsigned RxHeaderEntries = 16;
+
+  // Receive data slots. Eight absorb a launch of eight head units that meets
+  // a steady stream of upstream packets at the five-beam load.
+  localparam int unsigned RxDataSlots = 8;
+
+  typedef logic [$clog2(RxDataSlots)-1:0] slot_t;
+  typedef logic [$clog2(RxHeaderEntries)-1:0] entry_t;
   typedef logic [$clog2(RingPayloadFlits)-1:0] row_t;
   typedef logic [$clog2(MaxStreams)-1:0] stream_id_t;
   typedef logic [CountWidth-$clog2(ChunkSamples)-1:0] unit_t;
@@ -38,6 +47,44 @@ package ebc_ring_pkg;
     logic [31:0]  step;
     ring_fields_t fields;
   } ring_job_t;
+
+  // CRC-32 of one flit as 32 parity masks over {state, flit}. The bitwise
+  // loop of crc32_update leaves a chain of about 180 XOR gates after
+  // synthesis, and the masks give a balanced tree of about 10.
+  typedef logic [FlitWidth+31:0] crc_mask_t;
+  typedef crc_mask_t [31:0] crc_masks_t;
+
+  function automatic crc_masks_t crc_masks(int unsigned bits);
+    crc_masks_t state;
+    crc_mask_t  feedback;
+    for (int out = 0; out < 32; out++) begin
+      state[out] = '0;
+      state[out][FlitWidth+out] = 1'b1;
+    end
+    for (int k = 0; k < int'(bits); k++) begin
+      feedback = state[0];
+      feedback[k] = !feedback[k];
+      for (int out = 0; out < 31; out++) begin
+        state[out] = state[out+1];
+      end
+      state[31] = '0;
+      for (int out = 0; out < 32; out++) begin
+        if (Crc32Poly[out]) begin
+          state[out] = state[out] ^ feedback;
+        end
+      end
+    end
+    return state;
+  endfunction
+
+  function automatic logic [31:0] crc_apply(crc_masks_t masks, logic [31:0] state,
+                                            logic [FlitWidth-1:0] data);
+    logic [31:0] crc;
+    for (int out = 0; out < 32; out++) begin
+      crc[out] = ^(masks[out] &{state, data});
+    end
+    return crc;
+  endfunction
 
   // Build a header flit with a zero CRC and zero reserved bits
   function automatic logic [FlitWidth-1:0] header_flit(ring_fields_t fields);

@@ -39,19 +39,23 @@ module ebc_ring_rows #(
 
   localparam int unsigned PtrWidth = $clog2(JobDepth);
   localparam int unsigned SpaceWidth = $clog2(JobDepth + 1);
-  localparam int unsigned Banks = 2;
+  // Keep three banks, because a bank is held for about 80 cycles from its
+  // first row to its last read, and two would fall behind a full link
+  localparam int unsigned Banks = 3;
+  localparam int unsigned BankWidth = $clog2(Banks);
   localparam int unsigned StageDepth = Banks * RingPayloadFlits;
   localparam int unsigned ReadDelay = 2;
   localparam int unsigned FlagEcc = 4;
 
   typedef logic [PtrWidth:0] ptr_t;
+  typedef logic [BankWidth-1:0] bank_t;
 
   // One row on its way to the beam lanes
   typedef struct packed {
     logic                     valid;
     logic                     first;
     logic                     last;
-    logic                     bank;
+    bank_t                    bank;
     row_t                     row;
     logic                     local_rows;
     logic                     up_rows;
@@ -67,13 +71,13 @@ module ebc_ring_rows #(
   typedef struct packed {
     logic                     valid;
     logic                     last;
-    logic                     bank;
+    bank_t                    bank;
     row_t                     row;
     logic [StreamIdWidth-1:0] stream;
   } sum_meta_t;
 
   ring_job_t                        jobs_q         [ JobDepth];
-  logic                             job_bank_q     [ JobDepth];
+  bank_t                            job_bank_q     [ JobDepth];
   ptr_t                             wr_q;
   ptr_t                             issue_q;
   ptr_t                             out_q;
@@ -83,9 +87,9 @@ module ebc_ring_rows #(
   // Row issue
   logic                             issuing_q;
   ring_job_t                        cur_q;
-  logic                             cur_bank_q;
+  bank_t                            cur_bank_q;
   row_t                             row_q;
-  logic                             bank_sel_q;
+  bank_t                            bank_sel_q;
   logic         [        Banks-1:0] bank_busy_q;
   logic         [        Banks-1:0] bank_done_q;
   logic         [        Banks-1:0] bank_ecc_q;
@@ -107,7 +111,7 @@ module ebc_ring_rows #(
 
   // Output
   logic                             out_busy_q;
-  logic                             out_bank_q;
+  bank_t                            out_bank_q;
   logic                             out_tail_q;
   out_fmt_e                         out_fmt_q;
   row_t                             out_row_q;
@@ -153,8 +157,8 @@ module ebc_ring_rows #(
       issue_q <= '0;
       issuing_q <= 1'b0;
       row_q <= '0;
-      bank_sel_q <= 1'b0;
-      cur_bank_q <= 1'b0;
+      bank_sel_q <= '0;
+      cur_bank_q <= '0;
     end else begin
       if (job_valid_i) begin
         wr_q <= wr_q + 1'b1;
@@ -165,7 +169,7 @@ module ebc_ring_rows #(
       if (start_rows) begin
         issuing_q <= 1'b1;
         row_q <= '0;
-        bank_sel_q <= !bank_sel_q;
+        bank_sel_q <= 32'(bank_sel_q) == Banks - 1 ? '0 : bank_sel_q + 1'b1;
         cur_bank_q <= bank_sel_q;
       end else if (issuing_q) begin
         row_q <= row_q + 1'b1;
@@ -290,7 +294,7 @@ module ebc_ring_rows #(
     end
   end
 
-  // Track the two staging banks
+  // Track the staging banks
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bank_busy_q <= '0;
@@ -361,7 +365,7 @@ module ebc_ring_rows #(
     if (!rst_ni) begin
       out_q <= '0;
       out_busy_q <= 1'b0;
-      out_bank_q <= 1'b0;
+      out_bank_q <= '0;
       out_row_q <= '0;
       out_tail_q <= 1'b0;
       out_fmt_q <= FmtC8;

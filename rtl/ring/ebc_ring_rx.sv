@@ -9,6 +9,11 @@ module ebc_ring_rx (
     output logic                       head_valid_o,
     output ebc_ring_pkg::ring_fields_t head_o,
     output ebc_ring_pkg::slot_t        head_slot_o,
+    output ebc_ring_pkg::unit_t        head_unit_next_o,
+    output ebc_ring_pkg::entry_t       head_entry_o,
+    output ebc_ring_pkg::entry_t       oldest_entry_o,
+    input  logic                       pick_i,
+    input  logic                       rewind_i,
     input  logic                       pop_i,
     input  logic                       release_i,
     input  ebc_ring_pkg::slot_t        release_slot_i,
@@ -30,48 +35,82 @@ module ebc_ring_rx (
   import ebc_pkg::*;
   import ebc_ring_pkg::*;
 
-  localparam int unsigned SlotWidth = $bits(slot_t);
   localparam int unsigned RowWidth = $bits(row_t);
   localparam int unsigned RowBits = $bits(beam_row_t);
   localparam int unsigned FieldBits = $bits(ring_fields_t);
+  localparam int unsigned UnitShift = $clog2(ChunkSamples);
+  localparam int unsigned UnitWidth = $bits(unit_t);
+  localparam int unsigned LowUnitBits = 28;
+  localparam int unsigned HighUnitBits = UnitWidth - LowUnitBits;
 
-  localparam int unsigned Slots = RxQueuePackets;
+  localparam int unsigned Slots = RxDataSlots;
   localparam int unsigned Depth = Slots * RingPayloadFlits;
   localparam int unsigned AddrWidth = $clog2(Depth);
   localparam int unsigned HeaderBits = FlitWidth - 32;
-  localparam int unsigned OrderWidth = SlotWidth + 1;
+  localparam int unsigned Entries = RxHeaderEntries;
+  localparam int unsigned EntryWidth = $bits(entry_t);
+  localparam int unsigned FillWidth = $clog2(Entries + 1);
+  localparam crc_masks_t HeaderMasks = crc_masks(HeaderBits);
+  localparam crc_masks_t RowMasks = crc_masks(FlitWidth);
 
-  typedef logic [OrderWidth-1:0] order_t;
+  typedef logic [EntryWidth:0] pointer_t;
+  typedef logic [FillWidth-1:0] fill_t;
+
+  // One checked packet waiting for its decision
+  typedef struct packed {
+    ring_fields_t fields;
+    slot_t        slot;
+    unit_t        unit_next;
+  } entry_data_t;
 
   ring_flit_t                   flit_q;
   logic                         ram_ready;
+
+  // Packet in progress
   logic                         busy_q;
   slot_t                        slot_q;
   logic         [ RowWidth-1:0] row_q;
   logic         [         31:0] crc_q;
   logic         [         31:0] crc_expect_q;
   logic         [         31:0] crc_next;
-  logic         [    Slots-1:0] used_q;
-  logic         [    Slots-1:0] used_d;
-  ring_fields_t [    Slots-1:0] fields_q;
-  slot_t        [    Slots-1:0] order_q;
-  order_t                       order_wr_q;
-  order_t                       order_rd_q;
+  ring_fields_t                 fields_q;
+  logic         [LowUnitBits:0] low_next_q;
+
+  // Check stage
   logic                         check_q;
+  logic                         check_data_q;
   slot_t                        check_slot_q;
   logic         [         31:0] check_crc_q;
   logic         [         31:0] check_expect_q;
+  ring_fields_t                 check_fields_q;
+  logic         [LowUnitBits:0] check_low_q;
   logic                         check_good;
+  logic                         check_bad;
+
+  // Data slots and header entries
+  logic         [    Slots-1:0] used_q;
+  logic         [    Slots-1:0] used_d;
   logic         [    Slots-1:0] avail;
   logic                         free_any;
   slot_t                        free_slot;
+  fill_t                        fill_q;
+  logic                         entry_room;
+  entry_data_t                  entries_q      [Entries];
+  entry_data_t                  head_entry;
+  pointer_t                     wr_q;
+  pointer_t                     rd_q;
+  pointer_t                     peek_q;
+
+  // Flit classes
   logic                         is_header;
+  logic                         is_skip;
   logic                         is_row;
   logic                         is_last;
   logic                         cut;
   logic                         take;
-  logic                         full;
   ring_fields_t                 in_fields;
+  logic         [LowUnitBits:0] in_low_next;
+
   logic                         ram_wr;
   logic         [AddrWidth-1:0] ram_wr_addr;
   logic         [AddrWidth-1:0] ram_rd_addr;
@@ -105,22 +144,29 @@ module ebc_ring_rx (
     end
   end
 
+  // Count the entries that a cut or a failed check gives back this cycle
+  always_comb begin
+    fill_t returned;
+    returned   = fill_t'(cut) + fill_t'(check_bad);
+    entry_room = fill_q - returned < fill_t'(Entries);
+  end
+
   // Classify the flit
   assign in_fields = flit_q.data[FieldBits-1:0];
+  assign in_low_next = {1'b0, in_fields.timestamp[UnitShift+:LowUnitBits]} + 1'b1;
   assign is_header = flit_q.valid && flit_q.sop;
+  assign is_skip = in_fields.kind == 8'(RingSkip);
   assign is_row = flit_q.valid && !flit_q.sop && busy_q;
   assign cut = is_header && busy_q;
-  assign full = is_header && !free_any;
-  assign take = is_header && free_any;
-  assign is_last = (take && in_fields.kind == 8'(RingSkip)) ||
-      (is_row && row_q == RowWidth'(RingPayloadFlits - 1));
+  assign take = is_header && entry_room && (is_skip || free_any);
+  assign is_last = (take && is_skip) || (is_row && row_q == RowWidth'(RingPayloadFlits - 1));
 
   always_comb begin
     crc_next = crc_q;
     if (is_header) begin
-      crc_next = crc32_update(Crc32Init, flit_q.data, HeaderBits);
+      crc_next = crc_apply(HeaderMasks, Crc32Init, flit_q.data);
     end else if (is_row) begin
-      crc_next = crc32_update(crc_q, flit_q.data, FlitWidth);
+      crc_next = crc_apply(RowMasks, crc_q, flit_q.data);
     end
   end
 
@@ -147,10 +193,10 @@ module ebc_ring_rx (
     end
   end
 
-  // Keep the header of every slot
   always_ff @(posedge clk_i) begin
     if (take) begin
-      fields_q[free_slot] <= in_fields;
+      fields_q   <= in_fields;
+      low_next_q <= in_low_next;
     end
   end
 
@@ -158,26 +204,34 @@ module ebc_ring_rx (
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       check_q <= 1'b0;
+      check_data_q <= 1'b0;
       check_slot_q <= '0;
       check_crc_q <= '0;
       check_expect_q <= '0;
     end else begin
       check_q <= is_last;
-      check_slot_q <= is_header ? free_slot : slot_q;
+      check_data_q <= !is_header;
+      check_slot_q <= slot_q;
       check_crc_q <= crc_next;
       check_expect_q <= is_header ? flit_q.data[FlitWidth-1-:32] : crc_expect_q;
     end
   end
 
-  assign check_good = check_q && ~check_crc_q == check_expect_q;
+  always_ff @(posedge clk_i) begin
+    check_fields_q <= is_header ? in_fields : fields_q;
+    check_low_q    <= is_header ? in_low_next : low_next_q;
+  end
 
-  // Reserve at the header and free on a drop or a release
+  assign check_good = check_q && ~check_crc_q == check_expect_q;
+  assign check_bad  = check_q && !check_good;
+
+  // Reserve a slot at the header and free it on a drop or a release
   always_comb begin
     used_d = used_q;
     if (cut) begin
       used_d[slot_q] = 1'b0;
     end
-    if (check_q && !check_good) begin
+    if (check_bad && check_data_q) begin
       used_d[check_slot_q] = 1'b0;
     end
     if (release_i) begin
@@ -186,7 +240,7 @@ module ebc_ring_rx (
     if (rows_release_i) begin
       used_d[rows_release_slot_i] = 1'b0;
     end
-    if (take) begin
+    if (take && !is_skip) begin
       used_d[free_slot] = 1'b1;
     end
   end
@@ -194,34 +248,63 @@ module ebc_ring_rx (
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_q <= '0;
+      fill_q <= '0;
     end else begin
       used_q <= used_d;
+      fill_q <= fill_q + fill_t'(take) - fill_t'(cut) - fill_t'(check_bad) - fill_t'(pop_i);
     end
   end
 
-  // Keep the arrival order of checked packets
+  // Queue the checked headers in arrival order
+  always_ff @(posedge clk_i) begin
+    if (check_good) begin
+      entries_q[wr_q[EntryWidth-1:0]] <= '{
+          fields: check_fields_q,
+          slot: check_slot_q,
+          unit_next: {
+            check_fields_q.timestamp[CountWidth-1-:HighUnitBits]
+            +
+            HighUnitBits
+            '(
+            check_low_q[LowUnitBits]
+            ),
+            check_low_q[LowUnitBits-1:0]
+          }
+      };
+    end
+  end
+
+  // Pop the oldest, and pick ahead of it until the engine rewinds
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      order_q <= '0;
-      order_wr_q <= '0;
-      order_rd_q <= '0;
+      wr_q   <= '0;
+      rd_q   <= '0;
+      peek_q <= '0;
     end else begin
       if (check_good) begin
-        order_q[order_wr_q[SlotWidth-1:0]] <= check_slot_q;
-        order_wr_q <= order_wr_q + 1'b1;
+        wr_q <= wr_q + 1'b1;
       end
       if (pop_i) begin
-        order_rd_q <= order_rd_q + 1'b1;
+        rd_q <= rd_q + 1'b1;
+      end
+      if (rewind_i) begin
+        peek_q <= rd_q + pointer_t'(pop_i);
+      end else if (pick_i) begin
+        peek_q <= peek_q + 1'b1;
       end
     end
   end
 
-  assign head_valid_o = order_wr_q != order_rd_q;
-  assign head_slot_o = order_q[order_rd_q[SlotWidth-1:0]];
-  assign head_o = fields_q[head_slot_o];
+  assign head_entry = entries_q[peek_q[EntryWidth-1:0]];
+  assign head_valid_o = peek_q != wr_q;
+  assign head_o = head_entry.fields;
+  assign head_slot_o = head_entry.slot;
+  assign head_unit_next_o = head_entry.unit_next;
+  assign head_entry_o = peek_q[EntryWidth-1:0];
+  assign oldest_entry_o = rd_q[EntryWidth-1:0];
 
-  assign drop_crc_o = cut || (check_q && !check_good);
-  assign drop_full_o = full;
+  assign drop_crc_o = cut || check_bad;
+  assign drop_full_o = is_header && !take;
 
   // Store the payload rows
   assign ram_wr = is_row;
@@ -252,9 +335,12 @@ module ebc_ring_rx (
   assign ecc_o = ram_err;
   assign init_done_o = ram_ready;
 
-  `EBC_ASSERT_NEVER(pop_empty_a, pop_i && !head_valid_o, clk_i, rst_ni)
-  `EBC_ASSERT_NEVER(order_overflow_a, check_good && (order_wr_q - order_rd_q) == order_t'(Slots),
-                    clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(pop_empty_a, pop_i && rd_q == wr_q, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(pick_empty_a, pick_i && !head_valid_o, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(pop_past_pick_a, pop_i && rd_q == peek_q && !rewind_i, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(fill_overflow_a, 32'(fill_q) > Entries, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(queue_overflow_a, check_good && (wr_q - rd_q) == pointer_t'(Entries), clk_i,
+                    rst_ni)
   `EBC_ASSERT_NEVER(release_free_a, release_i && !used_q[release_slot_i], clk_i, rst_ni)
   `EBC_ASSERT_NEVER(rows_release_free_a, rows_release_i && !used_q[rows_release_slot_i], clk_i,
                     rst_ni)
@@ -263,5 +349,6 @@ module ebc_ring_rx (
                     rst_ni)
   `EBC_ASSERT_NEVER(read_too_early_a, rd_en_i && !ram_ready, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(pop_known_a, pop_i, clk_i, rst_ni)
+  `EBC_ASSERT_KNOWN(pick_known_a, {pick_i, rewind_i}, clk_i, rst_ni)
 
 endmodule
