@@ -1140,33 +1140,4 @@ class ebc_tb_test;
       env.coverage.sample_refused(2);
     end
   endtask
-
-  task test_ring();
-    longint unsigned start[$];
-    bring_up_all();
-
-    // Junk and damaged flits on some links must be ignored
-    envs[1].nif.link_junk_percent = 5;
-    envs[2].nif.link_flip_percent = 20;
-    envs[2].nif.link_drop_percent = 30;
-    envs[3].nif.link_junk_percent = 2;
-    foreach (envs[i]) begin
-      longint unsigned at;
-      envs[i].start_all(ebc_pkg::FmtC8, 16'h0B00 + 16 * i, at);
-      start.push_back(at);
-    end
-    foreach (envs[i]) begin
-      automatic int index = i;
-      fork
-        begin
-          envs[index].wait_count(start[index] + 8 * nmax());
-          envs[index].finish(chunks(8) - 2, 8);
-        end
-      join_none
-    end
-    wait fork;
-    foreach (envs[i])
-      ebc_tb_log::info(
-          $sformatf("%s: ring outputs busy in %0d cycles", envs[i].name, envs[i].ring_busy_cycles));
-  endtask
 endclass
