@@ -179,8 +179,9 @@ cases):
   (not triaged between the RTL and the testbench), `ring_skew_ded_crc` matches
   every ring and beam packet but fails on the testbench's beam arm release,
   `ring_late`, `ring_nonmember`, `ring_membership` and `ring_five_beams_256`
-  and `ring_stopped_member` fail on the same testbench fault. `ring_outage` passed on the ring RTL before
-  the last change of its receive queue and has not been run since.
+  and `ring_stopped_member` fail on the same testbench fault, and
+  `ring_outage` writes deadlines above the specification's limit and then
+  differs from the model at the tail.
 
 Deliberate test bugs that survive (listed in `dv/known_failures.txt`):
 
