@@ -56,10 +56,11 @@ t, both chosen by comparing t with the switch count as every other unit does.
      - phase of kept channel 0, 32 bits, turns
 
 Both the launch delay and the deadline are counted in samples of the time base.
-The deadline resets to 12,000 samples (48 us) and is limited to
-``min(15,000, 16 SkewRows - 1,384)`` samples, which is 15,000 (60 us) in the
-default build and 2,712 in the reduced build. A write above the limit returns
-PSLVERR.
+The deadline resets to 12,000 samples (48 us), or to the limit if that is lower,
+and is limited to ``min(15,000, 16 SkewRows - 1,800)`` samples, which is 14,584
+(58.3 us) in the default build and 2,296 in the reduced build. A write above
+the limit returns PSLVERR. The limit keeps a unit's skew rows in the buffer
+while its job waits behind other flows (see Limits).
 
 Timing of a unit
 ----------------
@@ -251,13 +252,22 @@ output header and add bit 5 (a member's local contribution was missing), bit 6
 Transmit queue
 --------------
 
-Each link output has one transmit queue of 128 flits, written only by the
-engine of its direction in decision order. The CRC is computed while a packet
-is written, and a packet is sent, flit after flit with no gap, once it is
-complete. Because the engine writes at most one flit per cycle and the link
-sends one flit per cycle, the queue holds at most the packet being written and
-the packet being sent, 66 flits, so it cannot overflow. An assertion checks
-this.
+Each link output has one transmit queue of 128 flits, written only by the engine
+of its direction in decision order. The CRC is computed while a packet is
+written, one flit per cycle, and a packet is sent, flit after flit with no gap,
+once it is complete. When a payload row of a data packet was lost to a
+staging-buffer error and the header does not yet carry the RAM error flag (bit
+4), the queue sets the flag in the header as it sends it and sends the CRC of
+the packet with the flag set. Because the engine writes at most one flit per
+cycle and the link sends one flit per cycle, the queue holds at most the packet
+being written and the packet being sent, 66 flits, so it cannot overflow. An
+assertion checks this.
+
+The transmit queue RAM is corrected on read. A double-bit error in it is counted
+in RAM group 9, and the flit is sent with its data bits as they were read, under
+the CRC computed when the packet was written. When a data bit was flipped, the
+next node's CRC check fails and it drops the packet as a CRC failure. When only
+check bits were flipped, the packet is unchanged and is accepted.
 
 Skew buffer
 -----------
@@ -412,8 +422,16 @@ data decision made in cycle d the row path works as follows.
        ``tail_o``, one per cycle
 
 A double-bit error in an upstream row read from the receive queue sets the RAM
-error flag of the unit. One read from the staging buffer is counted in RAM
-group 9 but cannot be flagged, because the header has already left.
+error flag of the unit.
+
+A double-bit error in a row read back from the staging buffer is counted in RAM
+group 9, and the row is sent as zeros, because the staging buffer holds only
+the sum and the upstream and local values of that row are gone. The header has
+already been written by then. On a link output the transmit queue sets the RAM
+error flag in the header as the packet leaves (see Transmit queue). On
+``tail_o`` the flag cannot be set, so the beam packet carries the zero row
+without it. This is a known limit of the tail output, and the error is seen
+only in the RAM group 9 counter and the error capture.
 
 From the last flit of a packet at the link input to its decision takes at
 least 8 cycles, 3 in the receiver and 5 in the pipeline. The header of the
@@ -431,6 +449,11 @@ packets that a catch-up makes here, not the ones forwarded. The blanked row,
 tag miss and saturation pulses of both engines are merged per stream. When both
 engines pulse for one stream in one cycle, the second pulse is given in a
 later cycle, so the counts are exact but can lag by a few cycles.
+
+The blanked row and tag miss pulses are also given per link, unmerged, on the
+output link of the engine that read the row (``blank`` and ``tag_miss`` of
+``link_events_t``). An engine reads one row per cycle, so these pulses are
+exact and never delayed.
 
 Limits
 ~~~~~~
@@ -455,6 +478,16 @@ A staging bank is held for about 80 cycles, from its first row to its last
 read, so the three banks let the row path start a data job every 33 cycles,
 the rate of a full link. With two banks it would fall behind a link loaded
 with back-to-back data packets.
+
+The deadline limit leaves 776 samples, plus the channel stage's latency beyond
+2 Nmax, from the deadline of a unit to the overwrite of its first skew row. The
+wait for the row path is bounded by the jobs ahead of the unit. When every flow
+of five beams in one direction comes due at one count behind a full job queue,
+the last of the 20 jobs starts about 924 cycles (528 samples) after the
+deadline. Received packets are picked before the scan, so a long run of
+catch-ups on other flows can hold a due unit back for longer. If its rows are
+overwritten by then, the tag check finds it, and the rows are blanked and
+counted as tag misses, so no newer data is summed.
 
 The pipeline model (``ring_pipe``) keeps one received packet in the pipeline
 at a time and does not cover the guessed ``next`` and the replay of this
@@ -482,19 +515,14 @@ under the build folder.
    * - ``ring_msg``
      - no error
      - 1,510,021
-     - 176 s
+     - 199 s
    * - ``ring_pipe``
-     - a skew row is overwritten (finding 2)
-     - 961,204 when it stops
-     - 20 s
-   * - ``ring_pipe_short``
      - no error
      - 1,035,425
-     - 30 s
+     - 31 s
 
-The figures were measured with ``make model MODEL_THREADS=1`` on a loaded
-8-core machine. With more threads the search order changes, and ``ring_pipe``
-can stop at a different trace of the same finding.
+The figures were measured with ``make model`` (two threads) on a heavily loaded
+8-core machine, so the times are only a guide.
 
 Message model
 ~~~~~~~~~~~~~
@@ -540,9 +568,12 @@ RTL.
 
 The unit period is scaled so that the link load matches the default build: a
 packet is a header and two payload rows, and units are 8 cycles apart, so two
-flows of three flits load the link to 75 %. The skew buffer holds four units,
-and the deadline of 10 cycles is the limit ``16 SkewRows - 1,384`` at that
-scale. The upstream node sends data or skip packets of four units per flow in
+flows of three flits load the link to 75 %. One model cycle stands for 64
+samples. The skew buffer holds four units, and the deadline of 4 cycles is the
+limit ``16 SkewRows - 1,800`` at that scale. It leaves 15 cycles (960 samples)
+from a deadline to the overwrite of the unit's first row, where the RTL has
+776 samples plus the channel stage's latency beyond 2 Nmax (about 200
+samples). The upstream node sends data or skip packets of four units per flow in
 order, from 2 cycles before ready to 3 cycles after the deadline, may leave
 units out, and corrupts up to two packets.
 
@@ -550,8 +581,15 @@ The model checks that every skew row is read after it is written and before
 it is overwritten, that every unit of every flow is sent exactly once and in
 order, that the transmit queue holds at most two packets, that the job queue
 never overflows, and that every unit has been sent by the end.
-``ring_pipe_short`` is the same model with a deadline of 4 cycles, made from
-``ring_pipe.m`` by ``model.mk``.
+
+It leaves out the payload, the counters, the hop limit, the epoch, length and
+role checks (every packet is of a flow in which the node is a middle node),
+heads and their launch delay, relock, the split of the receive queue into
+header entries and data slots, the guessed ``next`` and the replay, the staging
+banks, the tail output and RAM errors. Its fixed latencies (five pipeline
+stages, one cycle from decision to the first row read) are large against its
+scaled unit period, so its margins in cycles do not carry over to the RTL
+exactly.
 
 The row path in the model reads the skew row of a payload flit when it writes
 that flit, one cycle after the job starts for the first row. The RTL reads the
@@ -561,44 +599,38 @@ the read times agree.
 Findings
 ~~~~~~~~
 
-The rules above are unchanged. The fixes are proposals.
+Both findings changed the rules above.
 
 .. list-table::
    :header-rows: 1
 
    * - Finding
      - Case
-     - Proposed fix
+     - Fix
    * - 1. A unit is generated twice
      - Found by the first version of the model, which had no rule for two
        decisions on one flow. The scan decides to generate unit u at its
        deadline. In the next cycle a packet of the same flow completes (unit
        u + 1, or a skip packet of a catch-up burst) and is decided with the
        old ``next``, so unit u is taken as lost and generated again.
-     - Stated now in the direction engine section: a candidate is not picked
-       while one of its flow is in the pipeline. The model includes it and
-       finds no duplicate.
+     - A candidate is not picked while one of its flow is in the pipeline
+       (direction engine section). The model includes it and finds no
+       duplicate.
    * - 2. A skew row is overwritten before it is read
-     - At the largest deadline the engine has 360 samples, plus the channel
-       stage's latency beyond 2 Nmax, between a unit's deadline and the
-       overwrite of its first row. This document bounds the engine's backlog
-       but not that latency. The model found a unit decided at its deadline
-       that waited behind a catch-up of the other flow and read an overwritten
-       row. Its fixed latencies are large against its scaled unit period, so
-       the margin is too. In the RTL the job queue of eight and one job per
-       33 cycles bound the wait of the last of 20 flows generated at one
-       deadline to about 924 cycles (528 samples). With the latencies of the
-       architecture document the channel stage adds about 200 samples, which
-       leaves about 30 samples to spare.
-     - State the channel stage latency that the limit relies on, or give it
-       room: ``min(15,000, 16 SkewRows - 1,800)``, which is 14,584 in the
-       default build and 2,296 in the reduced build.
+     - With the earlier limit ``16 SkewRows - 1,384`` the engine had 360
+       samples, plus the channel stage's latency beyond 2 Nmax, from a unit's
+       deadline to the overwrite of its first row. At that limit (a deadline
+       of 10 cycles) the model found a unit decided at its deadline that
+       waited behind the received packets and the job of the other flow, and
+       read an overwritten row.
+     - The limit is ``min(15,000, 16 SkewRows - 1,800)``, and a larger
+       DEADLINE returns PSLVERR. The model runs at that limit (4 cycles) and
+       finds no error.
 
 The ring unit test (``make test-ring-unit``) turns both findings into cases.
 ``ring_deadline_race`` completes packets around the deadline of the unit before
 them and sends skip packets back to back, and ``ring_deadline_burst`` generates
 every flow of five beams at the largest deadline after four of them caught up.
 
-The transmit queue never held more than two packets in ``ring_pipe_short``,
-which agrees with the bound of 66 flits given above. ``ring_pipe`` stops at
-finding 2, so it checks the queue only up to that state.
+``ring_pipe`` checks in every state it reaches that the transmit queue holds at
+most two packets, which agrees with the bound of 66 flits given above.

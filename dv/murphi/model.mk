@@ -5,7 +5,7 @@ MODEL_CC ?= cc
 MODEL_THREADS ?= 2
 MODEL_TIMEOUT ?= 300
 MODEL_BUILD := $(BUILD)/murphi
-MODEL_NAMES := ring_msg ring_pipe ring_pipe_short
+MODEL_NAMES := ring_msg ring_pipe
 
 .PHONY: model $(addprefix model-,$(MODEL_NAMES))
 
@@ -14,13 +14,6 @@ model:
 	@status=0; for name in $(MODEL_NAMES); do \
 	  $(MAKE) --no-print-directory model-$$name || status=1; \
 	done; exit $$status
-
-# The pipeline model again with a deadline that leaves room for its backlog
-$(MODEL_BUILD)/ring_pipe_short.m: dv/murphi/ring_pipe.m
-	@mkdir -p $(MODEL_BUILD)
-	sed -e 's/^  DEADLINE: 10;/  DEADLINE: 4;/' $< > $@
-	@grep -q '^  DEADLINE: 4;' $@ \
-	  || { echo "model: the deadline of ring_pipe.m moved, ring_pipe_short not made"; rm -f $@; exit 1; }
 
 $(MODEL_BUILD)/ring_msg.m $(MODEL_BUILD)/ring_pipe.m: $(MODEL_BUILD)/%.m: dv/murphi/%.m
 	@mkdir -p $(MODEL_BUILD)

@@ -9,7 +9,9 @@ const
   WRITE0: 19;
   ROW_CYCLES: 4;
   SKEW_UNITS: 4;
-  DEADLINE: 10;
+  -- One cycle stands for 64 samples. At this scale the limit 16 SkewRows -
+  -- 1,800 leaves 15 cycles from a deadline to the overwrite of the first row.
+  DEADLINE: 4;
   DECIDE_LATENCY: 5;
   RX_SLOTS: 2;
   WRITER_SLOTS: 4;

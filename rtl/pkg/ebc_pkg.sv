@@ -70,8 +70,14 @@ package ebc_pkg;
   localparam int unsigned RingReadyMargin = 1024;
   localparam int unsigned DeadlineDefault = 12000;
   localparam int unsigned DeadlineCap = 15000;
-  localparam int unsigned DeadlineRowMargin = 1384;
   localparam int unsigned HopLimitDefault = 15;
+
+  // Keep 776 samples between the largest deadline and the overwrite of a
+  // unit's first skew row, for the row path's backlog behind other flows
+  localparam int unsigned DeadlineRowMargin = 1800;
+
+  // Scrubber step interval is 2^rate cycles, 0 stops it
+  localparam int unsigned ScrubRateDefault = 10;
 
   // Ring queues
   localparam int unsigned RxQueuePackets = 4;
@@ -422,7 +428,8 @@ package ebc_pkg;
     logic [FlitWidth-1:0] data;
   } ring_flit_t;
 
-  // Ring header flags beyond the frame flags
+  // Ring header flags, the RAM error flag and those beyond the frame flags
+  localparam int unsigned RingFlagRamError = 4;
   localparam int unsigned RingFlagBlank = 5;
   localparam int unsigned RingFlagSaturated = 6;
   localparam int unsigned RingFlagSkip = 7;
@@ -491,12 +498,15 @@ package ebc_pkg;
 
   localparam int unsigned NumDropCauses = 6;
 
-  // Ring event pulses per link, counted by the control block
+  // Ring event pulses per link, counted by the control block. Blanked rows and
+  // tag misses belong to the output link of the engine that read the row.
   typedef struct packed {
     logic [NumDropCauses-1:0] drop;
     logic                     skip_sent;
     logic                     generated;
     logic                     tx_flit;
+    logic                     blank;
+    logic                     tag_miss;
   } link_events_t;
 
   // Ring event pulses per stream
@@ -523,6 +533,44 @@ package ebc_pkg;
       end
     end
     return state;
+  endfunction
+
+  // CRC-32 of one flit as 32 parity masks over {state, flit}. Use these in
+  // logic, because Yosys without ABC keeps the bitwise loop of crc32_update
+  // as a path of over 200 gates per flit, and the masks as a tree of 10.
+  typedef logic [FlitWidth+31:0] crc_mask_t;
+  typedef crc_mask_t [31:0] crc_masks_t;
+
+  function automatic crc_masks_t crc_masks(int unsigned bits);
+    crc_masks_t state;
+    crc_mask_t  feedback;
+    for (int out = 0; out < 32; out++) begin
+      state[out] = '0;
+      state[out][FlitWidth+out] = 1'b1;
+    end
+    for (int k = 0; k < int'(bits); k++) begin
+      feedback = state[0];
+      feedback[k] = !feedback[k];
+      for (int out = 0; out < 31; out++) begin
+        state[out] = state[out+1];
+      end
+      state[31] = '0;
+      for (int out = 0; out < 32; out++) begin
+        if (Crc32Poly[out]) begin
+          state[out] = state[out] ^ feedback;
+        end
+      end
+    end
+    return state;
+  endfunction
+
+  function automatic logic [31:0] crc_apply(crc_masks_t masks, logic [31:0] state,
+                                            logic [FlitWidth-1:0] data);
+    logic [31:0] crc;
+    for (int out = 0; out < 32; out++) begin
+      crc[out] = ^(masks[out] &{state, data});
+    end
+    return crc;
   endfunction
 
   // Count of a sample from its low bits and a reference at or after it

@@ -110,6 +110,7 @@ module ebc_ring #(
     logic                          job_valid;
     ring_job_t                     job;
     ring_flit_t                    tx_write;
+    logic                          tx_ram_error;
 
     ebc_ring_rx u_rx (
         .clk_i              (clk_i),
@@ -199,6 +200,7 @@ module ebc_ring #(
         .skew_req_o         (rd_req[engine]),
         .skew_rsp_i         (rd_rsp[engine]),
         .tx_o               (tx_write),
+        .tx_ram_error_o     (tx_ram_error),
         .tail_o             (tail_o[engine]),
         .events_o           (engine_events[engine])
     );
@@ -206,14 +208,15 @@ module ebc_ring #(
     ebc_ring_tx #(
         .Depth(TxQueueFlits)
     ) u_tx (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .inject_i   (inject_i),
-        .init_done_o(tx_ready[engine]),
-        .wr_i       (tx_write),
-        .link_o     (link_o[engine]),
-        .tx_flit_o  (tx_flit[engine]),
-        .ecc_o      (queue_err[3*engine+2])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .inject_i      (inject_i),
+        .init_done_o   (tx_ready[engine]),
+        .wr_i          (tx_write),
+        .wr_ram_error_i(tx_ram_error),
+        .link_o        (link_o[engine]),
+        .tx_flit_o     (tx_flit[engine]),
+        .ecc_o         (queue_err[3*engine+2])
     );
   end
 
@@ -241,6 +244,13 @@ module ebc_ring #(
       link_events_o[link].skip_sent = engine_skip[link];
       link_events_o[link].generated = engine_generated[link];
       link_events_o[link].tx_flit = tx_flit[link];
+      link_events_o[link].blank = 1'b0;
+      link_events_o[link].tag_miss = 1'b0;
+      for (int stream = 0; stream < NumStreams; stream++) begin
+        link_events_o[link].blank = link_events_o[link].blank || engine_events[link][stream].blank;
+        link_events_o[link].tag_miss = link_events_o[link].tag_miss ||
+            engine_events[link][stream].tag_miss;
+      end
     end
   end
 

@@ -48,44 +48,6 @@ package ebc_ring_pkg;
     ring_fields_t fields;
   } ring_job_t;
 
-  // CRC-32 of one flit as 32 parity masks over {state, flit}. The bitwise
-  // loop of crc32_update leaves a chain of about 180 XOR gates after
-  // synthesis, and the masks give a balanced tree of about 10.
-  typedef logic [FlitWidth+31:0] crc_mask_t;
-  typedef crc_mask_t [31:0] crc_masks_t;
-
-  function automatic crc_masks_t crc_masks(int unsigned bits);
-    crc_masks_t state;
-    crc_mask_t  feedback;
-    for (int out = 0; out < 32; out++) begin
-      state[out] = '0;
-      state[out][FlitWidth+out] = 1'b1;
-    end
-    for (int k = 0; k < int'(bits); k++) begin
-      feedback = state[0];
-      feedback[k] = !feedback[k];
-      for (int out = 0; out < 31; out++) begin
-        state[out] = state[out+1];
-      end
-      state[31] = '0;
-      for (int out = 0; out < 32; out++) begin
-        if (Crc32Poly[out]) begin
-          state[out] = state[out] ^ feedback;
-        end
-      end
-    end
-    return state;
-  endfunction
-
-  function automatic logic [31:0] crc_apply(crc_masks_t masks, logic [31:0] state,
-                                            logic [FlitWidth-1:0] data);
-    logic [31:0] crc;
-    for (int out = 0; out < 32; out++) begin
-      crc[out] = ^(masks[out] &{state, data});
-    end
-    return crc;
-  endfunction
-
   // Build a header flit with a zero CRC and zero reserved bits
   function automatic logic [FlitWidth-1:0] header_flit(ring_fields_t fields);
     return {{(FlitWidth - $bits(ring_fields_t)) {1'b0}}, fields};

@@ -23,6 +23,7 @@ module ebc_ring_rows #(
     output ebc_pkg::skew_rd_req_t                            skew_req_o,
     input  ebc_pkg::skew_rd_rsp_t                            skew_rsp_i,
     output ebc_pkg::ring_flit_t                              tx_o,
+    output logic                                             tx_ram_error_o,
     output ebc_pkg::tail_flit_t                              tail_o,
     output ebc_pkg::beam_events_t   [        NumStreams-1:0] events_o
 );
@@ -45,7 +46,6 @@ module ebc_ring_rows #(
   localparam int unsigned BankWidth = $clog2(Banks);
   localparam int unsigned StageDepth = Banks * RingPayloadFlits;
   localparam int unsigned ReadDelay = 2;
-  localparam int unsigned FlagEcc = 4;
 
   typedef logic [PtrWidth:0] ptr_t;
   typedef logic [BankWidth-1:0] bank_t;
@@ -133,6 +133,7 @@ module ebc_ring_rows #(
   logic                             emit_valid;
   logic                             emit_sop;
   logic                             emit_tail;
+  logic                             emit_ram_error;
   out_fmt_e                         emit_fmt;
   logic         [    FlitWidth-1:0] emit_data;
 
@@ -354,7 +355,7 @@ module ebc_ring_rows #(
   always_comb begin
     out_fields = out_job.fields;
     if (out_job.rows) begin
-      out_fields.flags[FlagEcc] = out_job.fields.flags[FlagEcc] ||
+      out_fields.flags[RingFlagRamError] = out_job.fields.flags[RingFlagRamError] ||
           bank_ecc_q[job_bank_q[out_q[PtrWidth-1:0]]];
       out_fields.flags[RingFlagSaturated] = out_job.fields.flags[RingFlagSaturated] ||
           bank_sat_q[job_bank_q[out_q[PtrWidth-1:0]]];
@@ -415,17 +416,26 @@ module ebc_ring_rows #(
     emit_sop = hdr_valid_q[ReadDelay];
     emit_tail = hdr_valid_q[ReadDelay] ? hdr_tail_q[ReadDelay] : read_tail_q[ReadDelay];
     emit_fmt = hdr_valid_q[ReadDelay] ? hdr_fmt_q[ReadDelay] : read_fmt_q[ReadDelay];
-    emit_data = hdr_valid_q[ReadDelay] ? hdr_data_q[ReadDelay-1] :
-        {{(FlitWidth - RowBits) {1'b0}}, stage_rd_data};
+    emit_ram_error = read_valid_q[ReadDelay] && stage_err.ded;
+    emit_data = '0;
+    if (hdr_valid_q[ReadDelay]) begin
+      emit_data = hdr_data_q[ReadDelay-1];
+    end else if (!emit_ram_error) begin
+      emit_data[RowBits-1:0] = stage_rd_data;
+    end
   end
 
-  // Register the flit toward the link or the tail output
+  // Register the flit toward the link or the tail output. A staging row with a
+  // double-bit error goes out as zeros, and the transmit queue sets the RAM
+  // error flag in the header that has already been written.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tx_o   <= '0;
+      tx_o <= '0;
+      tx_ram_error_o <= 1'b0;
       tail_o <= '0;
     end else begin
       tx_o.valid <= emit_valid && !emit_tail;
+      tx_ram_error_o <= emit_ram_error && !emit_tail;
       tx_o.sop <= emit_sop && !emit_tail;
       tx_o.data <= emit_tail ? '0 : emit_data;
       tail_o.valid <= emit_valid && emit_tail;

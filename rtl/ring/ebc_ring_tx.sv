@@ -8,6 +8,7 @@ module ebc_ring_tx #(
     input  ebc_pkg::ecc_inject_t inject_i,
     output logic                 init_done_o,
     input  ebc_pkg::ring_flit_t  wr_i,
+    input  logic                 wr_ram_error_i = 1'b0,
     output ebc_pkg::ring_flit_t  link_o,
     output logic                 tx_flit_o,
     output ebc_pkg::ecc_event_t  ecc_o
@@ -24,15 +25,35 @@ module ebc_ring_tx #(
   localparam int unsigned LengthWidth = $clog2(RingPacketFlits + 1);
   localparam int unsigned RamLatency = 2;
   localparam int unsigned MaxQueued = 2 * RingPacketFlits;
+  localparam crc_masks_t HeaderMasks = crc_masks(HeaderBits);
+  localparam crc_masks_t RowMasks = crc_masks(FlitWidth);
+
+  // Find how setting the RAM error flag changes a data packet's CRC. The CRC
+  // is linear, so the change depends only on the bit and the packet length.
+  function automatic logic [CrcBits-1:0] ram_error_crc_change();
+    ring_hdr_t               header;
+    logic      [CrcBits-1:0] state;
+    header = '0;
+    header.flags[RingFlagRamError] = 1'b1;
+    state = crc32_update('0, header, HeaderBits);
+    for (int row = 0; row < int'(RingPayloadFlits); row++) begin
+      state = crc32_update(state, '0, FlitWidth);
+    end
+    return state;
+  endfunction
+
+  localparam logic [CrcBits-1:0] RamErrorCrc = ram_error_crc_change();
 
   // Skip packets can queue up one per flit behind a packet that is being sent
   localparam int unsigned PacketQueueDepth = MaxQueued;
 
   typedef logic [PointerWidth-1:0] pointer_t;
 
-  // Finished packet, its CRC and whether it is a lone header
+  // Finished packet, its CRC, whether it is a lone header and whether its
+  // header still needs the RAM error flag
   typedef struct packed {
     logic               skip;
+    logic               ram_error;
     logic [CrcBits-1:0] crc;
   } packet_t;
 
@@ -44,7 +65,11 @@ module ebc_ring_tx #(
   logic                                        open_q;
   logic       [               LengthWidth-1:0] left_q;
   logic       [                   CrcBits-1:0] crc_q;
+  logic                                        flagged_q;
+  logic                                        ram_error_q;
+  logic                                        ram_error;
   logic                                        header_skip;
+  ring_hdr_t                                   header_fields;
   logic       [                   CrcBits-1:0] crc_header;
   logic       [                   CrcBits-1:0] crc_payload;
   logic                                        write_en;
@@ -63,17 +88,24 @@ module ebc_ring_tx #(
   logic                                        read_issue;
   logic       [                  RamLatency:1] tag_valid_q;
   logic       [                  RamLatency:1] tag_first_q;
-  logic       [                   CrcBits-1:0] tag_crc_q    [1:RamLatency];
+  logic       [                  RamLatency:1] tag_error_q;
+  logic                                        read_error_q;
+  ring_hdr_t                                   out_header;
+  logic       [                   CrcBits-1:0] tag_crc_q     [1:RamLatency];
   logic                                        ram_valid;
   logic       [                 FlitWidth-1:0] ram_data;
   ring_flit_t                                  link_q;
 
   assign used = write_ptr_q - read_ptr_q;
-  assign header_skip = wr_i.data[7:0] == 8'(RingSkip);
+  assign header_fields = ring_hdr_t'(wr_i.data);
+  assign header_skip = header_fields.kind == 8'(RingSkip);
 
   // Advance the CRC over the header's low bits or a whole payload flit
-  assign crc_header = crc32_update(Crc32Init, wr_i.data, HeaderBits);
-  assign crc_payload = crc32_update(crc_q, wr_i.data, FlitWidth);
+  assign crc_header = crc_apply(HeaderMasks, Crc32Init, wr_i.data);
+  assign crc_payload = crc_apply(RowMasks, crc_q, wr_i.data);
+
+  // Collect the staging errors of the packet's rows
+  assign ram_error = ram_error_q || wr_ram_error_i;
 
   // A header that cuts a packet short takes the cut packet's place
   assign write_en = wr_i.valid && (wr_i.sop || open_q);
@@ -86,6 +118,8 @@ module ebc_ring_tx #(
       open_q <= 1'b0;
       left_q <= '0;
       crc_q <= '0;
+      flagged_q <= 1'b0;
+      ram_error_q <= 1'b0;
     end else if (write_en) begin
       write_ptr_q <= write_at + 1'b1;
       if (wr_i.sop) begin
@@ -93,9 +127,12 @@ module ebc_ring_tx #(
         open_q <= !header_skip;
         left_q <= LengthWidth'(RingPayloadFlits);
         crc_q <= crc_header;
+        flagged_q <= header_fields.flags[RingFlagRamError];
+        ram_error_q <= 1'b0;
       end else begin
         left_q <= left_q - 1'b1;
-        crc_q  <= crc_payload;
+        crc_q <= crc_payload;
+        ram_error_q <= ram_error;
         if (left_q == LengthWidth'(1)) begin
           open_q <= 1'b0;
         end
@@ -104,7 +141,16 @@ module ebc_ring_tx #(
   end
 
   assign packet_push = write_en && (wr_i.sop ? header_skip : left_q == LengthWidth'(1));
-  assign packet_in   = '{skip: wr_i.sop, crc: ~(wr_i.sop ? crc_header : crc_payload)};
+
+  // Flip the CRC as the flag set on the way out will, which is a constant
+  // change for a packet of fixed length
+  always_comb begin
+    packet_in = '{skip: wr_i.sop, ram_error: 1'b0, crc: ~crc_header};
+    if (!wr_i.sop) begin
+      packet_in.ram_error = ram_error && !flagged_q;
+      packet_in.crc = ~crc_payload ^ (packet_in.ram_error ? RamErrorCrc : '0);
+    end
+  end
 
   // Complete packets in the order they were written
   ebc_fifo_sync #(
@@ -129,11 +175,12 @@ module ebc_ring_tx #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_ptr_q  <= '0;
-      reading_q   <= 1'b0;
-      first_q     <= 1'b0;
-      read_left_q <= '0;
-      read_crc_q  <= '0;
+      read_ptr_q   <= '0;
+      reading_q    <= 1'b0;
+      first_q      <= 1'b0;
+      read_left_q  <= '0;
+      read_crc_q   <= '0;
+      read_error_q <= 1'b0;
     end else begin
       if (read_issue) begin
         read_ptr_q  <= read_ptr_q + 1'b1;
@@ -144,10 +191,11 @@ module ebc_ring_tx #(
         end
       end
       if (packet_pop) begin
-        reading_q   <= 1'b1;
-        first_q     <= 1'b1;
-        read_left_q <= packet_head.skip ? LengthWidth'(1) : LengthWidth'(RingPacketFlits);
-        read_crc_q  <= packet_head.crc;
+        reading_q    <= 1'b1;
+        first_q      <= 1'b1;
+        read_left_q  <= packet_head.skip ? LengthWidth'(1) : LengthWidth'(RingPacketFlits);
+        read_crc_q   <= packet_head.crc;
+        read_error_q <= packet_head.ram_error;
       end
     end
   end
@@ -176,12 +224,14 @@ module ebc_ring_tx #(
     if (!rst_ni) begin
       tag_valid_q <= '0;
       tag_first_q <= '0;
+      tag_error_q <= '0;
       for (int unsigned stage = 1; stage <= RamLatency; stage++) begin
         tag_crc_q[stage] <= '0;
       end
     end else begin
       tag_valid_q  <= {tag_valid_q[RamLatency-1:1], read_issue};
       tag_first_q  <= {tag_first_q[RamLatency-1:1], read_issue && first_q};
+      tag_error_q  <= {tag_error_q[RamLatency-1:1], read_error_q};
       tag_crc_q[1] <= read_crc_q;
       for (int unsigned stage = 2; stage <= RamLatency; stage++) begin
         tag_crc_q[stage] <= tag_crc_q[stage-1];
@@ -189,7 +239,14 @@ module ebc_ring_tx #(
     end
   end
 
-  // Put the CRC into the header on its way out
+  // Put the CRC and the RAM error flag into the header on its way out
+  always_comb begin
+    out_header = ring_hdr_t'(ram_data);
+    out_header.crc = tag_crc_q[RamLatency];
+    out_header.flags[RingFlagRamError] = out_header.flags[RingFlagRamError] ||
+        tag_error_q[RamLatency];
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       link_q <= '0;
@@ -199,7 +256,7 @@ module ebc_ring_tx #(
       if (!ram_valid) begin
         link_q.data <= '0;
       end else if (tag_first_q[RamLatency]) begin
-        link_q.data <= {tag_crc_q[RamLatency], ram_data[HeaderBits-1:0]};
+        link_q.data <= out_header;
       end else begin
         link_q.data <= ram_data;
       end
@@ -210,14 +267,16 @@ module ebc_ring_tx #(
   assign tx_flit_o = link_q.valid;
   assign init_done_o = ram_ready;
 
+  // Header fields other than the kind and the RAM error flag
   logic unused_packets;
-  assign unused_packets = ^{packet_ready, packet_level};
+  assign unused_packets = ^{packet_ready, packet_level, header_fields};
 
   `EBC_ASSERT_INIT(depth_pow2_a, (1 << AddrWidth) == Depth && Depth >= MaxQueued)
   `EBC_ASSERT(queue_bound_a, 32'(used) <= MaxQueued, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(write_before_init_a, wr_i.valid && !ram_ready, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(payload_without_header_a, wr_i.valid && !wr_i.sop && !open_q, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(cut_packet_a, wr_i.valid && wr_i.sop && open_q, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(header_ram_error_a, wr_ram_error_i && !(write_en && !wr_i.sop), clk_i, rst_ni)
   `EBC_ASSERT(read_in_step_a, tag_valid_q[RamLatency] == ram_valid, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(link_valid_known_a, link_o.valid, clk_i, rst_ni)
 

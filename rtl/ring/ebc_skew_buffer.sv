@@ -43,6 +43,7 @@ module ebc_skew_buffer #(
   localparam int unsigned InputLatency = ResamplerLatency + 2 * MaxLength;
   localparam int unsigned CountMargin = 4096;
   localparam count_t RefOffset = count_t'(CountMargin) - count_t'(InputLatency);
+  localparam int unsigned Half = CountWidth / 2;
 
   typedef logic [TagWidth-1:0] tag_t;
   typedef logic [SlotWidth-1:0] slot_t;
@@ -64,6 +65,8 @@ module ebc_skew_buffer #(
 
   logic                    ram_done     [  NumLinks];
   logic                    ram_ready;
+  logic   [        Half:0] ref_low_q;
+  logic   [      Half-1:0] ref_high_q;
   count_t                  ref_q;
 
   // Finished rows waiting for the write port
@@ -72,11 +75,19 @@ module ebc_skew_buffer #(
   logic   [  RowWidth-1:0] hold_addr_q  [NumStreams];
   logic   [           4:0] hold_row_q   [NumStreams];
 
+  // Add the reference offset in two halves. The extra cycle moves the
+  // reference by at most one count, well inside CountMargin.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      ref_low_q <= '0;
+      ref_high_q <= '0;
       ref_q <= '0;
     end else begin
-      ref_q <= time_i.count + RefOffset;
+      ref_low_q <= {1'b0, time_i.count[Half-1:0]} + {1'b0, RefOffset[Half-1:0]};
+      ref_high_q <= time_i.count[CountWidth-1:Half];
+      ref_q <= {
+        ref_high_q + RefOffset[CountWidth-1:Half] + Half'(ref_low_q[Half]), ref_low_q[Half-1:0]
+      };
     end
   end
 
@@ -87,6 +98,8 @@ module ebc_skew_buffer #(
     chan_t                        channel;
     logic                         active_q;
     logic                         rebuild_q;
+    logic                         rebuild_high_q;
+    logic         [       Half:0] rebuild_low_q;
     index_t                       back_q;
     count_t                       ref_capture_q;
     count_t                       timestamp_q;
@@ -105,6 +118,8 @@ module ebc_skew_buffer #(
       if (!rst_ni) begin
         active_q <= 1'b0;
         rebuild_q <= 1'b0;
+        rebuild_high_q <= 1'b0;
+        rebuild_low_q <= '0;
         back_q <= '0;
         ref_capture_q <= '0;
         timestamp_q <= '0;
@@ -115,15 +130,21 @@ module ebc_skew_buffer #(
         hold_addr_q[s] <= '0;
         hold_row_q[s] <= '0;
       end else begin
-        // Rebuild the chunk count in two steps
+        // Rebuild the chunk count in three steps, the subtraction in halves
         rebuild_q <= 1'b0;
+        rebuild_high_q <= rebuild_q;
         if (chan_valid_i[s] && channel.chunk_first) begin
           rebuild_q <= 1'b1;
           back_q <= ref_q[IndexWidth-1:0] - channel.chunk_index;
           ref_capture_q <= ref_q;
         end
         if (rebuild_q) begin
-          timestamp_q <= ref_capture_q - count_t'(back_q);
+          rebuild_low_q <= {1'b0, ref_capture_q[Half-1:0]} - {1'b0, Half'(back_q)};
+        end
+        if (rebuild_high_q) begin
+          timestamp_q <= {
+            ref_capture_q[CountWidth-1:Half] - Half'(rebuild_low_q[Half]), rebuild_low_q[Half-1:0]
+          };
         end
 
         // Count lanes and rows
@@ -178,6 +199,7 @@ module ebc_skew_buffer #(
 
     `EBC_ASSERT_NEVER(hold_overrun_a, row_done && ram_ready && hold_valid_q[s] && !hold_grant[s],
                       clk_i, rst_ni)
+    `EBC_ASSERT_NEVER(row_before_count_a, row_done && (rebuild_q || rebuild_high_q), clk_i, rst_ni)
   end
 
   // Write the lowest waiting stream to both copies

@@ -39,7 +39,7 @@ task automatic test_bank_rules();
   write_ctrl(0, stream_ctrl(0, MaxLog2N, 0, 0));
   if (BeamEnable) begin
     int limit;
-    limit = 16 * SkewRows - 1384;
+    limit = 16 * SkewRows - 1800;
     if (limit > 15000) limit = 15000;
     check(beam_reg(0, 0, 12), 32'(limit < 12000 ? limit : 12000), "DEADLINE reset");
     check(beam_reg(9, 1, 12), 32'(limit < 12000 ? limit : 12000), "DEADLINE reset");

@@ -256,6 +256,8 @@
     int           tag_misses     [Streams];
     int           saturations    [Streams];
     int           ded_reads;
+    int           stage_ded_rows;
+    bit           stage_lost     [longint];
     int           overflow_taken [2];
     bit           counting;
 
@@ -263,6 +265,7 @@
       hop_limit = HopLimitDefault;
       tracking  = 0;
       ded_reads = 0;
+      stage_ded_rows = 0;
       counting  = 1;
       foreach (drops[k, c]) drops[k][c] = 0;
       foreach (generated[k]) begin
@@ -440,6 +443,22 @@
       return p;
     endfunction
 
+    // Mark the staging rows of one unit as read back with a double-bit error
+    function void lose_stage(int beam, int stream, longint t);
+      stage_lost[(t*NumBeams+beam)*8+stream] = 1;
+    endfunction
+
+    // Send lost staging rows as zeros, flagged only where the transmit queue can
+    function void drop_stage_rows(ring_packet p, bit tail);
+      if (p.kind == 1 || !stage_lost.exists((p.ts * NumBeams + p.beam) * 8 + p.stream)) return;
+      foreach (p.re[r, i]) begin
+        p.re[r][i] = 0;
+        p.im[r][i] = 0;
+      end
+      if (!tail) p.flags |= 1 << RingFlagRamError;
+      if (counting) stage_ded_rows += ChunkRows;
+    endfunction
+
     // Queue a packet on the link or the tail output of one engine
     function void emit(int engine, ring_packet p, action_e action, longint now,
                        ring_packet alt = null);
@@ -455,11 +474,13 @@
       if (action == ActSkip) skips[engine]++;
       if (action != ActForward || cfg.role != RoleOff) begin
         if (cfg.role == RoleTail && int'(cfg.dir) == engine) begin
+          drop_stage_rows(p, 1);
           tail_expect[engine][flow].push_back(item);
           tail_units[engine]++;
           return;
         end
       end
+      drop_stage_rows(p, 0);
       link_expect[engine][flow].push_back(item);
       flits[engine] += p.flit_count();
     endfunction

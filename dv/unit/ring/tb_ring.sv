@@ -18,7 +18,8 @@ module tb_ring;
 
   localparam longint LockCount = 65636;
   localparam longint FirstUnit = 63488;
-  localparam int DeadlineLimit = 15000;
+  // Largest DEADLINE, min(15,000, 16 SkewRows - 1,800)
+  localparam int DeadlineLimit = 14584;
   localparam int Amplitude = 20000;
   localparam int MaxReports = 30;
   localparam longint Drain = 700;
@@ -100,6 +101,7 @@ module tb_ring;
   bit                         locked;
   longint                     inject_on;
   longint                     inject_off;
+  ram_group_e                 inject_group;
   int                         frame_flags     [Streams] [longint];
 
   // Output capture
@@ -121,6 +123,8 @@ module tb_ring;
   int                         seen_tag_misses [Streams];
   int                         seen_saturations[Streams];
   int                         seen_ded;
+  int                         seen_queue_ded;
+  longint                     generate_lag;
   int                         errors;
   int                         failed_tests;
 
@@ -353,6 +357,7 @@ module tb_ring;
     end
     diff = item.main.differs(seen);
     if (diff != "" && item.alt != null && item.alt.differs(seen) == "") begin
+      model.flits[engine] -= item.main.flit_count() - item.alt.flit_count();
       model.overflow_taken[engine]++;
       model.drops[1-engine][DropOverflow]++;
       model.skips[engine]++;
@@ -369,6 +374,8 @@ module tb_ring;
              ));
       return;
     end
+    if (item.action == ActGenerate && count - item.earliest > generate_lag)
+      generate_lag = count - item.earliest;
     if (count < item.earliest) begin
       report($sformatf(
              "%s %0d: %s sent at %0d, before %0d",
@@ -464,6 +471,7 @@ module tb_ring;
       if (beam_events[s].beam_sat) seen_saturations[s]++;
     end
     if (ecc_skew.ded) seen_ded++;
+    if (ecc_queue.ded) seen_queue_ded++;
   endfunction
 
   // Advance one core cycle: sample at the falling edge, then drive
@@ -482,7 +490,7 @@ module tb_ring;
     inject = '0;
     if (count >= inject_on && count < inject_off) begin
       inject.enable = 1'b1;
-      inject.group = RamSkew;
+      inject.group = inject_group;
       inject.double_bit = 1'b1;
       inject.bit_a = 10'd3;
       inject.bit_b = 10'd40;
@@ -520,11 +528,14 @@ module tb_ring;
       seen_saturations[s] = 0;
     end
     seen_ded = 0;
+    seen_queue_ded = 0;
+    generate_lag = 0;
     errors = 0;
     locked = 0;
     count = LockCount - 200;
     inject_on = 0;
     inject_off = 0;
+    inject_group = RamSkew;
     time_base = '0;
     link_in = '0;
     chan_valid = '0;
@@ -537,8 +548,10 @@ module tb_ring;
   task automatic run(string name, longint stop_count);
     int waited;
     $display("test %s: runs to count %0d", name, stop_count);
-    rst_n = 1'b1;
-    repeat (3) @(negedge clk);
+
+    // Hold reset low over several edges. The first test finds it already
+    // low from time 1, and raising it here would let the first edges clock
+    // random flop state with reset released.
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n  = 1'b1;
@@ -650,9 +663,18 @@ module tb_ring;
     if ((seen_ded > 0) != (model.ded_reads > 0))
       report($sformatf(
              "%0d double-bit events seen, %0d blanked reads expected", seen_ded, model.ded_reads));
+    if (seen_queue_ded != model.stage_ded_rows)
+      report($sformatf(
+             "%0d queue double-bit events seen, %0d staging rows expected lost",
+             seen_queue_ded,
+             model.stage_ded_rows
+             ));
     $display(
         "  %0d flits east, %0d west, %0d tail units, %0d due at the end not waited for, %0d errors",
         seen_flits[0], seen_flits[1], model.tail_units[0] + model.tail_units[1], pending, errors);
+    $display(
+        "  generated packets left up to %0d samples after the model decided them, %0d queue double-bit events",
+        generate_lag, seen_queue_ded);
     if (errors == 0) begin
       $display("TEST ring_%s PASS", name);
     end else begin
@@ -785,7 +807,7 @@ module tb_ring;
     run("lost_units", ready_at(8) + 5000);
   endtask
 
-  task automatic test_outage();
+  task automatic test_unit_outage();
     begin_test();
     set_beam(0, RoleHead, DirEast, 1600);
     set_beam(1, RoleMiddle, DirEast, 3000);
@@ -797,7 +819,7 @@ module tb_ring;
       send_unit(2, index, 300 + 4 * 45, index == 5 ? 0 : 45);
       send_unit(3, index, 300 + 8 * 45, index == 5 ? 0 : 45);
     end
-    run("outage", ready_at(9) + 5000);
+    run("unit_outage", ready_at(9) + 5000);
   endtask
 
   task automatic test_stopped_stream();
@@ -933,6 +955,54 @@ module tb_ring;
     run("link_rate_burst", ready_at(7) + 4000);
   endtask
 
+  // Twelve flows fall due at the largest deadline while eight catch-ups, a
+  // CRC failure and an early skip packet arrive just ahead of it. The
+  // catch-ups take the job queue first, and no row of the late flows may
+  // be overwritten before it is read.
+  task automatic test_deadline_crowd();
+    longint start;
+    begin_test();
+    for (int b = 0; b < 5; b++) set_beam(b, RoleMiddle, DirEast, DeadlineLimit);
+
+    // Start every flow, then feed beams 2 and 3 up to unit 3
+    send_unit(0, -1, 300 + 8 * Spacing);
+    send_unit(1, -1, 300 + 12 * Spacing);
+    send_unit(4, -1, 300 + 16 * Spacing);
+    for (int index = -1; index < 4; index++) begin
+      send_unit(2, index, 300);
+      send_unit(3, index, 300 + 4 * Spacing);
+    end
+
+    // Send unit 5 of beams 2 and 3 back to back, ending before unit 4 is due
+    start = ready_at(4) + DeadlineLimit - 230;
+    for (int s = 0; s < Streams; s++) send(1, start, upstream(2, s, unit_at(5)));
+    send(1, start, upstream(0, 0, unit_at(4)), 1, 12);
+    send(1, start, upstream_skip(1, 0, unit_at(34)));
+    for (int s = 0; s < Streams; s++) send(1, start, upstream(3, s, unit_at(5)));
+    run("deadline_crowd", ready_at(7) + DeadlineLimit + 1000);
+  endtask
+
+  // Double-bit errors in every staging row of one tail unit. The tail
+  // sends the rows as zeros without the RAM error flag, and nothing else
+  // writes a queue RAM while the injection is on.
+  task automatic test_stage_ded();
+    begin_test();
+    set_beam(2, RoleTail, DirEast, 1600);
+    for (int s = 0; s < Streams; s++) model.lose_stage(2, s, unit_at(3));
+    inject_group = RamTxQueue;
+    inject_on = ready_at(3) + 1600 - 16;
+    inject_off = ready_at(3) + 1600 + 250;
+    run("stage_ded", ready_at(6) + 4000);
+    if (model.stage_ded_rows != Streams * ChunkRows) begin
+      $display("  %0d staging rows expected lost, not %0d", model.stage_ded_rows,
+               Streams * ChunkRows);
+      $display("TEST ring_stage_ded_reached FAIL");
+      failed_tests++;
+    end else begin
+      $display("TEST ring_stage_ded_reached PASS");
+    end
+  endtask
+
   initial begin
     // Pull the reset low before the first clock edge, so that no assertion
     // sees the random state of the flops
@@ -958,7 +1028,7 @@ module tb_ring;
     test_mismatch();
     test_hop_limit();
     test_lost_units();
-    test_outage();
+    test_unit_outage();
     test_stopped_stream();
     test_skew_ded();
     test_saturation();
@@ -966,6 +1036,8 @@ module tb_ring;
     test_deadline_race();
     test_deadline_burst();
     test_link_rate_burst();
+    test_deadline_crowd();
+    test_stage_ded();
 
     $display("ring unit test: %0d failed", failed_tests);
     $finish;
