@@ -44,6 +44,10 @@ Ports
      - in
      - ``ecc_inject_t``
      - Error injection for RAM group ``RamGain``
+   * - ``scrub_step_i``
+     - in
+     - logic
+     - Scrub step for the gain RAM, 0 when left open
    * - ``init_done_o``
      - out
      - logic

@@ -17,5 +17,6 @@ Eburonia-BC
    packetizer
    spectrometer
    ring
+   scrubber
    verification
    design_review

@@ -34,6 +34,9 @@ Ports
    * - ``inject_i``
      - in
      - Error injection for the ``RamHistory`` and ``RamPrototype`` groups
+   * - ``scrub_step_i``
+     - in
+     - Scrub step for the eight prototype RAMs, 0 when left open
    * - ``init_done_o``
      - out
      - Every RAM of the unit has been cleared

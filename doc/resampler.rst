@@ -54,6 +54,9 @@ Ports
    * - ``inject_i``
      - in
      - ECC injection, acting on groups ``RamWindow`` and ``RamResCoef``
+   * - ``scrub_step_i``
+     - in
+     - Scrub step for the coefficient RAM, 0 when left open
    * - ``tbl_req_i``, ``tbl_rsp_o``
      - in, out
      - Table requests for table 1 of this stream, and their answers

@@ -17,7 +17,8 @@ module ebc_channel #(
     output ebc_pkg::ecc_event_t  ecc_o,
     output logic                 out_valid_o,
     output ebc_pkg::chan_t       out_o,
-    output logic                 requant_sat_o
+    output logic                 requant_sat_o,
+    input  logic                 scrub_step_i = 1'b0
 );
 
   `include "ebc_assert.svh"
@@ -545,19 +546,21 @@ module ebc_channel #(
   ebc_ram_1p #(
       .DataWidth(32),
       .Depth    (GainDepth),
-      .Group    (RamGain)
+      .Group    (RamGain),
+      .Scrub    (1'b1)
   ) u_gain (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .inject_i   (inject_i),
-      .init_done_o(ram_init_done),
-      .req_i      (ram_req),
-      .we_i       (ram_we),
-      .addr_i     (ram_addr),
-      .wdata_i    (ram_wdata),
-      .rvalid_o   (ram_rvalid),
-      .rdata_o    (ram_rdata),
-      .err_o      (ram_err)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .inject_i    (inject_i),
+      .init_done_o (ram_init_done),
+      .req_i       (ram_req),
+      .we_i        (ram_we),
+      .addr_i      (ram_addr),
+      .wdata_i     (ram_wdata),
+      .rvalid_o    (ram_rvalid),
+      .rdata_o     (ram_rdata),
+      .err_o       (ram_err),
+      .scrub_step_i(scrub_step_i)
   );
 
   assign init_done_o = ram_init_done;

@@ -4,6 +4,7 @@ module ebc_ram_1p #(
     parameter int unsigned DataWidth = 32,
     parameter int unsigned Depth = 1024,
     parameter ebc_pkg::ram_group_e Group = ebc_pkg::RamWindow,
+    parameter bit Scrub = 1'b0,
     localparam int unsigned AddrWidth = $clog2(Depth),
     localparam int unsigned CodeWidth = ebc_secded_pkg::code_width(DataWidth)
 ) (
@@ -17,7 +18,8 @@ module ebc_ram_1p #(
     input  logic                 [DataWidth-1:0] wdata_i,
     output logic                                 rvalid_o,
     output logic                 [DataWidth-1:0] rdata_o,
-    output ebc_pkg::ecc_event_t                  err_o
+    output ebc_pkg::ecc_event_t                  err_o,
+    input  logic                                 scrub_step_i = 1'b0
 );
 
   `include "ebc_assert.svh"
@@ -36,6 +38,11 @@ module ebc_ram_1p #(
   logic [DataWidth-1:0] data_dec;
   logic                 sec_dec;
   logic                 ded_dec;
+  logic                 scrub_read;
+  logic                 scrub_write;
+  logic                 scrub_check;
+  logic [AddrWidth-1:0] scrub_addr;
+  logic [DataWidth-1:0] scrub_wdata;
 
   // Clear every word after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -52,11 +59,44 @@ module ebc_ram_1p #(
 
   assign init_done_o = !init_q;
 
-  // Select the clear or the user port
-  assign array_req = init_q || req_i;
-  assign array_we = init_q || we_i;
-  assign array_addr = init_q ? init_addr_q : addr_i;
-  assign array_data = init_q ? '0 : wdata_i;
+  // Scrub in the cycles the user port leaves free
+  if (Scrub) begin : g_scrub
+    ebc_scrub_port #(
+        .DataWidth(DataWidth),
+        .Depth    (Depth)
+    ) u_scrub (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .step_i     (scrub_step_i),
+        .ready_i    (!init_q),
+        .user_req_i (req_i),
+        .user_we_i  (we_i),
+        .user_addr_i(addr_i),
+        .read_o     (scrub_read),
+        .write_o    (scrub_write),
+        .addr_o     (scrub_addr),
+        .wdata_o    (scrub_wdata),
+        .check_o    (scrub_check),
+        .rdata_i    (data_dec),
+        .sec_i      (sec_dec),
+        .ded_i      (ded_dec)
+    );
+  end else begin : g_no_scrub
+    assign scrub_read  = 1'b0;
+    assign scrub_write = 1'b0;
+    assign scrub_check = 1'b0;
+    assign scrub_addr  = '0;
+    assign scrub_wdata = '0;
+
+    logic unused_scrub;
+    assign unused_scrub = scrub_step_i;
+  end
+
+  // Select the clear, the user port or the scrub
+  assign array_req  = init_q || req_i || scrub_read || scrub_write;
+  assign array_we   = init_q || (req_i && we_i) || scrub_write;
+  assign array_addr = init_q ? init_addr_q : (scrub_read || scrub_write) ? scrub_addr : addr_i;
+  assign array_data = init_q ? '0 : scrub_write ? scrub_wdata : wdata_i;
 
   ebc_secded_enc #(
       .DataWidth(DataWidth)
@@ -65,10 +105,10 @@ module ebc_ram_1p #(
       .code_o(code_write)
   );
 
-  // Invert injected bits on writes of the selected group
+  // Invert injected bits on user writes of the selected group
   always_comb begin
     code_flip = '0;
-    if (inject_i.enable && inject_i.group == Group && !init_q) begin
+    if (inject_i.enable && inject_i.group == Group && !init_q && !scrub_write) begin
       for (int unsigned position = 0; position < CodeWidth; position++) begin
         code_flip[position] = (32'(inject_i.bit_a) == position) ||
             (inject_i.double_bit && 32'(inject_i.bit_b) == position);
@@ -115,9 +155,9 @@ module ebc_ram_1p #(
       err_o <= '0;
     end else begin
       rvalid_o   <= read_q;
-      err_o.sec  <= read_q && sec_dec;
-      err_o.ded  <= read_q && ded_dec;
-      err_o.addr <= 20'(read_addr_q);
+      err_o.sec  <= (read_q || scrub_check) && sec_dec;
+      err_o.ded  <= (read_q || scrub_check) && ded_dec;
+      err_o.addr <= 20'(scrub_check ? scrub_addr : read_addr_q);
     end
   end
 

@@ -16,7 +16,8 @@ module ebc_pfb #(
     output logic                       init_done_o,
     output ebc_pkg::ecc_event_t  [1:0] ecc_o,
     output logic                       out_valid_o,
-    output ebc_pkg::smp18_t            out_o
+    output ebc_pkg::smp18_t            out_o,
+    input  logic                       scrub_step_i = 1'b0
 );
 
   `include "ebc_assert.svh"
@@ -272,19 +273,21 @@ module ebc_pfb #(
     ebc_ram_1p #(
         .DataWidth(CoefWidth),
         .Depth    (Nmax),
-        .Group    (RamPrototype)
+        .Group    (RamPrototype),
+        .Scrub    (1'b1)
     ) u_proto (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .inject_i   (inject_i),
-        .init_done_o(proto_init_done[tap]),
-        .req_i      (proto_req[tap]),
-        .we_i       (proto_we[tap]),
-        .addr_i     (proto_addr),
-        .wdata_i    (tbl_req_i.wdata[CoefWidth-1:0]),
-        .rvalid_o   (proto_rvalid_unused[tap]),
-        .rdata_o    (proto_rdata[tap]),
-        .err_o      (proto_err[tap])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .inject_i    (inject_i),
+        .init_done_o (proto_init_done[tap]),
+        .req_i       (proto_req[tap]),
+        .we_i        (proto_we[tap]),
+        .addr_i      (proto_addr),
+        .wdata_i     (tbl_req_i.wdata[CoefWidth-1:0]),
+        .rvalid_o    (proto_rvalid_unused[tap]),
+        .rdata_o     (proto_rdata[tap]),
+        .err_o       (proto_err[tap]),
+        .scrub_step_i(scrub_step_i)
     );
   end
 

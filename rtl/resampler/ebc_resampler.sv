@@ -19,7 +19,8 @@ module ebc_resampler #(
     output logic                 clamp_o,
     output logic                 jump_o,
     output ebc_pkg::ecc_event_t  ecc_o,
-    output ebc_pkg::ecc_event_t  ecc_coef_o
+    output ebc_pkg::ecc_event_t  ecc_coef_o,
+    input  logic                 scrub_step_i = 1'b0
 );
 
   `include "ebc_assert.svh"
@@ -467,17 +468,18 @@ module ebc_resampler #(
       .Stream   (Stream),
       .CoefWidth(TapCoefWidth)
   ) u_coef (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .inject_i   (inject_i),
-      .init_done_o(coef_init_done),
-      .rd_valid_i (coef_read),
-      .rd_phase_i (clp_phase_q),
-      .coef_o     (coef),
-      .coef_ded_o (coef_ded),
-      .tbl_req_i  (tbl_req_i),
-      .tbl_rsp_o  (tbl_rsp_o),
-      .ecc_o      (ecc_coef_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .inject_i    (inject_i),
+      .init_done_o (coef_init_done),
+      .rd_valid_i  (coef_read),
+      .rd_phase_i  (clp_phase_q),
+      .coef_o      (coef),
+      .coef_ded_o  (coef_ded),
+      .tbl_req_i   (tbl_req_i),
+      .tbl_rsp_o   (tbl_rsp_o),
+      .ecc_o       (ecc_coef_o),
+      .scrub_step_i(scrub_step_i)
   );
 
   assign init_done_o = window_init_done && coef_init_done;

@@ -15,7 +15,8 @@ module ebc_resampler_coef #(
     output logic                                                             coef_ded_o,
     input  ebc_pkg::tbl_req_t                                                tbl_req_i,
     output ebc_pkg::tbl_rsp_t                                                tbl_rsp_o,
-    output ebc_pkg::ecc_event_t                                              ecc_o
+    output ebc_pkg::ecc_event_t                                              ecc_o,
+    input  logic                                                             scrub_step_i = 1'b0
 );
 
   `include "ebc_assert.svh"
@@ -87,19 +88,21 @@ module ebc_resampler_coef #(
   ebc_ram_1p #(
       .DataWidth(WordWidth),
       .Depth    (ResamplerPhases),
-      .Group    (RamResCoef)
+      .Group    (RamResCoef),
+      .Scrub    (1'b1)
   ) u_ram (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .inject_i   (inject_i),
-      .init_done_o(ram_init_done),
-      .req_i      (ram_req),
-      .we_i       (ram_we),
-      .addr_i     (ram_addr),
-      .wdata_i    (merge_q),
-      .rvalid_o   (ram_rvalid),
-      .rdata_o    (ram_rdata),
-      .err_o      (ram_err)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .inject_i    (inject_i),
+      .init_done_o (ram_init_done),
+      .req_i       (ram_req),
+      .we_i        (ram_we),
+      .addr_i      (ram_addr),
+      .wdata_i     (merge_q),
+      .rvalid_o    (ram_rvalid),
+      .rdata_o     (ram_rdata),
+      .err_o       (ram_err),
+      .scrub_step_i(scrub_step_i)
   );
 
   assign init_done_o = ram_init_done;

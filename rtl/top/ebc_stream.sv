@@ -14,6 +14,7 @@ module ebc_stream #(
     input  ebc_pkg::tbl_req_t    tbl_req_i,
     output ebc_pkg::tbl_rsp_t    tbl_rsp_o,
     input  ebc_pkg::ecc_inject_t inject_i,
+    input  logic                 scrub_step_i,
     output logic                 init_done_o,
     output ebc_pkg::ecc_event_t  ecc_window_o,
     output ebc_pkg::ecc_event_t  ecc_res_coef_o,
@@ -53,23 +54,24 @@ module ebc_stream #(
   ebc_resampler #(
       .Stream(Stream)
   ) u_resampler (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .time_i     (time_i),
-      .sample_i   (sample_i),
-      .fill_i     (fill_i),
-      .sw_i       (sw_i),
-      .step_i     (step_i),
-      .inject_i   (inject_i),
-      .tbl_req_i  (tbl_req_i),
-      .tbl_rsp_o  (resampler_tbl_rsp),
-      .init_done_o(resampler_init_done),
-      .out_valid_o(resampler_valid),
-      .out_o      (resampler_out),
-      .clamp_o    (clamp_o),
-      .jump_o     (jump_o),
-      .ecc_o      (ecc_window_o),
-      .ecc_coef_o (ecc_res_coef_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .time_i      (time_i),
+      .sample_i    (sample_i),
+      .fill_i      (fill_i),
+      .sw_i        (sw_i),
+      .step_i      (step_i),
+      .inject_i    (inject_i),
+      .tbl_req_i   (tbl_req_i),
+      .tbl_rsp_o   (resampler_tbl_rsp),
+      .init_done_o (resampler_init_done),
+      .out_valid_o (resampler_valid),
+      .out_o       (resampler_out),
+      .clamp_o     (clamp_o),
+      .jump_o      (jump_o),
+      .ecc_o       (ecc_window_o),
+      .ecc_coef_o  (ecc_res_coef_o),
+      .scrub_step_i(scrub_step_i)
   );
 
   ebc_rotator #(
@@ -90,19 +92,20 @@ module ebc_stream #(
       .Stream  (Stream),
       .MaxLog2N(MaxLog2N)
   ) u_pfb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .time_i     (time_i),
-      .sw_i       (sw_i),
-      .in_valid_i (rotator_valid),
-      .in_i       (rotator_out),
-      .tbl_req_i  (tbl_req_i),
-      .tbl_rsp_o  (pfb_tbl_rsp),
-      .inject_i   (inject_i),
-      .init_done_o(pfb_init_done),
-      .ecc_o      (pfb_ecc),
-      .out_valid_o(pfb_valid),
-      .out_o      (pfb_out)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .time_i      (time_i),
+      .sw_i        (sw_i),
+      .in_valid_i  (rotator_valid),
+      .in_i        (rotator_out),
+      .tbl_req_i   (tbl_req_i),
+      .tbl_rsp_o   (pfb_tbl_rsp),
+      .inject_i    (inject_i),
+      .init_done_o (pfb_init_done),
+      .ecc_o       (pfb_ecc),
+      .out_valid_o (pfb_valid),
+      .out_o       (pfb_out),
+      .scrub_step_i(scrub_step_i)
   );
 
   ebc_fft #(
@@ -140,7 +143,8 @@ module ebc_stream #(
       .ecc_o        (ecc_gain_o),
       .out_valid_o  (chan_valid_o),
       .out_o        (chan_o),
-      .requant_sat_o(requant_sat_o)
+      .requant_sat_o(requant_sat_o),
+      .scrub_step_i (scrub_step_i)
   );
 
   // Merge table responses, at most one unit answers

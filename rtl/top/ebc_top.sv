@@ -51,56 +51,63 @@ module ebc_top #(
 
   import ebc_pkg::*;
 
+  // RAM groups 0 to 6 have one RAM set per stream
+  localparam int unsigned StreamRamGroups = 7;
+
   `include "ebc_assert.svh"
 
-  logic                              rst_core_n;
-  logic                              rst_ingest_n;
-  timebase_t                         time_base;
-  ingest_slot_t                      slot;
-  ingest_cfg_t                       ingest_cfg;
-  ingest_status_t                    ingest_status;
-  stream_sw_t     [  NumStreams-1:0] stream_sw;
-  beam_sw_t       [    NumBeams-1:0] beam_sw;
-  model_step_t    [  NumStreams-1:0] model_step;
-  logic           [            15:0] node_id;
-  tbl_req_t                          tbl_req;
-  tbl_rsp_t       [  NumStreams-1:0] stream_tbl_rsp;
-  tbl_rsp_t                          tbl_rsp;
-  ecc_inject_t                       inject;
-  logic           [  NumStreams-1:0] stream_init_done;
-  logic                              packetizer_init_done;
-  logic                              ram_ready;
-  logic           [  NumStreams-1:0] chan_valid;
-  chan_t          [  NumStreams-1:0] chan;
-  logic           [  NumStreams-1:0] clamp;
-  logic           [  NumStreams-1:0] jump;
-  logic           [  NumStreams-1:0] overflow;
-  logic           [  NumStreams-1:0] requant_sat;
-  logic           [  NumStreams-1:0] out_drop;
-  stream_events_t [  NumStreams-1:0] stream_events;
-  ecc_event_t     [  NumStreams-1:0] ecc_window;
-  ecc_event_t     [  NumStreams-1:0] ecc_res_coef;
-  ecc_event_t     [  NumStreams-1:0] ecc_history;
-  ecc_event_t     [  NumStreams-1:0] ecc_prototype;
-  ecc_event_t     [  NumStreams-1:0] ecc_fft_delay;
-  ecc_event_t     [  NumStreams-1:0] ecc_reorder;
-  ecc_event_t     [  NumStreams-1:0] ecc_gain;
-  ecc_event_t                        ecc_out_fifo;
-  ecc_event_t     [NumRamGroups-1:0] ecc_group;
-  ring_cfg_t                         ring_cfg;
-  link_events_t   [    NumLinks-1:0] link_events;
-  beam_events_t   [  NumStreams-1:0] beam_events;
-  logic           [    NumLinks-1:0] beam_drop;
-  tail_flit_t     [    NumLinks-1:0] tail_flits;
-  logic                              ring_init_done;
-  ecc_event_t                        ecc_skew;
-  ecc_event_t                        ecc_queue;
-  logic           [  NumStreams-1:0] spec_valid;
-  spec_out_t      [  NumStreams-1:0] spec_out;
-  logic           [  NumStreams-1:0] spec_dump;
-  logic           [  NumStreams-1:0] spec_drop;
-  logic                              spec_init_done;
-  ecc_event_t                        ecc_spectrum;
+  logic                                 rst_core_n;
+  logic                                 rst_ingest_n;
+  timebase_t                            time_base;
+  ingest_slot_t                         slot;
+  ingest_cfg_t                          ingest_cfg;
+  ingest_status_t                       ingest_status;
+  stream_sw_t     [     NumStreams-1:0] stream_sw;
+  beam_sw_t       [       NumBeams-1:0] beam_sw;
+  model_step_t    [     NumStreams-1:0] model_step;
+  logic           [               15:0] node_id;
+  tbl_req_t                             tbl_req;
+  tbl_rsp_t       [     NumStreams-1:0] stream_tbl_rsp;
+  tbl_rsp_t                             tbl_rsp;
+  ecc_inject_t                          inject;
+  logic           [                3:0] scrub_rate;
+  logic           [     NumStreams-1:0] scrub_step;
+  logic           [     NumStreams-1:0] stream_init_done;
+  logic                                 packetizer_init_done;
+  logic                                 ram_ready;
+  logic           [     NumStreams-1:0] chan_valid;
+  chan_t          [     NumStreams-1:0] chan;
+  logic           [     NumStreams-1:0] clamp;
+  logic           [     NumStreams-1:0] jump;
+  logic           [     NumStreams-1:0] overflow;
+  logic           [     NumStreams-1:0] requant_sat;
+  logic           [     NumStreams-1:0] out_drop;
+  stream_events_t [     NumStreams-1:0] stream_events;
+  ecc_event_t     [     NumStreams-1:0] ecc_window;
+  ecc_event_t     [     NumStreams-1:0] ecc_res_coef;
+  ecc_event_t     [     NumStreams-1:0] ecc_history;
+  ecc_event_t     [     NumStreams-1:0] ecc_prototype;
+  ecc_event_t     [     NumStreams-1:0] ecc_fft_delay;
+  ecc_event_t     [     NumStreams-1:0] ecc_reorder;
+  ecc_event_t     [     NumStreams-1:0] ecc_gain;
+  ecc_event_t                           ecc_out_fifo;
+  ecc_event_t     [   NumRamGroups-1:0] ecc_group;
+  ecc_event_t     [     NumStreams-1:0] ecc_stream_groups    [StreamRamGroups];
+  ecc_event_t     [StreamRamGroups-1:0] ecc_merged;
+  ring_cfg_t                            ring_cfg;
+  link_events_t   [       NumLinks-1:0] link_events;
+  beam_events_t   [     NumStreams-1:0] beam_events;
+  logic           [       NumLinks-1:0] beam_drop;
+  tail_flit_t     [       NumLinks-1:0] tail_flits;
+  logic                                 ring_init_done;
+  ecc_event_t                           ecc_skew;
+  ecc_event_t                           ecc_queue;
+  logic           [     NumStreams-1:0] spec_valid;
+  spec_out_t      [     NumStreams-1:0] spec_out;
+  logic           [     NumStreams-1:0] spec_dump;
+  logic           [     NumStreams-1:0] spec_drop;
+  logic                                 spec_init_done;
+  ecc_event_t                           ecc_spectrum;
 
   // Synchronize reset release
   ebc_sync_reset u_sync_core_reset (
@@ -166,6 +173,7 @@ module ebc_top #(
       .stream_events_i(stream_events),
       .ecc_i          (ecc_group),
       .inject_o       (inject),
+      .scrub_rate_o   (scrub_rate),
       .ring_cfg_o     (ring_cfg),
       .link_events_i  (link_events),
       .beam_events_i  (beam_events),
@@ -180,6 +188,16 @@ module ebc_top #(
       .time_i(time_base),
       .sw_i  (stream_sw),
       .step_o(model_step)
+  );
+
+  ebc_scrub #(
+      .NumStreams(NumStreams)
+  ) u_scrub (
+      .clk_i  (clk_core_i),
+      .rst_ni (rst_core_n),
+      .rate_i (scrub_rate),
+      .ready_i(ram_ready),
+      .step_o (scrub_step)
   );
 
   // Build one datapath per stream
@@ -198,6 +216,7 @@ module ebc_top #(
         .tbl_req_i      (tbl_req),
         .tbl_rsp_o      (stream_tbl_rsp[stream]),
         .inject_i       (inject),
+        .scrub_step_i   (scrub_step[stream]),
         .init_done_o    (stream_init_done[stream]),
         .ecc_window_o   (ecc_window[stream]),
         .ecc_res_coef_o (ecc_res_coef[stream]),
@@ -293,29 +312,31 @@ module ebc_top #(
     end
   end
 
-  // Merge RAM errors by group, lowest stream's address first
-  function automatic ecc_event_t merge_ecc(ecc_event_t [NumStreams-1:0] events);
-    ecc_event_t merged;
-    merged = '0;
-    for (int stream = NumStreams - 1; stream >= 0; stream--) begin
-      if (events[stream].sec || events[stream].ded) begin
-        merged.addr = events[stream].addr;
-      end
-      merged.sec = merged.sec || events[stream].sec;
-      merged.ded = merged.ded || events[stream].ded;
-    end
-    return merged;
-  endfunction
+  // Merge RAM errors of the streams by group, keeping events that meet in one cycle
+  assign ecc_stream_groups[int'(RamWindow)] = ecc_window;
+  assign ecc_stream_groups[int'(RamResCoef)] = ecc_res_coef;
+  assign ecc_stream_groups[int'(RamHistory)] = ecc_history;
+  assign ecc_stream_groups[int'(RamPrototype)] = ecc_prototype;
+  assign ecc_stream_groups[int'(RamFftDelay)] = ecc_fft_delay;
+  assign ecc_stream_groups[int'(RamReorder)] = ecc_reorder;
+  assign ecc_stream_groups[int'(RamGain)] = ecc_gain;
+
+  for (genvar group = 0; group < StreamRamGroups; group++) begin : g_ecc_merge
+    ebc_ecc_merge #(
+        .NumSources(NumStreams)
+    ) u_merge (
+        .clk_i   (clk_core_i),
+        .rst_ni  (rst_core_n),
+        .events_i(ecc_stream_groups[group]),
+        .event_o (ecc_merged[group])
+    );
+  end
 
   always_comb begin
     ecc_group = '0;
-    ecc_group[RamWindow] = merge_ecc(ecc_window);
-    ecc_group[RamResCoef] = merge_ecc(ecc_res_coef);
-    ecc_group[RamHistory] = merge_ecc(ecc_history);
-    ecc_group[RamPrototype] = merge_ecc(ecc_prototype);
-    ecc_group[RamFftDelay] = merge_ecc(ecc_fft_delay);
-    ecc_group[RamReorder] = merge_ecc(ecc_reorder);
-    ecc_group[RamGain] = merge_ecc(ecc_gain);
+    for (int unsigned group = 0; group < StreamRamGroups; group++) begin
+      ecc_group[group] = ecc_merged[group];
+    end
     ecc_group[RamOutFifo] = ecc_out_fifo;
     ecc_group[RamSkew] = ecc_skew;
     ecc_group[RamTxQueue] = ecc_queue;
