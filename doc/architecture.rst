@@ -587,9 +587,12 @@ Errors
      - Counted
    * - Gap in the input counts
      - Flagged zeros until the next packet's count
-     - per node
+     - per node and per running stream
    * - Stale or out-of-window beat
      - Dropped
+     - per node and per running stream
+   * - Refused arm or cancel
+     - Not armed, reason code
      - per node
    * - Delay outside the window
      - Clamped, outputs flagged
@@ -621,9 +624,11 @@ Both store each word with an extended Hamming code (SECDED), read with a fixed
 latency of two cycles, and report a corrected single-bit error or a detected
 double-bit error with the address. After reset every word is cleared to zero,
 one word per cycle, and the RAM takes no request until ``init_done_o`` is set.
-A one-port RAM serves at most 7 accesses per 4 samples. The background
-scrubber is not built yet. It will walk the long-lived tables in free RAM cycles
-and write back corrected words, and it must drop a write-back when software or
-the datapath wrote the word after the scrubber read it. For testing, the
-injection input inverts one or two stored bits of every word written to a RAM
-of the selected group while it is enabled.
+A one-port RAM serves at most 7 accesses per 4 samples. A background
+scrubber walks the long-lived tables (resampler coefficients, prototype and
+gains) in free RAM cycles, writes back corrected words and reports double-bit
+errors. It drops a write-back when software or the datapath wrote the word
+after the scrubber read it. The scrubber document gives its rate and timing.
+For testing, the injection input inverts one or two stored bits of every word
+that a user writes to a RAM of the selected group while it is enabled. Scrub
+write-backs are not inverted.

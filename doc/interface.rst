@@ -453,7 +453,7 @@ PSLVERR. Its reason is given in ARM_RESULT.
      - write
    * - CTRL.log2n below 8 or above MaxLog2N
      - write
-   * - Beam DEADLINE above ``min(15,000, 16 SkewRows - 1,384)``
+   * - Beam DEADLINE above ``min(15,000, 16 SkewRows - 1,800)``
      - write
    * - TBL_DATA with TBL_SEL.table 3 (beam). It is not built in this release.
      - read or write
@@ -694,11 +694,20 @@ Status, interrupt and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 STATUS bits are sticky. ``irq_o`` is a register that is high while any STATUS
-bit with its IRQ_MASK bit set is 1. It follows STATUS by one cycle. Every
-counter is 32 bits wide, saturates at 0xFFFFFFFF and adds at most one per
-cycle. The STATUS bits of several streams or RAM groups share one bit, so
-events that arrive together set it once. The link counters TX_FLITS and
-CYCLES give the load of a link, and a write to either clears both.
+bit with its IRQ_MASK bit set is 1. It follows STATUS by one cycle. The STATUS
+bits of several streams or RAM groups share one bit, so events that arrive
+together set it once.
+
+Every counter of the register map (the registers named CNT\_) follows one
+rule. A counter is 32 bits wide and is 0 after a core reset. It adds one in
+each cycle in which its event reaches it, and it stops at 0xFFFFFFFF until it
+is cleared. A read returns the count of the cycle before PREADY is high and
+changes nothing. A write of any value clears the counter at the clock edge at
+which PREADY goes high. An event that reaches the counter in the cycle before
+that edge is kept, as the table below gives. A write to any other address
+clears no counter. TX_FLITS and CYCLES of one link are the only pair. A write
+to either clears both, so that their ratio is the load of the link since that
+write.
 
 Where a register write and a hardware event meet in one cycle, the outcome is
 fixed:
@@ -720,6 +729,96 @@ fixed:
      - The lowest group is captured
    * - TIME_LO read
      - TIME_HI latches T bits 63:32 from the same cycle as the TIME_LO data
+
+Counted events
+^^^^^^^^^^^^^^
+
+Every event that this specification or a unit document counts has a counter:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Counter
+     - Per
+   * - Slot filled with a flagged zero
+     - CNT_FILLED, CNT_STREAM_FILLED
+     - node, running stream
+   * - Stale beat dropped
+     - CNT_STALE, CNT_STREAM_STALE
+     - node, running stream
+   * - Beat dropped outside the lock window, on either side of the FIFO
+     - CNT_OUT_OF_WINDOW, CNT_STREAM_OUT_OF_WINDOW
+     - node, running stream
+   * - Ingest FIFO full with TVALID high
+     - CNT_INGEST_OVERFLOW
+     - node
+   * - Loss of lock
+     - CNT_LOSS_OF_LOCK
+     - node
+   * - Arm or cancel refused, relock that cancelled arms
+     - CNT_ARM_REJECT
+     - node
+   * - Resampler output with a clamped delay
+     - CNT_CLAMP
+     - stream
+   * - Delay jump
+     - CNT_JUMP
+     - stream
+   * - FFT frame that overflowed
+     - CNT_FFT_OVERFLOW
+     - stream
+   * - Requantizer saturation
+     - CNT_REQUANT_SAT
+     - stream
+   * - Antenna packet dropped at the output
+     - CNT_OUT_DROP
+     - stream
+   * - Spectrometer integration ended, dump packet dropped
+     - CNT_SPEC_DUMP, CNT_SPEC_DROP
+     - stream
+   * - Beam row blanked (skew-buffer double-bit error or tag miss), tag miss,
+       saturated beam row
+     - CNT_BLANK, CNT_TAG_MISS, CNT_BEAM_SAT
+     - stream, both ring directions together
+   * - Ring packet dropped, by cause (CRC, late, early, mismatch, hop limit,
+       receive queue full)
+     - CNT_LINK_DROP\_
+     - link input
+   * - Skip packet sent, packet generated, valid flit sent, core cycle
+     - CNT_LINK_SKIP_SENT, CNT_LINK_GENERATED, CNT_LINK_TX_FLITS,
+       CNT_LINK_CYCLES
+     - link output
+   * - Tail beam packet dropped at the output
+     - CNT_LINK_BEAM_OUT_DROP
+     - link
+   * - Beam row blanked, tag miss
+     - CNT_LINK_BLANK, CNT_LINK_TAG_MISS
+     - link output of the engine that read the row
+   * - Corrected single-bit error, detected double-bit error
+     - CNT_SEC, CNT_DED
+     - RAM group
+
+A stream runs at count T when its settings that hold count T (the active bank,
+or the shadow bank once a pending arm's count C is at or below T) have enable
+set. A fill is counted for the stream if it runs at the count of the filled
+slot. A stale or out-of-window drop is counted for every stream that runs at
+the value of T in the cycle in which CNT_STALE or CNT_OUT_OF_WINDOW counts it.
+The node counters count whether or not any stream runs, so they also cover the
+lock after a relock, when every stream is stopped. An ingest event reaches the
+stream ingest counters two cycles after it reaches the node counters, and the
+clearing rule above applies to the cycle in which it reaches each counter.
+
+The transmit queues cannot overflow (see the ring document), so they have no
+drop counter.
+
+A counter adds at most one per cycle. Where several sources share one counter
+(the RAMs of the four streams in one RAM group, both ring directions for one
+stream, two drops of one stream at the output), events that meet in one cycle
+are passed on in later cycles, so the count is exact and can lag by a few
+cycles. A RAM group holds at most 15 such events of each kind (SEC and DED),
+and events beyond that are lost. Errors that one unit merges internally (the
+taps of the polyphase front end, the FFT stages) count once per cycle.
 
 .. include:: registers.inc.rst
 
@@ -760,3 +859,9 @@ arms meet each other. The outcome is fixed in every case:
      - Every arm is gone and bank 0 is active
    * - A broadcast table write
      - Goes to the selected streams one after another, lowest first
+   * - A table write or a datapath write and a scrub write-back of one word
+     - The scrub write-back is dropped when the other write commits after
+       the scrub read, so the word holds the written value. The scrubber
+       document gives the exact window.
+   * - A TBL_DATA access or the datapath and the scrubber on one RAM
+     - The access goes first. The scrubber waits for a free cycle.

@@ -182,6 +182,8 @@ GLOBAL = Block("Node registers", "", 0x0000, [], [
     ], directed=True),
     Reg("RING_CFG", 0x030, "RW", "Ring settings",
         [Field("hop_limit", 7, 0, 15, "Packets with this many hops or more are dropped")]),
+    Reg("SCRUB_CFG", 0x034, "RW", "Background scrubber",
+        [Field("rate", 3, 0, 10, "One scrub step every 2^rate cycles, 0 stops the scrubber")]),
     Reg("ARM_TARGETS", 0x040, "RW", "Targets of the next arm or cancel", TARGET_FIELDS),
     Reg("ARM_COUNT_LO", 0x044, "RW", "Landing count C bits 31:0", one("count_lo", 0, "C bits 31:0")),
     Reg("ARM_COUNT_HI", 0x048, "RW", "Landing count C bits 63:32", one("count_hi", 0, "C bits 63:32")),
@@ -198,8 +200,8 @@ GLOBAL = Block("Node registers", "", 0x0000, [], [
         targets("with an arm draining"), directed=True),
     Reg("ACTIVE_BANKS", 0x05C, "RO", "Active bank of every target", targets("whose bank 1 is active"),
         directed=True),
-], "Identification, ingest settings, status, interrupt, time base readout, error injection, ring settings "
-   "and arms.")
+], "Identification, ingest settings, status, interrupt, time base readout, error injection, ring settings, "
+   "scrubber rate and arms.")
 
 NODE_COUNTERS = Block("Node counters", "CNT_", 0x0100, [], [
     counter("FILLED", 0x00, "Slots filled with flagged zeros"),
@@ -207,7 +209,8 @@ NODE_COUNTERS = Block("Node counters", "CNT_", 0x0100, [], [
     counter("OUT_OF_WINDOW", 0x08, "Beats dropped outside the lock window"),
     counter("INGEST_OVERFLOW", 0x0C, "Ingest cycles with TVALID high and the FIFO full"),
     counter("LOSS_OF_LOCK", 0x10, "Loss-of-lock events"),
-], "Ingest counters.")
+    counter("ARM_REJECT", 0x14, "Arms and cancels refused, and relocks that cancelled arms"),
+], "Ingest and arm counters of the node. The ingest counters count whether or not a stream runs.")
 
 STREAM_COUNTERS = Block("Stream counters", "CNT_", 0x0140, [("s", "streams", 0x20)], [
     counter("CLAMP", 0x00, "Resampler outputs with a clamped delay"),
@@ -235,12 +238,21 @@ LINK_COUNTERS = Block("Link counters", "CNT_LINK_", 0x0400, [("l", "links", 0x40
     counter("TX_FLITS", 0x20, "Valid flits sent, cleared together with CYCLES"),
     counter("CYCLES", 0x24, "Core cycles, cleared together with TX_FLITS", directed=True),
     counter("BEAM_OUT_DROP", 0x28, "Tail beam packets dropped at the output"),
+    counter("BLANK", 0x2C, "Beam rows blanked by the engine that sends on link l"),
+    counter("TAG_MISS", 0x30, "Skew-buffer reads with a tag miss by the engine that sends on link l"),
 ], "Counters of link l (0 east, 1 west). Present when BeamEnable is set.")
 
 SPEC_COUNTERS = Block("Spectrometer counters", "CNT_SPEC_", 0x01C0, [("s", "spec_streams", 0x8)], [
     counter("DUMP", 0x0, "Integrations dumped"),
     counter("DROP", 0x4, "Spectrometer packets dropped at the output"),
 ], "Spectrometer counters of stream s. Present when SpectrometerEnable is set.")
+
+STREAM_INGEST_COUNTERS = Block("Stream ingest counters", "CNT_STREAM_", 0x0380, [("s", "streams", 0x10)], [
+    counter("FILLED", 0x0, "Slots filled with flagged zeros while stream s runs"),
+    counter("STALE", 0x4, "Stale beats dropped while stream s runs"),
+    counter("OUT_OF_WINDOW", 0x8, "Beats dropped outside the lock window while stream s runs"),
+], "Ingest counters of stream s. An event counts here when the settings that hold count T for the "
+   "stream have enable set.")
 
 RAM_COUNTERS = Block("RAM error counters", "CNT_", 0x0300, [("g", "groups", 0x8)], [
     counter("SEC", 0x0, "Corrected single-bit errors"),
@@ -298,7 +310,7 @@ BEAM_BANK = Block("Beam banks", "BEAM_", 0x2000, [("n", "beams", 0x100), ("b", "
     Reg("EPOCH", 0x04, "RW", "Configuration epoch", [Field("epoch", 15, 0, 0, "Epoch")]),
     Reg("LAUNCH_DELAY", 0x08, "RW", "Launch delay", [Field("delay", 15, 0, 0, "Launch delay")]),
     Reg("DEADLINE", 0x0C, "RW", "Deadline in samples",
-        [Field("deadline", 15, 0, 12000, "Deadline, at most min(15,000, 16 SkewRows - 1,384)")], directed=True),
+        [Field("deadline", 15, 0, 12000, "Deadline, at most min(15,000, 16 SkewRows - 1,800)")], directed=True),
     Reg("PHASE_STEP", 0x10, "RW", "Channel phase step for stream i at N = 8,192",
         one("step", 0, "Phase step"), ("i", "streams", 8)),
     Reg("PHASE", 0x14, "RW", "Phase of kept channel 0 for stream i",
@@ -306,7 +318,7 @@ BEAM_BANK = Block("Beam banks", "BEAM_", 0x2000, [("n", "beams", 0x100), ("b", "
 ], "Bank b of beam n. Bank 0 is active after reset. Present when BeamEnable is set.", directed=True)
 
 BLOCKS = [GLOBAL, NODE_COUNTERS, STREAM_COUNTERS, STREAM_RING_COUNTERS, SPEC_COUNTERS, TABLE,
-          RAM_COUNTERS, LINK_COUNTERS, STREAM, STREAM_BANK, BEAM_BANK]
+          RAM_COUNTERS, STREAM_INGEST_COUNTERS, LINK_COUNTERS, STREAM, STREAM_BANK, BEAM_BANK]
 
 
 def counts(build):

@@ -32,6 +32,7 @@ module ebc_control #(
     input  ebc_pkg::stream_events_t [           NumStreams-1:0] stream_events_i,
     input  ebc_pkg::ecc_event_t     [ebc_pkg::NumRamGroups-1:0] ecc_i,
     output ebc_pkg::ecc_inject_t                                inject_o,
+    output logic                    [                      3:0] scrub_rate_o,
     output ebc_pkg::ring_cfg_t                                  ring_cfg_o,
     input  ebc_pkg::link_events_t   [    ebc_pkg::NumLinks-1:0] link_events_i,
     input  ebc_pkg::beam_events_t   [           NumStreams-1:0] beam_events_i,
@@ -69,6 +70,7 @@ module ebc_control #(
   localparam logic [5:0] WordEccInject = 6'd10;
   localparam logic [5:0] WordEccCapture = 6'd11;
   localparam logic [5:0] WordRingCfg = 6'd12;
+  localparam logic [5:0] WordScrubCfg = 6'd13;
   localparam logic [5:0] WordArmTargets = 6'd16;
   localparam logic [5:0] WordArmCountLo = 6'd17;
   localparam logic [5:0] WordArmCountHi = 6'd18;
@@ -124,6 +126,7 @@ module ebc_control #(
   logic         [           8:0] tbl_sel_q;
   logic         [          15:0] tbl_index_q;
   logic         [           7:0] hop_limit_q;
+  logic         [           3:0] scrub_rate_q;
   logic         [NumTargets-1:0] arm_targets_q;
   count_t                        arm_count_q;
 
@@ -248,7 +251,7 @@ module ebc_control #(
     end
   end
 
-  assign global_hit = global_sel && (global_word <= WordRingCfg ||
+  assign global_hit = global_sel && (global_word <= WordScrubCfg ||
                                      (global_word >= WordArmTargets && global_word <= WordActiveBanks));
   assign table_hit = table_sel && table_word <= WordTblData;
   assign stream_hit = |(stream_selected & stream_hit_vec);
@@ -472,6 +475,7 @@ module ebc_control #(
       end
       WordEccCapture: global_rdata = {capture_q.valid, 7'd0, capture_q.group, capture_q.addr};
       WordRingCfg: global_rdata[7:0] = hop_limit_q;
+      WordScrubCfg: global_rdata[3:0] = scrub_rate_q;
       WordArmTargets: global_rdata = target_word(arm_targets_q);
       WordArmCountLo: global_rdata = arm_count_q[31:0];
       WordArmCountHi: global_rdata = arm_count_q[63:32];
@@ -528,6 +532,7 @@ module ebc_control #(
       inject_q <= '0;
       tbl_sel_q <= 9'h010;
       hop_limit_q <= 8'(HopLimitDefault);
+      scrub_rate_q <= 4'(ScrubRateDefault);
       arm_targets_q <= '0;
       arm_count_q <= '0;
     end else begin
@@ -552,6 +557,7 @@ module ebc_control #(
             inject_q.bit_b <= req_q.wdata[25:16];
           end
           WordRingCfg: hop_limit_q <= req_q.wdata[7:0];
+          WordScrubCfg: scrub_rate_q <= req_q.wdata[3:0];
           WordArmTargets: arm_targets_q <= {req_q.wdata[25:16], req_q.wdata[3:0]};
           WordArmCountLo: arm_count_q[31:0] <= req_q.wdata;
           WordArmCountHi: arm_count_q[63:32] <= req_q.wdata;
@@ -644,26 +650,45 @@ module ebc_control #(
   assign ingest_cfg_o.lol_limit = lol_limit_q;
   assign node_id_o = node_id_q;
   assign inject_o = inject_q;
+  assign scrub_rate_o = scrub_rate_q;
   assign ring_cfg_o.hop_limit = hop_limit_q;
 
   // Counters
+  logic   [NumStreams-1:0] counter_pending;
+  count_t [NumStreams-1:0] counter_at;
+  logic   [NumStreams-1:0] counter_enable_cur;
+  logic   [NumStreams-1:0] counter_enable_next;
+
+  for (genvar s = 0; s < NumStreams; s++) begin : gen_counter_stream
+    assign counter_pending[s]     = stream_sw_o[s].pending;
+    assign counter_at[s]          = stream_sw_o[s].at;
+    assign counter_enable_cur[s]  = stream_sw_o[s].cur.enable;
+    assign counter_enable_next[s] = stream_sw_o[s].next.enable;
+  end
+
   ebc_counters #(
       .NumStreams        (NumStreams),
       .BeamEnable        (BeamEnable),
       .SpectrometerEnable(SpectrometerEnable)
   ) u_counters (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .addr_i         (req_q.addr),
-      .clear_i        (commit_write),
-      .ingest_status_i(ingest_status_i),
-      .stream_events_i(stream_events_i),
-      .ecc_i          (ecc_i),
-      .link_events_i  (link_events_i),
-      .beam_events_i  (beam_events_i),
-      .beam_drop_i    (beam_drop_i),
-      .hit_o          (counter_hit),
-      .rdata_o        (counter_rdata)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .addr_i          (req_q.addr),
+      .clear_i         (commit_write),
+      .time_i          (time_i),
+      .stream_pending_i(counter_pending),
+      .stream_at_i     (counter_at),
+      .enable_cur_i    (counter_enable_cur),
+      .enable_next_i   (counter_enable_next),
+      .arm_reject_i    (arm_reject),
+      .ingest_status_i (ingest_status_i),
+      .stream_events_i (stream_events_i),
+      .ecc_i           (ecc_i),
+      .link_events_i   (link_events_i),
+      .beam_events_i   (beam_events_i),
+      .beam_drop_i     (beam_drop_i),
+      .hit_o           (counter_hit),
+      .rdata_o         (counter_rdata)
   );
 
   // Commit engine

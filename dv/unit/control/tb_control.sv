@@ -729,8 +729,10 @@ module tb_control #(
     return $sscanf(regs[k].name, "CNT_LINK_CYCLES[%d]", l) == 1;
   endfunction
 
+  // Stream ingest counters count only for a running stream, test-counters covers them
   function automatic bit is_counter(int k);
-    return regs[k].access == "RC" && regs[k].name != "ECC_CAPTURE" && !is_cycle_counter(k);
+    return regs[k].access == "RC" && regs[k].name != "ECC_CAPTURE" && !is_cycle_counter(k) &&
+        regs[k].name.substr(0, 10) != "CNT_STREAM_";
   endfunction
 
   task automatic pulse_link(input int l, input int which);
@@ -762,7 +764,14 @@ module tb_control #(
     else if (name == "CNT_OUT_OF_WINDOW") pulse_ingest(2);
     else if (name == "CNT_INGEST_OVERFLOW") pulse_ingest(3);
     else if (name == "CNT_LOSS_OF_LOCK") pulse_ingest(4);
-    else if ($sscanf(name, "CNT_CLAMP[%d]", s) == 1) pulse_stream(s, 0);
+    else if (name == "CNT_ARM_REJECT") begin
+      bit ready;
+      ready = ram_ready;
+      ram_ready = 1'b1;
+      wr(16'(addr_of("ARM_TARGETS")), '0);
+      wr(16'(addr_of("ARM_CMD")), 32'h1);
+      ram_ready = ready;
+    end else if ($sscanf(name, "CNT_CLAMP[%d]", s) == 1) pulse_stream(s, 0);
     else if ($sscanf(name, "CNT_JUMP[%d]", s) == 1) pulse_stream(s, 1);
     else if ($sscanf(name, "CNT_FFT_OVERFLOW[%d]", s) == 1) pulse_stream(s, 2);
     else if ($sscanf(name, "CNT_REQUANT_SAT[%d]", s) == 1) pulse_stream(s, 3);
@@ -783,6 +792,15 @@ module tb_control #(
     else if ($sscanf(name, "CNT_LINK_SKIP_SENT[%d]", g) == 1) pulse_link(g, 6);
     else if ($sscanf(name, "CNT_LINK_GENERATED[%d]", g) == 1) pulse_link(g, 7);
     else if ($sscanf(name, "CNT_LINK_TX_FLITS[%d]", g) == 1) pulse_link(g, 8);
+    else if ($sscanf(name, "CNT_LINK_BLANK[%d]", g) == 1) begin
+      link_events[g].blank = 1'b1;
+      @(negedge clk);
+      link_events = '0;
+    end else if ($sscanf(name, "CNT_LINK_TAG_MISS[%d]", g) == 1) begin
+      link_events[g].tag_miss = 1'b1;
+      @(negedge clk);
+      link_events = '0;
+    end
     else if ($sscanf(name, "CNT_LINK_BEAM_OUT_DROP[%d]", g) == 1) begin
       beam_drop[g] = 1'b1;
       @(negedge clk);
@@ -838,19 +856,25 @@ module tb_control #(
     join
     check(16'(first), 32'd1, "event in the clearing cycle");
 
-    // Saturate
+    // Saturate, with the step checks muted across the forced jump
+    $assertoff(0, dut.u_counters);
     force dut.u_counters.count_q[0] = 32'hffff_fffd;
     @(negedge clk);
     release dut.u_counters.count_q[0];
+    @(negedge clk);
+    $asserton(0, dut.u_counters);
     repeat (5) begin
       pulse_ingest(0);
     end
     check(16'(first), 32'hffff_ffff, "saturated");
     idle(2);
     check(16'(first), 32'hffff_ffff, "still saturated");
+    $assertoff(0, dut.u_counters);
     force dut.u_counters.count_q[DedLastCounter] = 32'hffff_fffe;
     @(negedge clk);
     release dut.u_counters.count_q[DedLastCounter];
+    @(negedge clk);
+    $asserton(0, dut.u_counters);
     repeat (3) begin
       pulse_ecc(NumRamGroups - 1, 1'b1, '0);
     end
