@@ -253,7 +253,10 @@ use ``rst_core_ni`` alone.
    * - Ingest
      - TREADY goes low at once and both FIFOs and the read pipeline are
        cleared. T and ``locked`` are kept, and every slot is filled until
-       beats arrive again. Beats then count as usual against T.
+       beats arrive again. Beats then count as usual against T. A beat that
+       the gateway holds through the reset is the first beat after it, so
+       its packet is held and discarded up to TLAST even when the beat was
+       in the middle of a packet and on time.
 
 TREADY first rises at an exact ingest edge. Number the rising edges of
 ``clk_ingest_i`` that sample both resets high as R1, R2 and so on. The write
@@ -305,8 +308,8 @@ If a discontinuous beat arrives while the count FIFO is full, the beat is
 dropped on the write side and counted as out of window. TREADY does not drop
 for this. The next beat is then discontinuous too and needs an entry, so drops
 go on until an entry frees. This needs 32 count entries inside 64 beats of
-data, which only packets of one or two beats with gaps can produce. No test
-covers this case.
+data, which only packets of one or two beats with gaps can produce.
+``count_fifo_full_drained`` runs this case.
 
 A gateway that jumps early by E samples without skipping more than a packet
 can fill the FIFO, because its beats reach the head within the lock window and
@@ -398,10 +401,26 @@ and the taken slots, must predict every ``loss_of_lock`` pulse to the cycle.
      - Two relocks in a gap between packets, the second while the flush pops,
        lock on the first packet after the gap
      - pass
+   * - ``stale_drain``
+     - 56 stale beats queued behind a waiting packet, then a packet 92 ahead
+       of T that is taken only if the stale beats drain at one per core cycle
+     - pass
+   * - ``count_fifo_full``
+     - 90 one-beat packets three counts apart from T + 24 at P = 48, sent
+       while gateway beats up to about T + 50 are still queued
+     - fail (known issue, see below)
+   * - ``count_fifo_full_drained``
+     - The same packets after the FIFO has drained. Every beat is taken or
+       dropped as out of window, none is stale and TREADY stays high.
+     - pass
+
+``count_fifo_full`` expects no stale drop, but its first nine packets repeat
+counts that are still queued and are stale by the head rule, and packets 9 and
+10 reach the head behind those nine drops after T has passed them. Every
+written beat is still taken, stale or out of window, so the test, not the
+unit, is at fault.
 
 The checks that relock is refused while streams run belong to the control
-block and are not made here. The following are not exercised by any test: the
-count-FIFO-full drop, the exact limits (-2,048 and 2,047) of the low-bit head comparison, and
-metastable resolution in the synchronizers. The drain rate of one stale beat
-per core cycle is not observable with a gateway whose counts never go
-backwards, and no test checks it.
+block and are not made here. The exact limits (-2,048 and 2,047) of the
+low-bit head comparison and metastable resolution in the synchronizers are not
+exercised by any test.

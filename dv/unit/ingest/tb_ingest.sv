@@ -1110,6 +1110,50 @@ module tb_ingest;
              stale_pulses - stale_before);
   endtask
 
+  // Same packets once the gateway beats have left the FIFO, so no count repeats a queued one.
+  // A discontinuous beat that finds the count FIFO full is dropped as out of window, TREADY stays
+  // high, and every other beat is taken.
+  task automatic test_count_fifo_full_drained();
+    longint unsigned now;
+    longint window_before;
+    longint stale_before;
+    int taken_here;
+    start_up(48, 1000, 64);
+    wait_samples(1500);
+    hand_over();
+
+    // Let T pass the last gateway count
+    wait_samples(100);
+    now = time_base.count;
+    if (now < gw_next) fail($sformatf("T %0h has not passed the gateway count %0h", now, gw_next));
+    window_before = window_pulses;
+    stale_before = stale_pulses;
+    write_drops_expected = 1'b1;
+    $display("[%0t] 90 one-beat packets three counts apart from T %0h + 24, FIFO drained", $time,
+             now);
+    for (int i = 0; i < 90; i++) manual_packet(now + 24 + 3 * ucount_t'(i), 1, i == 89);
+    wait_samples(400);
+    manual = 1'b0;
+    stop_gateway();
+    allowed_unaccounted = window_pulses - window_before;
+    report(1'b1);
+
+    // Check every beat was taken or dropped as out of window
+    taken_here = 0;
+    for (int i = 0; i < 90; i++) begin
+      if (taken.exists(now + 24 + 3 * ucount_t'(i))) taken_here++;
+    end
+    if (window_pulses == window_before) fail("no beat was dropped with the count FIFO full");
+    expect_range("stale drops", stale_pulses - stale_before, 0, 0);
+    expect_range("beats taken or dropped as out of window",
+                 taken_here + window_pulses - window_before, 90, 90);
+    expect_range("TREADY low cycles", tready_low_cycles, 0, 0);
+    expect_range("fills of written beats", fills_written, window_pulses - window_before,
+                 window_pulses - window_before);
+    $display("%0d taken, %0d out of window, %0d stale", taken_here, window_pulses - window_before,
+             stale_pulses - stale_before);
+  endtask
+
   initial begin
     errors = 0;
     occupancy_check = 1'b0;
@@ -1138,6 +1182,7 @@ module tb_ingest;
           "relock_gap": test_relock_gap();
           "stale_drain": test_stale_drain();
           "count_fifo_full": test_count_fifo_full();
+          "count_fifo_full_drained": test_count_fifo_full_drained();
           default: fail({"unknown test ", test_name});
         endcase
       end

@@ -10,7 +10,7 @@ INGEST_SOURCES := -f rtl/common.f rtl/ingest/ebc_ingest_write.sv rtl/ingest/ebc_
   rtl/ingest/ebc_ingest.sv dv/unit/ingest/tb_ingest.sv
 INGEST_TESTS := gap late_burst latency_step early_step overflow relock playout_max playout_small \
   ingest_reset core_reset held_beat first_cycle_core first_cycle_ingest far_stale relock_gap \
-  stale_drain count_fifo_full
+  stale_drain count_fifo_full count_fifo_full_drained
 
 # Cases run again with the ingest clock shifted by 9 time units against the core clock
 INGEST_PHASE_TESTS := relock ingest_reset core_reset held_beat first_cycle_core first_cycle_ingest
