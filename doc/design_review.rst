@@ -25,8 +25,11 @@ Plan review
      - The step is stored for N = 8,192 and shifted by log2(8,192/N) with the
        unit's own N. Kept channel 0 has the same phase for every N.
      - ``test-ring`` (``ring_five_beams_256``: every beam packet at 256
-       points compared with the model, which shifts the step by 13 - log2 N).
-       A length change while beams run is not tested yet.
+       points compared with the model, which shifts the step by 13 - log2 N,
+       and ``ring_length_membership``: stream 2 of every node goes from 1,024
+       to 256 points in the arm that changes the members of beams 0 and 1,
+       with every ring and beam packet of every stream compared with the
+       model)
    * - 2
      - A spectrometer integration spans a length change and mixes 256-point
        and 8,192-point powers.
@@ -36,15 +39,22 @@ Plan review
      - ``test-spectrometer`` (``spectrometer_length_change``: one short dump at
        a change from 8,192 to 256 points and one from 256 to 8,192 points, every
        dump checked against the model, and ``spectrometer_settings``: an
-       integration length change cuts short, an epoch change does not)
+       integration length change cuts short, an epoch change does not), and
+       ``test-top`` (``top_spectrometer_length_cut``: at the top level stream 0
+       changes from 1,024 to 256 points and back inside an integration, stream
+       1 changes its integration length, stream 2 only its epoch and stream 3
+       turns the spectrometer off, with every dump packet compared with the
+       model and CNT_SPEC_DUMP read back). It fails on stream 2 for a reason
+       outside the spectrometer, as the known-issues list says.
    * - 3
      - After a long link outage a node sends every skipped unit at once from
        overwritten skew rows, and everything misses the next deadline.
      - serious
      - Only the first skipped unit is generated from local data, the rest go as
        header-only skip packets. Skew rows carry a count tag. The deadline is
-       capped at 60 us.
-     - ``test-ring`` (``ring_outage``: a 100 us outage of one link, with the
+       capped at ``min(15,000, 16 SkewRows - 1,800)`` samples (58.3 us in the
+       default build).
+     - ``test-ring`` (``ring_link_outage``: a 100 us outage of one link, with the
        catch-up flits counted against the bound, one timestamp and epoch per
        sum on every link, and one beam packet per unit at the tail). The
        core reset of a middle node is not tested yet.
@@ -78,18 +88,24 @@ Plan review
        bank.
      - ``test-model_eval`` (``model_eval_switch_continuity``,
        ``model_eval_gain_only_arm``: a gain-only arm mid-segment keeps the
-       model continuous, a load arm restarts it) and ``test-commit``
-       (``commit_default.landings``: the released bank is a copy, and the
-       model evaluator stays continuous across a gain-only arm)
+       model continuous, a load arm restarts it), ``test-commit``
+       (``commit_default.landings``: the released bank reads back as a copy
+       that keeps the segment, and the model evaluator stays continuous
+       across a gain-only arm) and ``test-top`` (``top_arm_copy``: after a
+       length and gain bank arm, an arm that writes only EPOCH takes the
+       released copy as it is and must keep 512 points, gain bank 1 and the
+       running model, with every packet compared with the model)
    * - 8
      - A beam arm pending at a multiple of 256 lands mid-frame after a later
        arm lengthens one of its streams.
      - serious
      - Beam arms land on multiples of 8,192 and every arm on a multiple of 512.
-     - ``test-commit`` (``commit_default.beam_length``: a stream at 256
-       points, a beam arm off 8,192 refused, a beam arm on 8,192 and a later
-       length arm to 8,192 points of a member stream, and
-       ``commit_default.reasons``)
+     - ``test-commit`` (``commit_default.beam_length``: a stream at 512
+       points, a beam arm off 8,192 refused, a beam arm on 8,192, and a
+       later length arm to 8,192 points that lands one frame before it,
+       with the pending beam count read at the ports and checked on 8,192,
+       and ``commit_default.reasons``). No top-level test runs this
+       sequence with beams on the ring.
    * - 9
      - At N = 256 a ring link is loaded to 75.9 %, and six beams in one
        direction overload it.
@@ -129,6 +145,13 @@ Plan review
        integrations at 256 and 8,192 points with the output held back, drops
        counted exactly). The minimum does not lower the load at 8,192 points,
        where one frame is already 8,192 samples, and this is a known issue.
+       ``test-top`` (``top_spectrometer_backpressure``: the shortest integrations
+       at 256 and 1,024 points in the ``MaxLog2N`` 10 build under two long
+       stalls and random backpressure, every dump packet that arrives compared
+       with the model, CNT_SPEC_DROP equal to the packets missing and no packet
+       cut). The top level is not run at 8,192 points. The test fails on
+       single channels of one stream for a reason outside the spectrometer, as
+       the known-issues list says.
 
 Second review
 -------------
@@ -165,9 +188,13 @@ Second review
        gain-only arm restarts an old delay segment.
      - serious
      - The copy clears the load bit.
-     - ``test-commit`` (``commit_default.landings``: an arm with the load bit,
-       then a gain-only arm whose bank is the copy, with the model
-       evaluator's delay checked continuous)
+     - ``test-commit`` (``commit_default.landings``: after an arm with the
+       load bit the released bank reads back with model_load clear) and
+       ``test-top`` (``top_arm_copy``: stream 1 loads a segment, and a later
+       arm that writes only EPOCH takes the copy unchanged, so a copied load
+       bit would restart the phase ramp and show in every later packet).
+       Every release in the top-level tests reads the released CTRL and
+       EPOCH back against the commit model.
    * - S4
      - A shadow bank can still be written after its arm was checked, so a
        length the check never saw lands mid-frame.
@@ -177,3 +204,6 @@ Second review
      - ``test-commit`` (``commit_default.lock``: writes refused while pending,
        draining and in the copy cycle, accepted after it, and
        ``commit_default.same_cycle``: a write committed during the check)
+       and ``test-top`` (``top_arm_duplicate``: every shadow register of
+       stream 0 written while its arm is pending must return PSLVERR, and
+       the settings that were checked land)

@@ -39,6 +39,14 @@ Test targets
        back-to-back transfers, the first access after reset, start and stop
        timing, relock refused while a stream runs, time latching, table window,
        counters and interrupt, in the default and reduced builds.
+   * - ``test-counters``
+     - The counter set against a model of the counter rule, with the counter
+       list and addresses taken from the register description: every address
+       decoded and no other, each event on its own counter only, a clear that
+       meets its event, saturation and a clear from saturation, the stream
+       ingest counters across landings at counts that carry between the two
+       compare halves, and 40,000 random cycles, in the default, correlator and
+       a two-stream build.
    * - ``test-model_eval``
      - Step records against an exact closed-form evaluation, segment loads,
        continuity without the load bit, stopped streams, four streams, and a
@@ -60,6 +68,12 @@ Test targets
      - Gains, requantization and saturation, kept-channel order and chunk
        marks, a length change with a gain bank switch in both directions, start
        and stop, table access, an injected gain error.
+   * - ``test-scrub``
+     - Scrubber walker and scrub ports under random traffic with injected
+       errors, against a model of every word in the testbench: write-backs,
+       reports, dropped write-backs after a user write, the timing bound, and
+       reset in traffic. Also the merge of RAM error events of the streams
+       by group. The scrubber document lists the phases.
    * - ``test-packetizer``
      - Packet layout, both formats, random and long backpressure with whole
        packets dropped and counted exactly, reset in traffic. Beam packets
@@ -94,11 +108,18 @@ Test targets
        valid new-mode frame within nine frames), every length with changes
        between the extremes in both directions, arms in the past, at a
        duplicate count and across a reset of each domain, table writes refused
-       while a stream runs, and three random tests on fixed seeds.
-       ``dv/tb/README.rst`` lists the tests and the cover points.
+       while a stream runs, and three random tests on fixed seeds. Three
+       spectrometer tests compare every dump packet with the model: minimum
+       and longer integrations at three lengths, integrations cut by a length
+       change in both directions and by a settings change, and the shortest
+       integrations under backpressure with the drops compared with
+       CNT_SPEC_DROP. ``dv/tb/README.rst`` lists the tests and the cover points.
    * - ``test-ring``
-     - Four nodes in a ring with link models that add latency, flip bits and
-       drop packets. The ring links stay idle until the ring transport exists.
+     - Four nodes in a ring, each with its own node model, joined by link
+       models that add latency, flip bits and take a link down. Every packet on
+       every link, every beam packet at the tails and the ring counters of
+       every node are compared bit for bit with the ring model. The section
+       below lists the tests.
 
 Invariants
 ----------
@@ -110,8 +131,69 @@ The top-level scoreboard checks the three invariants of the node:
 * a setting changes only at its armed boundary. The model switches every
   setting at count C, and every header must carry the epoch, format and
   length of the run that covers its timestamp,
-* a ring partial sum combines one timestamp and one epoch, which becomes
-  testable with the ring transport.
+* a ring partial sum combines one timestamp and one epoch. The link agent
+  of the four-node tests matches every packet sent with the model's packet of
+  the same flow and timestamp and compares it bit for bit. It then checks
+  that the header's contributor count equals the number of contributions
+  the model put into the sum, and that each of them carries the header's
+  timestamp, beam epoch and stream epoch. A sum that mixes timestamps or
+  epochs therefore fails either the payload or this check. Beam packets at
+  the tails are compared bit for bit, but their contributions are not
+  checked one by one.
+
+Ring tests
+----------
+
+The ring tests run in the ``ring`` build (four nodes, four streams, Nmax of
+1,024 points) with ``make test-ring``, and one of them with
+``make tb-run-<name>``. The control-processor model of each node predicts
+the reason of every arm and waits for the release of a beam arm, which comes
+when T reaches C + 8 Nmax, before it writes that beam again. It checks the
+release against ARM_PENDING, ARM_DRAINING and ACTIVE_BANKS, and reads back
+the copy in the shadow bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``ring_basic``
+     - Five beams each way, every node a head, middle node, tail and outside
+       some beam, both output formats.
+   * - ``ring_skew_ded_crc``
+     - Double-bit errors in the skew buffer of a middle node together with CRC
+       errors on the link into it, with blanked rows and CRC drops counted.
+   * - ``ring_late``
+     - A middle node that gives up on the head, then a link whose latency
+       steps past the next node's deadline, with late drops.
+   * - ``ring_stopped_member``
+     - A stream stopped and restarted on a middle node and on the tail, with
+       no skip, late or early packet.
+   * - ``ring_link_outage``
+     - A 100 us outage of one link, with the catch-up flits counted against
+       one packet plus one flit per skipped unit of each flow.
+   * - ``ring_nonmember``
+     - Nodes outside a beam between members in both directions, and a beam
+       without a tail whose packets are dropped at the hop limit.
+   * - ``ring_five_beams_256``
+     - Five beams in one direction at 256 points, with the link load read from
+       the counters and checked below 75 %.
+   * - ``ring_membership``
+     - Membership changes of two beams with new epochs, and one node's stream
+       restarted with its own stream epoch, whose packets its neighbours drop
+       as mismatched.
+   * - ``ring_length_membership``
+     - Stream 2 of every node goes from 1,024 to 256 points in the same arm
+       that takes a middle node out of beam 0 and puts one into beam 1, both
+       with new beam epochs. Every stream of every beam is compared with the
+       model, and the tails must combine 256-point units after the change.
+   * - ``throughput``
+     - The throughput target at 8,192 points in the ``ring13`` build, outside
+       CI (``make test-throughput``).
+
+``dv/known_failures.txt`` lists the ring tests that fail and what was seen.
+Two cases of the plan review have no ring test: a core reset of a middle
+node during traffic, and a link overloaded by six beams in one direction.
 
 Deliberate test bugs
 --------------------
@@ -125,31 +207,12 @@ what happened to every survivor.
 Planned cases
 -------------
 
-These cases need units that are not built yet. Each becomes a test when its unit
-lands.
+These cases have no test yet, and the second column says what is missing.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Needs
-   * - A resolution change on a stream in the same epoch as a membership change
-       of its beam
-     - commit engine, run-time lengths, beams
-   * - A double-bit error in the skew buffer together with CRC errors on a ring
-       link
-     - ring transport, skew buffer
-   * - A stream arm that lands on one node and is refused on the next: the sum
-       is not combined across the two stream epochs
-     - ring transport, commit engine
-   * - A stream's length change while beams run, beams checked against the
-       model and other streams bit-identical
-     - run-time lengths, beams
-   * - Ring utilization at 8,192 and at 256 points, and the throughput target
-       over 200,000 samples per stream on a four-node ring
-     - ring transport
-   * - A 100 us link outage and a core reset of a middle node
-     - ring transport
-   * - Spectrometer length change mid-integration, and the shortest
-       integration under backpressure
-     - spectrometer
+   * - A core reset of a middle node while beams run
+     - a ring model that follows a node through its reset

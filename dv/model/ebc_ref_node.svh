@@ -102,6 +102,22 @@ class ebc_ref_node;
     return streams[stream].ready.size();
   endfunction
 
+  // Predicted spectrometer dump packets and ended integrations
+  function int unsigned num_dumps(int unsigned stream);
+    if (stream >= num_streams) return 0;
+    return streams[stream].spectrometer.dumps.size();
+  endfunction
+
+  function ebc_ref_packet pop_dump(int unsigned stream);
+    if (stream >= num_streams || streams[stream].spectrometer.dumps.size() == 0) return null;
+    return streams[stream].spectrometer.dumps.pop_front();
+  endfunction
+
+  function longint unsigned spec_dumps(int unsigned stream);
+    if (stream >= num_streams) return 0;
+    return streams[stream].spectrometer.dump_count;
+  endfunction
+
   function ebc_ref_packet pop(int unsigned stream);
     if (stream >= num_streams || streams[stream].ready.size() == 0) return null;
     if (handed[stream] > 0) handed[stream]--;
@@ -112,7 +128,7 @@ class ebc_ref_node;
   function int unsigned error_count();
     int unsigned total;
     total = errors;
-    foreach (streams[s]) total += streams[s].errors;
+    foreach (streams[s]) total += streams[s].errors + streams[s].spectrometer.errors;
     if (ring != null) total += ring.errors;
     return total;
   endfunction

@@ -23,7 +23,8 @@ class ebc_ref_packet;
       contributors,
       payload_beats,
       frames,
-      stream_epoch;
+      stream_epoch,
+      left_out;
   longint unsigned timestamp;
 
   // The 8+8 channels of an antenna chunk, and the contributions to a beam chunk
@@ -54,6 +55,7 @@ class ebc_ref_packet;
     payload_beats = int'(header.payload_beats);
     frames = int'(header.frames);
     stream_epoch = kind == int'(ebc_pkg::PktBeam) ? int'(header.reserved[15:0]) : 0;
+    left_out = kind == int'(ebc_pkg::PktSpectrum) ? int'(header.reserved[31:16]) : 0;
   endfunction
 
   // Build the header beat from the fields
@@ -74,27 +76,31 @@ class ebc_ref_packet;
     header.payload_beats = payload_beats[7:0];
     header.frames = frames;
     if (kind == int'(ebc_pkg::PktBeam)) header.reserved[15:0] = stream_epoch[15:0];
+    if (kind == int'(ebc_pkg::PktSpectrum)) header.reserved[31:16] = left_out[15:0];
     return header;
   endfunction
 
   function string sprint();
-    return $sformatf(
-        "kind %0d stream %0d beam %0d ts %0d log2n %0d chunk %0d fmt %0d epoch 0x%04h node %0d flags 0x%02h contrib %0d beats %0d/%0d frames %0d",
-        kind,
-        stream,
-        beam,
-        timestamp,
-        log2n,
-        chunk,
-        fmt,
-        epoch,
-        node,
-        flags,
-        contributors,
-        payload_beats,
-        beats.size() - 1,
-        frames
-    );
+    return {
+      $sformatf(
+          "kind %0d stream %0d beam %0d ts %0d log2n %0d chunk %0d fmt %0d epoch 0x%04h node %0d flags 0x%02h contrib %0d beats %0d/%0d frames %0d",
+          kind,
+          stream,
+          beam,
+          timestamp,
+          log2n,
+          chunk,
+          fmt,
+          epoch,
+          node,
+          flags,
+          contributors,
+          payload_beats,
+          beats.size() - 1,
+          frames
+      ),
+      kind == int'(ebc_pkg::PktSpectrum) ? $sformatf(" left out %0d", left_out) : ""
+    };
   endfunction
 
   // Name the first header field that differs
@@ -119,6 +125,8 @@ class ebc_ref_packet;
     if (e.payload_beats != s.payload_beats)
       return $sformatf("payload beats %0d, seen %0d", e.payload_beats, s.payload_beats);
     if (e.frames != s.frames) return $sformatf("frames %0d, seen %0d", e.frames, s.frames);
+    if (e.reserved[31:16] != s.reserved[31:16])
+      return $sformatf("left out %0d, seen %0d", e.reserved[31:16], s.reserved[31:16]);
     if (e.reserved[15:0] != s.reserved[15:0])
       return $sformatf("bits 207:192 0x%04h, seen 0x%04h", e.reserved[15:0], s.reserved[15:0]);
     return $sformatf("reserved bits 0x%0h, seen 0x%0h", e.reserved, s.reserved);
@@ -128,6 +136,7 @@ class ebc_ref_packet;
   local function string payload_difference(int beat, bit [511:0] expected, bit [511:0] seen);
     int width;
     int per_beat;
+    if (kind == int'(ebc_pkg::PktSpectrum)) return word_difference(beat, expected, seen);
     width = (fmt == 1) ? 8 : 16;
     per_beat = 512 / width;
     for (int i = 0; i < per_beat; i++) begin
@@ -145,6 +154,28 @@ class ebc_ref_packet;
             s
         );
       end
+    end
+    return $sformatf("payload beat %0d differs", beat);
+  endfunction
+
+  // Locate the first spectrometer word that differs
+  local function string word_difference(int beat, bit [511:0] expected, bit [511:0] seen);
+    for (int i = 0; i < ebc_pkg::SpecWordsPerBeat; i++) begin
+      bit [63:0] e;
+      bit [63:0] s;
+      e = expected[64*i+:64];
+      s = seen[64*i+:64];
+      if (e != s)
+        return $sformatf(
+            "payload beat %0d word %0d (channel %0d of the dump): expected power %0d saturations %0d incomplete %0d, seen 0x%016h",
+            beat,
+            i,
+            chunk * ebc_pkg::ChunkChannels + (beat - 1) * ebc_pkg::SpecWordsPerBeat + i,
+            e[31:0],
+            e[47:32],
+            e[48],
+            s
+        );
     end
     return $sformatf("payload beat %0d differs", beat);
   endfunction

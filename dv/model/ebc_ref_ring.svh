@@ -285,6 +285,7 @@ class ebc_ref_ring_node;
   longint unsigned tag_misses[4];
   longint unsigned beam_sats[4];
   longint unsigned data_units = 0;
+  int unsigned combined_log2n[ebc_pkg::NumFlows][int unsigned];
 
   int unsigned errors = 0;
   int unsigned ambiguous = 0;
@@ -403,6 +404,10 @@ class ebc_ref_ring_node;
   function void take_chunk(ebc_ref_packet chunk);
     if (chunk.kind != int'(ebc_pkg::PktAntenna) || chunk.stream >= 4) return;
     chunks[chunk.stream][chunk.timestamp] = chunk;
+  endfunction
+
+  function int unsigned combined(int unsigned flow, int unsigned log2n);
+    return combined_log2n[flow].exists(log2n) ? combined_log2n[flow][log2n] : 0;
   endfunction
 
   function longint unsigned ready(longint unsigned t);
@@ -756,6 +761,8 @@ class ebc_ref_ring_node;
       out.parts.push_back(part(out));
       out.action = "combine";
       data_units++;
+      if (!combined_log2n[flow].exists(out.log2n)) combined_log2n[flow][out.log2n] = 0;
+      combined_log2n[flow][out.log2n]++;
     end
     deliver(d, out);
   endfunction

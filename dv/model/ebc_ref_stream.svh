@@ -109,6 +109,7 @@ class ebc_ref_stream;
   bit [4:0] half_flags;
 
   ebc_ref_fft fft;
+  ebc_ref_spectrometer spectrometer;
   ebc_ref_packet ready[$];
   bit trace_on;
   ebc_ref_trace_t trace[$];
@@ -139,6 +140,7 @@ class ebc_ref_stream;
     half_c4 = new[224];
     model = new();
     fft = new();
+    spectrometer = new(id, max_log2n, node_id);
   endfunction
 
   local function void fail(string message);
@@ -165,6 +167,15 @@ class ebc_ref_stream;
         events.delete(i);
         return 1'b1;
       end
+    end
+    return 1'b0;
+  endfunction
+
+  // The settings that land at count next end the spectrometer integration
+  local function bit spectrometer_cut(longint unsigned next);
+    foreach (events[i]) begin
+      if (events[i].at == next)
+        return ebc_ref_spectrometer::ends_integration(frame_cfg, events[i].stop, events[i].cfg);
     end
     return 1'b0;
   endfunction
@@ -356,6 +367,7 @@ class ebc_ref_stream;
     bit refill, fill, delay, overflow, hit;
     bit [15:0] c8[];
     bit [7:0] c4[];
+    bit saturated[];
     bit [4:0] flags;
     longint unsigned first;
 
@@ -413,6 +425,7 @@ class ebc_ref_stream;
     // Kept channels, gain and requantization
     c8 = new[kept];
     c4 = new[kept];
+    saturated = new[kept];
     for (int unsigned c = 0; c < kept; c++) begin
       int unsigned bin;
       int unsigned address;
@@ -430,11 +443,15 @@ class ebc_ref_stream;
       q8_re = ebc_ref_dsp::sat(ebc_ref_dsp::rnd(z_re, ebc_pkg::GainShift8), 8, sat_re);
       q8_im = ebc_ref_dsp::sat(ebc_ref_dsp::rnd(z_im, ebc_pkg::GainShift8), 8, sat_im);
       if (sat_re || sat_im) requant_sat++;
+      saturated[c] = sat_re || sat_im;
       q4_re = ebc_ref_dsp::sat(ebc_ref_dsp::rnd(z_re, ebc_pkg::GainShift4), 4, hit);
       q4_im = ebc_ref_dsp::sat(ebc_ref_dsp::rnd(z_im, ebc_pkg::GainShift4), 4, hit);
       c8[c] = {q8_im[7:0], q8_re[7:0]};
       c4[c] = {q4_im[3:0], q4_re[3:0]};
     end
+
+    spectrometer.take_frame(frame_start, frame_cfg, flags, c8, saturated,
+                            spectrometer_cut(frame_start + n));
 
     // Cut into chunks
     if (n >= ebc_pkg::ChunkSamples) begin

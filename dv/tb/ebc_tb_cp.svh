@@ -489,6 +489,52 @@ class ebc_tb_cp;
     end
   endtask
 
+  // Wait until no arm names one of the beams, then check the release
+  task wait_beams_released(bit [9:0] beams);
+    bit [31:0] pending;
+    bit [31:0] draining;
+    bit [31:0] banks;
+    bit [9:0] held;
+    longint unsigned now;
+    bit released;
+    held = '0;
+    foreach (commit.arms[i]) held |= commit.arms[i].beams & beams;
+    if (held == '0) return;
+
+    // Read ARM_PENDING first, so that an arm moving to draining between the reads is still seen
+    released = 1'b0;
+    for (int unsigned i = 0; i < 100000; i++) begin
+      read(RegArmPending, pending);
+      read(RegArmDraining, draining);
+      if (((pending[25:16] | draining[25:16]) & held) == '0) begin
+        released = 1'b1;
+        break;
+      end
+      repeat (64) @(posedge vif.clk);
+    end
+    if (!released) begin
+      ebc_tb_log::error($sformatf("%s: beams 0x%03h never released their arm", name, held));
+      return;
+    end
+
+    read_time(now);
+    for (int i = commit.arms.size() - 1; i >= 0; i--) begin
+      ebc_ref_arm arm;
+      arm = commit.arms[i];
+      if ((arm.beams & held) == '0) continue;
+      if (now < commit.release_count(arm))
+        ebc_tb_log::error($sformatf("%s: beam arm at %0d released at T = %0d, before %0d", name,
+                                    arm.count, now, commit.release_count(arm)));
+      commit.release_arm(arm);
+    end
+    read(RegActiveBanks, banks);
+    for (int b = 0; b < ebc_pkg::NumBeams; b++) begin
+      if (commit.beam_locked(b) || banks[16+b] == commit.beam_active[b]) continue;
+      ebc_tb_log::error($sformatf("%s: ACTIVE_BANKS beam bit %0d is %b after the release", name, b,
+                                  banks[16+b]));
+    end
+  endtask
+
   // Frame boundary at both lengths and a chunk boundary
   static function longint unsigned landing_grid(int unsigned old_log2n, int unsigned new_log2n);
     longint unsigned grid;

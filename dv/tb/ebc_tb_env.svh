@@ -137,6 +137,7 @@ class ebc_tb_env;
   // Assert the core reset at once, and wait for it to be released later
   function void core_reset_assert();
     nif.rst_core_n = 1'b0;
+    gateway.node_first = 1'b1;
     sink.forget_partial();
     ebc_tb_log::info($sformatf("%s: core reset asserted", name));
   endfunction
@@ -171,7 +172,8 @@ class ebc_tb_env;
     tracker.hold = 1'b1;
     tracker.hold_from = estimate - tracker.guard;
     gateway.ingest_generation++;
-    nif.rst_ingest_n = 1'b0;
+    gateway.node_first = 1'b1;
+    nif.rst_ingest_n   = 1'b0;
     coverage.sample_reset(1'b0);
     ebc_tb_log::info($sformatf("%s: ingest reset asserted near count %0d", name, estimate));
     repeat (cycles) @(posedge nif.clk_ingest);
@@ -188,7 +190,7 @@ class ebc_tb_env;
     foreach (gateway.accepted[i]) begin
       ebc_tb_beat beat;
       beat = gateway.accepted[i];
-      if (beat.ingest_generation != gateway.ingest_generation) continue;
+      if (beat.ingest_generation != gateway.ingest_generation || beat.tainted) continue;
       if (tracker.late(beat) <= longint'(tracker.playout - tracker.guard)) begin
         resume = beat.count;
         found  = 1'b1;

@@ -33,6 +33,9 @@ class ebc_tb_gateway;
   bit presenting;
   longint unsigned current_count;
   bit current_first;
+
+  // The node starts a packet at the first beat after a reset or a TLAST, whatever the gateway sent
+  bit node_first = 1'b1;
   bit current_last;
   bit packet_tainted;
 
@@ -50,6 +53,7 @@ class ebc_tb_gateway;
   int unsigned accepted_total = 0;
   int unsigned held_cycles = 0;
   int unsigned longest_hold = 0;
+  longint unsigned held_total = 0;
 
   function new(string name, virtual ebc_tb_axis_in_if vif, ebc_tb_signal signal,
                longint unsigned seed, int unsigned num_streams, longint unsigned base);
@@ -74,7 +78,7 @@ class ebc_tb_gateway;
 
   // Leave counts out from the next packet boundary on
   function void pause_at(longint unsigned count);
-    skip_from = count;
+    skip_from  = count;
     skip_until = '1;
   endfunction
 
@@ -83,7 +87,7 @@ class ebc_tb_gateway;
   endfunction
 
   function void skip(longint unsigned from, longint unsigned up_to);
-    skip_from = from;
+    skip_from  = from;
     skip_until = up_to;
   endfunction
 
@@ -95,7 +99,7 @@ class ebc_tb_gateway;
     beat.accept_time = $time;
     beat.lateness = longint'(base + cycle - 1 - current_count);
     beat.packet_id = packet_id;
-    beat.first = current_first;
+    beat.first = current_first || node_first;
     beat.tainted = packet_tainted;
     beat.ingest_generation = ingest_generation;
     accepted.push_back(beat);
@@ -109,7 +113,7 @@ class ebc_tb_gateway;
   local function void idle();
     presenting = 1'b0;
     vif.tvalid <= 1'b0;
-    vif.tlast <= 1'b0;
+    vif.tlast  <= 1'b0;
   endfunction
 
   local function void choose_next();
@@ -141,7 +145,7 @@ class ebc_tb_gateway;
         idle();
         return;
       end
-      first = 1'b0;
+      first   = 1'b0;
       closing = next_count + late_allow < now_due;
     end
 
@@ -151,33 +155,35 @@ class ebc_tb_gateway;
     current_first = first;
     current_last = last;
     vif.tvalid <= 1'b1;
-    vif.tdata <= signal.beat(next_count, num_streams);
-    vif.tuser <= first ? next_count : prng.next64();
-    vif.tlast <= last;
+    vif.tdata  <= signal.beat(next_count, num_streams);
+    vif.tuser  <= first || node_first ? next_count : prng.next64();
+    vif.tlast  <= last;
     next_count++;
     if (last) begin
       in_packet = 1'b0;
-      closing = 1'b0;
+      closing   = 1'b0;
     end
   endfunction
 
   task run();
     vif.tvalid <= 1'b0;
-    vif.tlast <= 1'b0;
-    vif.tdata <= '0;
-    vif.tuser <= '0;
+    vif.tlast  <= 1'b0;
+    vif.tdata  <= '0;
+    vif.tuser  <= '0;
     forever begin
       @(posedge vif.clk);
       cycle++;
       if (presenting && vif.tready === 1'b1) begin
         record();
+        node_first = current_last;
         presenting = 1'b0;
         if (held_cycles > longest_hold) longest_hold = held_cycles;
         held_cycles = 0;
       end
       if (presenting) begin
-        if (current_first) packet_tainted = 1'b1;
+        if (current_first || node_first) packet_tainted = 1'b1;
         held_cycles++;
+        held_total++;
         continue;
       end
       choose_next();

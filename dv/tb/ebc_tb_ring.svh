@@ -262,8 +262,8 @@ class ebc_tb_ring;
   longint unsigned last_arm = 0;
   longint unsigned end_unit = '1;
 
-  // Active bank of every beam on every node, and what it holds
-  bit active_bank[4][ebc_pkg::NumBeams];
+  // Settings of every beam on every node once its last arm is released
+  ebc_pkg::beam_cfg_t beam_cfg[4][ebc_pkg::NumBeams];
 
   function new(ebc_tb_env envs[$], int unsigned num_streams, int unsigned max_log2n);
     this.envs = envs;
@@ -273,7 +273,10 @@ class ebc_tb_ring;
     ring = new(num_nodes, num_streams, max_log2n);
     foreach (envs[n]) begin
       envs[n].model.ring = ring.nodes[n];
-      for (int b = 0; b < ebc_pkg::NumBeams; b++) active_bank[n][b] = 1'b0;
+      for (int b = 0; b < ebc_pkg::NumBeams; b++) begin
+        beam_cfg[n][b] = '0;
+        beam_cfg[n][b].deadline = 16'(ebc_pkg::DeadlineDefault);
+      end
       for (int d = 0; d < 2; d++) begin
         ebc_tb_link_agent agent;
         agent = new(n, d, ebc_tb_ring_vifs::links[2*n+d], ring, envs);
@@ -314,13 +317,21 @@ class ebc_tb_ring;
     join_none
   endfunction
 
+  function bit [15:0] beam_bank(int unsigned beam, bit bank);
+    return RegBeamBase + BeamStride * 16'(beam) + BeamBankStride * 16'(bank);
+  endfunction
+
+  static function bit [31:0] beam_ctrl(ebc_pkg::beam_cfg_t cfg);
+    return {28'h0, cfg.out_fmt == ebc_pkg::FmtC4, cfg.dir, cfg.role};
+  endfunction
+
   // Write one beam's shadow bank
   task write_beam(int unsigned node, int unsigned beam, ebc_pkg::beam_cfg_t cfg);
     bit [15:0] bank;
     ebc_tb_cp cp;
     cp = envs[node].cp;
-    bank = RegBeamBase + BeamStride * 16'(beam) + BeamBankStride * 16'(!active_bank[node][beam]);
-    cp.write(bank + BeamCtrl, {28'h0, cfg.out_fmt == ebc_pkg::FmtC4, cfg.dir, cfg.role});
+    bank = beam_bank(beam, !cp.commit.beam_active[beam]);
+    cp.write(bank + BeamCtrl, beam_ctrl(cfg));
     cp.write(bank + BeamEpoch, 32'(cfg.epoch));
     cp.write(bank + BeamLaunch, 32'(cfg.launch_delay));
     cp.write(bank + BeamDeadline, 32'(cfg.deadline));
@@ -330,38 +341,85 @@ class ebc_tb_ring;
     end
   endtask
 
+  // Wait for the release of earlier beam arms, and check the copy in the shadow banks
+  task release_beams(int unsigned node, bit [9:0] beams);
+    ebc_tb_cp cp;
+    bit [9:0] held;
+    cp = envs[node].cp;
+    held = '0;
+    foreach (cp.commit.arms[i]) held |= cp.commit.arms[i].beams & beams;
+    if (held == '0) return;
+    cp.wait_beams_released(held);
+    for (int b = 0; b < ebc_pkg::NumBeams; b++) begin
+      bit [15:0] shadow;
+      bit [31:0] data;
+      if (!held[b] || cp.commit.beam_locked(b)) continue;
+      shadow = beam_bank(b, !cp.commit.beam_active[b]);
+      cp.read(shadow + BeamCtrl, data);
+      if (data != beam_ctrl(beam_cfg[node][b]))
+        ebc_tb_log::error($sformatf("node%0d: beam %0d shadow CTRL reads 0x%08h after the release, expected 0x%08h",
+                                    node, b, data, beam_ctrl(beam_cfg[node][b])));
+      cp.read(shadow + BeamEpoch, data);
+      if (data != 32'(beam_cfg[node][b].epoch))
+        ebc_tb_log::error($sformatf("node%0d: beam %0d shadow EPOCH reads 0x%08h after the release, expected 0x%04h",
+                                    node, b, data, beam_cfg[node][b].epoch));
+      cp.read(shadow + BeamDeadline, data);
+      if (data != 32'(beam_cfg[node][b].deadline))
+        ebc_tb_log::error($sformatf("node%0d: beam %0d shadow DEADLINE reads 0x%08h after the release, expected 0x%04h",
+                                    node, b, data, beam_cfg[node][b].deadline));
+    end
+  endtask
+
   // Arm written beam banks to land at a count, and mirror them into the model
   task arm_beams(int unsigned node, ebc_pkg::beam_cfg_t cfg[ebc_pkg::NumBeams], bit [9:0] beams,
-                 longint unsigned at, output bit accepted);
+                 bit [3:0] streams, longint unsigned at, output bit accepted);
     int unsigned reason;
-    envs[node].cp.arm(4'h0, beams, at, reason);
+    envs[node].cp.arm(streams, beams, at, reason);
     accepted = reason == int'(EBC_ARM_REASON_OK);
     if (!accepted) begin
-      ebc_tb_log::error($sformatf("node%0d: beam arm 0x%03h at %0d refused, reason %0d", node, beams,
-                                  at, reason));
+      ebc_tb_log::error($sformatf("node%0d: arm of beams 0x%03h and streams %b at %0d refused, reason %0d",
+                                  node, beams, streams, at, reason));
       return;
     end
     for (int b = 0; b < ebc_pkg::NumBeams; b++) begin
       if (!beams[b]) continue;
       ring.nodes[node].set_beam(b, at, cfg[b]);
-      active_bank[node][b] = !active_bank[node][b];
+      beam_cfg[node][b] = cfg[b];
     end
-    ebc_tb_log::info($sformatf("node%0d: beams 0x%03h land at %0d", node, beams, at));
+    ebc_tb_log::info($sformatf("node%0d: beams 0x%03h and streams %b land at %0d", node, beams,
+                               streams, at));
   endtask
 
   // Arm the same beam settings on every node at one count after a given one
   task land_beams(ebc_pkg::beam_cfg_t cfg[4][ebc_pkg::NumBeams], bit [9:0] beams,
                   longint unsigned after, output longint unsigned at);
+    ebc_pkg::stream_cfg_t none[4][4];
+    foreach (none[n, s]) none[n][s] = '0;
+    land_beams_streams(cfg, beams, none, 4'h0, after, at);
+  endtask
+
+  // Arm beam settings and stream settings together, one arm per node at one count
+  task land_beams_streams(ebc_pkg::beam_cfg_t cfg[4][ebc_pkg::NumBeams], bit [9:0] beams,
+                          ebc_pkg::stream_cfg_t stream_cfg[4][4], bit [3:0] streams,
+                          longint unsigned after, output longint unsigned at);
     longint unsigned now;
 
-    // Write the shadow banks of all nodes side by side
+    // Release earlier arms and write the shadow banks of all nodes side by side
     fork
       begin
         foreach (envs[n]) begin
           automatic int node = n;
           fork
-            for (int b = 0; b < ebc_pkg::NumBeams; b++)
-              if (beams[b]) write_beam(node, b, cfg[node][b]);
+            begin
+              release_beams(node, beams);
+              for (int b = 0; b < ebc_pkg::NumBeams; b++)
+                if (beams[b]) write_beam(node, b, cfg[node][b]);
+              for (int s = 0; s < num_streams; s++) begin
+                if (!streams[s]) continue;
+                envs[node].cp.wait_released(s);
+                envs[node].cp.write_stream(s, stream_cfg[node][s]);
+              end
+            end
           join_none
         end
         wait fork;
@@ -379,7 +437,7 @@ class ebc_tb_ring;
       bit accepted;
       ebc_pkg::beam_cfg_t node_cfg[ebc_pkg::NumBeams];
       for (int b = 0; b < ebc_pkg::NumBeams; b++) node_cfg[b] = cfg[n][b];
-      arm_beams(n, node_cfg, beams, at, accepted);
+      arm_beams(n, node_cfg, beams, streams, at, accepted);
     end
     last_arm = at;
   endtask

@@ -16,6 +16,10 @@ class ebc_tb_scoreboard;
   // A stream whose stop was refused keeps running, and its unsent predictions are dropped
   bit still_running[4];
 
+  // Settings events of the model by stream, in count order, kept after they land
+  ebc_ref_event_t landings[4][$];
+  int unsigned settings_errors = 0;
+
   ebc_ref_packet expected[4][$];
   ebc_tb_seen seen[4][$];
   int unsigned matched[4];
@@ -38,6 +42,13 @@ class ebc_tb_scoreboard;
   int unsigned beam_fewest[ebc_pkg::NumFlows];
   int unsigned antenna_flagged = 0;
   int unsigned quality_chunks[4];
+
+  // Spectrometer dumps, matched per stream by timestamp and packet number
+  ebc_ref_packet spec_expected[4][$];
+  ebc_tb_seen spec_seen[4][$];
+  int unsigned spec_matched[4];
+  int unsigned spec_missing[4];
+  int unsigned spec_mismatches = 0;
 
   // Latency in core cycles from the ingest beat to the output header
   longint unsigned latency_min[4];
@@ -63,30 +74,171 @@ class ebc_tb_scoreboard;
       beam_fewest[f] = '1;
     end
     for (int s = 0; s < 4; s++) quality_chunks[s] = 0;
+    for (int s = 0; s < 4; s++) begin
+      spec_matched[s] = 0;
+      spec_missing[s] = 0;
+    end
   endfunction
 
-  // Check the header against the settings software wrote for that timestamp
-  local function void check_settings(ebc_tb_seen item);
-    ebc_ref_packet packet;
-    bit found;
-    packet = item.packet;
-    found = 1'b0;
-    foreach (cp.runs[packet.stream][i]) begin
-      ebc_tb_stream_run run;
-      run = cp.runs[packet.stream][i];
-      if (packet.timestamp >= run.start && packet.timestamp < run.stop) begin
-        found = 1'b1;
-        if (packet.epoch != run.cfg.epoch || packet.fmt != int'(run.cfg.out_fmt) ||
-            packet.log2n != int'(run.cfg.log2n))
-          ebc_tb_log::error($sformatf(
-              "%s: stream %0d chunk %0d has epoch 0x%04h format %0d log2n %0d, run from %0d set 0x%04h %0d %0d",
-              name, packet.stream, packet.timestamp, packet.epoch, packet.fmt, packet.log2n, run.start,
-              run.cfg.epoch, run.cfg.out_fmt, run.cfg.log2n));
+  // Follow the model's settings events, keeping those that landed and dropping cancelled ones
+  local function void track_landings();
+    bit reached_any;
+    longint unsigned reached;
+    reached_any = model.pushed_any && model.last_count >= ebc_pkg::ResamplerLatency;
+    reached = reached_any ? model.last_count - ebc_pkg::ResamplerLatency : 0;
+    for (int s = 0; s < num_streams; s++) begin
+      for (int i = landings[s].size() - 1; i >= 0; i--) begin
+        bit queued;
+        if (reached_any && landings[s][i].at <= reached) continue;
+        queued = 1'b0;
+        foreach (model.streams[s].events[j])
+        if (model.streams[s].events[j].at == landings[s][i].at) queued = 1'b1;
+        if (!queued) landings[s].delete(i);
+      end
+      foreach (model.streams[s].events[j]) begin
+        ebc_ref_event_t entry;
+        int position;
+        bit known;
+        entry = model.streams[s].events[j];
+        known = 1'b0;
+        foreach (landings[s][i]) if (landings[s][i].at == entry.at) known = 1'b1;
+        if (known) continue;
+        position = landings[s].size();
+        while (position > 0 && landings[s][position-1].at > entry.at) position--;
+        landings[s].insert(position, entry);
       end
     end
-    if (!found)
-      ebc_tb_log::error($sformatf("%s: stream %0d chunk %0d lies outside every run of the stream",
-                                  name, packet.stream, packet.timestamp));
+  endfunction
+
+  // Landing in force at a count, or -1 before the first
+  local function int in_force(int unsigned stream, longint unsigned count);
+    in_force = -1;
+    foreach (landings[stream][i]) if (landings[stream][i].at <= count) in_force = i;
+  endfunction
+
+  // Start of the refill, the latest start or length change at or before a landing
+  local function longint unsigned refill_floor(int unsigned stream, int index);
+    while (index > 0 && !landings[stream][index-1].stop &&
+           landings[stream][index-1].cfg.log2n == landings[stream][index].cfg.log2n)
+    index--;
+    return landings[stream][index].at;
+  endfunction
+
+  local static function bit header_matches(ebc_ref_packet packet, ebc_pkg::stream_cfg_t cfg);
+    return packet.log2n == int'(cfg.log2n) && packet.fmt == int'(cfg.out_fmt == ebc_pkg::FmtC4) &&
+        packet.epoch == int'(cfg.epoch);
+  endfunction
+
+  // Compare the header with the model's settings in force at its timestamp
+  local function void check_settings(ebc_tb_seen item);
+    ebc_ref_packet packet;
+    ebc_pkg::stream_cfg_t cfg;
+    longint unsigned length;
+    longint unsigned frame;
+    longint unsigned floor;
+    int unsigned chunk;
+    int unsigned beats;
+    bit refill;
+    int index;
+    string wrong;
+    packet = item.packet;
+    index  = in_force(packet.stream, packet.timestamp);
+    if (index < 0 || landings[packet.stream][index].stop) begin
+      settings_errors++;
+      ebc_tb_log::error($sformatf(
+                        "%s: stream %0d chunk %0d lies outside every run the model landed",
+                        name,
+                        packet.stream,
+                        packet.timestamp
+                        ));
+      return;
+    end
+    cfg = landings[packet.stream][index].cfg;
+
+    // Fields that follow from the bank and the landings
+    length = 64'd1 << cfg.log2n;
+    chunk = length >= ChunkSamples ? int'((packet.timestamp % length) / ChunkSamples) : 0;
+    frame = packet.timestamp - chunk * ChunkSamples;
+    floor = refill_floor(packet.stream, index);
+    refill = frame - floor < 7 * length;
+    beats = cfg.out_fmt == ebc_pkg::FmtC4 ? ebc_pkg::AntennaBeatsC4 : ebc_pkg::AntennaBeatsC8;
+
+    wrong = "";
+    if (packet.timestamp % ChunkSamples != 0) wrong = {wrong, " timestamp off the chunk grid"};
+    if (packet.log2n != int'(cfg.log2n))
+      wrong = {wrong, $sformatf(" log2n %0d/%0d", packet.log2n, cfg.log2n)};
+    if (packet.fmt != int'(cfg.out_fmt == ebc_pkg::FmtC4))
+      wrong = {wrong, $sformatf(" format %0d/%0d", packet.fmt, cfg.out_fmt == ebc_pkg::FmtC4)};
+    if (packet.epoch != int'(cfg.epoch))
+      wrong = {wrong, $sformatf(" epoch 0x%04h/0x%04h", packet.epoch, cfg.epoch)};
+    if (packet.chunk != chunk) wrong = {wrong, $sformatf(" chunk %0d/%0d", packet.chunk, chunk)};
+    if (packet.flags[0] != refill)
+      wrong = {wrong, $sformatf(" refill %0d/%0d", packet.flags[0], refill)};
+    if (packet.payload_beats != beats)
+      wrong = {wrong, $sformatf(" payload beats %0d/%0d", packet.payload_beats, beats)};
+    if (wrong == "") return;
+
+    // Name the boundary that the packet crossed, if its fields belong to a neighbour
+    settings_errors++;
+    if (index + 1 < landings[packet.stream].size() && !landings[packet.stream][index+1].stop &&
+        header_matches(
+            packet, landings[packet.stream][index+1].cfg
+        ))
+      wrong = {
+        wrong,
+        $sformatf(
+            ", which are the settings armed for %0d, before that count",
+            landings[packet.stream][index+1].at
+        )
+      };
+    else if (index > 0 && !landings[packet.stream][index-1].stop && header_matches(
+            packet, landings[packet.stream][index-1].cfg
+        ))
+      wrong = {
+        wrong,
+        $sformatf(
+            ", which are the settings replaced at %0d, after that count",
+            landings[packet.stream][index].at
+        )
+      };
+    ebc_tb_log::error($sformatf(
+                      "%s: stream %0d chunk %0d under the landing at %0d differs (seen/expected):%s",
+                      name,
+                      packet.stream,
+                      packet.timestamp,
+                      landings[packet.stream][index].at,
+                      wrong
+                      ));
+  endfunction
+
+  // Landings near a chunk that change what only the payload shows
+  local function string payload_landing(int unsigned stream, longint unsigned timestamp);
+    foreach (landings[stream][i]) begin
+      ebc_pkg::stream_cfg_t old_cfg;
+      ebc_pkg::stream_cfg_t new_cfg;
+      longint unsigned span;
+      if (i == 0 || landings[stream][i].stop || landings[stream][i-1].stop) continue;
+      old_cfg = landings[stream][i-1].cfg;
+      new_cfg = landings[stream][i].cfg;
+      span = 64'd8 << (old_cfg.log2n > new_cfg.log2n ? old_cfg.log2n : new_cfg.log2n);
+      if (timestamp + span < landings[stream][i].at || timestamp >= landings[stream][i].at + span)
+        continue;
+      if (old_cfg.gain_bank == new_cfg.gain_bank && old_cfg.fft_scale == new_cfg.fft_scale &&
+          old_cfg.dither == new_cfg.dither && !new_cfg.model_load)
+        continue;
+      return $sformatf(
+          " (the landing at %0d changes gain bank %0d to %0d, scaling 0x%04h to 0x%04h, dither %0d to %0d, model load %0d)",
+          landings[stream][i].at,
+          old_cfg.gain_bank,
+          new_cfg.gain_bank,
+          old_cfg.fft_scale,
+          new_cfg.fft_scale,
+          old_cfg.dither,
+          new_cfg.dither,
+          new_cfg.model_load
+      );
+    end
+    return "";
   endfunction
 
   local function void measure(ebc_tb_seen item);
@@ -107,23 +259,31 @@ class ebc_tb_scoreboard;
     foreach (expected[stream][i]) begin
       ebc_ref_packet want;
       bit equal;
-      want = expected[stream][i];
+      want  = expected[stream][i];
       equal = want.beats.size() == got.beats.size();
       for (int b = 1; equal && b < got.beats.size(); b++) equal = want.beats[b] == got.beats[b];
       if (equal)
-        return $sformatf(" (its payload is that of predicted chunk %0d, header %s)", want.timestamp,
-                         want.sprint());
+        return $sformatf(
+            " (its payload is that of predicted chunk %0d, header %s)",
+            want.timestamp,
+            want.sprint()
+        );
     end
     return "";
   endfunction
 
   // Take new packets from both sides and compare what pairs up
   function void step();
+    if (model != null) track_landings();
     while (sink.packets.size() > 0) begin
       ebc_tb_seen item;
       item = sink.packets.pop_front();
       if (item.packet.kind == int'(ebc_pkg::PktBeam)) begin
         take_beam(item);
+        continue;
+      end
+      if (item.packet.kind == int'(ebc_pkg::PktSpectrum) && item.packet.stream < num_streams) begin
+        spec_seen[item.packet.stream].push_back(item);
         continue;
       end
       if (item.packet.kind != int'(ebc_pkg::PktAntenna) || item.packet.stream >= num_streams) begin
@@ -136,8 +296,11 @@ class ebc_tb_scoreboard;
     end
     if (model == null) return;
     compare_beams();
+    compare_dumps();
     for (int s = 0; s < num_streams; s++) begin
-      while (model.num_ready(s) > 0) begin
+      while (model.num_ready(
+          s
+      ) > 0) begin
         ebc_ref_packet packet;
         packet = model.pop(s);
         packet.decode();
@@ -148,7 +311,7 @@ class ebc_tb_scoreboard;
         ebc_ref_packet got;
         string why;
         want = expected[s][0];
-        got = seen[s][0].packet;
+        got  = seen[s][0].packet;
         if (allow_drops && got.timestamp > want.timestamp) begin
           missing[s]++;
           void'(expected[s].pop_front());
@@ -156,12 +319,28 @@ class ebc_tb_scoreboard;
         end
         if (got.timestamp != want.timestamp) begin
           mismatches++;
-          ebc_tb_log::error($sformatf("%s: stream %0d sent chunk %0d, the model expects chunk %0d%s",
-                                      name, s, got.timestamp, want.timestamp, same_payload(got, s)));
+          ebc_tb_log::error($sformatf(
+                            "%s: stream %0d sent chunk %0d, the model expects chunk %0d%s",
+                            name,
+                            s,
+                            got.timestamp,
+                            want.timestamp,
+                            same_payload(
+                                got, s
+                            )
+                            ));
         end else if (!want.compare(got, why)) begin
           mismatches++;
-          ebc_tb_log::error($sformatf("%s: stream %0d chunk %0d differs: %s", name, s,
-                                      got.timestamp, why));
+          ebc_tb_log::error($sformatf(
+                            "%s: stream %0d chunk %0d differs: %s%s",
+                            name,
+                            s,
+                            got.timestamp,
+                            why,
+                            payload_landing(
+                                s, got.timestamp
+                            )
+                            ));
           ebc_tb_log::info($sformatf("%s:   expected %s", name, want.sprint()));
           ebc_tb_log::info($sformatf("%s:   seen     %s", name, got.sprint()));
         end else begin
@@ -180,7 +359,7 @@ class ebc_tb_scoreboard;
   // Every unit of a flow leaves the tail once and in order
   local function void take_beam(ebc_tb_seen item);
     ebc_ref_packet got;
-    int unsigned flow;
+    int unsigned   flow;
     got = item.packet;
     if (got.beam >= ebc_pkg::NumBeams || got.stream >= num_streams) begin
       ebc_tb_log::error($sformatf("%s: unexpected beam packet %s", name, got.sprint()));
@@ -188,8 +367,14 @@ class ebc_tb_scoreboard;
     end
     flow = got.beam * 4 + got.stream;
     if (beam_any[flow] && got.timestamp != beam_last[flow] + ChunkSamples)
-      ebc_tb_log::error($sformatf("%s: beam %0d stream %0d sent unit %0d after unit %0d", name,
-                                  got.beam, got.stream, got.timestamp, beam_last[flow]));
+      ebc_tb_log::error($sformatf(
+                        "%s: beam %0d stream %0d sent unit %0d after unit %0d",
+                        name,
+                        got.beam,
+                        got.stream,
+                        got.timestamp,
+                        beam_last[flow]
+                        ));
     beam_any[flow]  = 1'b1;
     beam_last[flow] = got.timestamp;
     if (got.timestamp >= beam_stop_before) return;
@@ -213,15 +398,21 @@ class ebc_tb_scoreboard;
         end
         if (want.timestamp > got.timestamp) begin
           beam_mismatches++;
-          ebc_tb_log::error($sformatf("%s: tail sent %s, which the model does not predict", name,
-                                      got.sprint()));
+          ebc_tb_log::error(
+              $sformatf("%s: tail sent %s, which the model does not predict", name, got.sprint()));
           void'(beam_seen[f].pop_front());
           continue;
         end
         if (!want.compare(got, why)) begin
           beam_mismatches++;
-          ebc_tb_log::error($sformatf("%s: beam %0d stream %0d unit %0d differs: %s", name, got.beam,
-                                      got.stream, got.timestamp, why));
+          ebc_tb_log::error($sformatf(
+                            "%s: beam %0d stream %0d unit %0d differs: %s",
+                            name,
+                            got.beam,
+                            got.stream,
+                            got.timestamp,
+                            why
+                            ));
           ebc_tb_log::info($sformatf("%s:   expected %s", name, want.sprint()));
           ebc_tb_log::info($sformatf("%s:   seen     %s", name, got.sprint()));
         end else begin
@@ -237,16 +428,93 @@ class ebc_tb_scoreboard;
     end
   endfunction
 
+  static function longint unsigned dump_key(ebc_ref_packet packet);
+    return packet.timestamp * 16 + longint'(packet.chunk);
+  endfunction
+
+  // A predicted dump packet that never comes was dropped, which only backpressure allows
+  local function void compare_dumps();
+    for (int s = 0; s < num_streams; s++) begin
+      while (model.num_dumps(
+          s
+      ) > 0) begin
+        ebc_ref_packet packet;
+        packet = model.pop_dump(s);
+        packet.decode();
+        spec_expected[s].push_back(packet);
+      end
+      while (spec_seen[s].size() > 0 && spec_expected[s].size() > 0) begin
+        ebc_ref_packet want;
+        ebc_ref_packet got;
+        string why;
+        want = spec_expected[s][0];
+        got  = spec_seen[s][0].packet;
+        if (dump_key(want) < dump_key(got)) begin
+          spec_missing[s]++;
+          if (!allow_drops) begin
+            spec_mismatches++;
+            ebc_tb_log::error($sformatf(
+                              "%s: stream %0d never sent dump packet %s", name, s, want.sprint()));
+          end
+          void'(spec_expected[s].pop_front());
+          continue;
+        end
+        if (dump_key(want) > dump_key(got)) begin
+          spec_mismatches++;
+          ebc_tb_log::error($sformatf(
+                            "%s: stream %0d sent dump packet %s, which the model does not predict",
+                            name,
+                            s,
+                            got.sprint()
+                            ));
+          void'(spec_seen[s].pop_front());
+          continue;
+        end
+        if (!want.compare(got, why)) begin
+          spec_mismatches++;
+          ebc_tb_log::error($sformatf(
+                            "%s: stream %0d dump %0d packet %0d differs: %s",
+                            name,
+                            s,
+                            got.timestamp,
+                            got.chunk,
+                            why
+                            ));
+          ebc_tb_log::info($sformatf("%s:   expected %s", name, want.sprint()));
+          ebc_tb_log::info($sformatf("%s:   seen     %s", name, got.sprint()));
+        end else begin
+          spec_matched[s]++;
+        end
+        void'(spec_expected[s].pop_front());
+        void'(spec_seen[s].pop_front());
+      end
+    end
+  endfunction
+
   // Close the books at a core reset, where predicted packets may be lost
   function void cut(ebc_ref_node next_model);
     step();
     for (int s = 0; s < num_streams; s++) begin
       if (seen[s].size() > 0)
-        ebc_tb_log::error($sformatf("%s: stream %0d sent %0d packets that the model did not predict",
-                                    name, s, seen[s].size()));
-      discarded += expected[s].size();
+        ebc_tb_log::error($sformatf(
+                          "%s: stream %0d sent %0d packets that the model did not predict",
+                          name,
+                          s,
+                          seen[s].size()
+                          ));
+      if (spec_seen[s].size() > 0)
+        ebc_tb_log::error($sformatf(
+                          "%s: stream %0d sent %0d dump packets that the model did not predict",
+                          name,
+                          s,
+                          spec_seen[s].size()
+                          ));
+      discarded += expected[s].size() + spec_expected[s].size();
       expected[s].delete();
       seen[s].delete();
+      spec_expected[s].delete();
+      spec_seen[s].delete();
+      landings[s].delete();
     end
     model = next_model;
   endfunction
@@ -255,7 +523,8 @@ class ebc_tb_scoreboard;
     int unsigned total;
     total = 0;
     for (int s = 0; s < num_streams; s++)
-      if (!still_running[s]) total += expected[s].size() + seen[s].size();
+    if (!still_running[s])
+      total += expected[s].size() + seen[s].size() + spec_expected[s].size() + spec_seen[s].size();
     return total;
   endfunction
 
@@ -276,38 +545,95 @@ class ebc_tb_scoreboard;
       end
       if (still_running[s]) expected[s].delete();
       if (expected[s].size() > 0)
-        ebc_tb_log::error($sformatf("%s: stream %0d lost %0d predicted packets, first chunk %0d",
-                                    name, s, expected[s].size(), expected[s][0].timestamp));
+        ebc_tb_log::error($sformatf(
+                          "%s: stream %0d lost %0d predicted packets, first chunk %0d",
+                          name,
+                          s,
+                          expected[s].size(),
+                          expected[s][0].timestamp
+                          ));
       if (seen[s].size() > 0)
-        ebc_tb_log::error($sformatf("%s: stream %0d sent %0d packets that the model did not predict",
-                                    name, s, seen[s].size()));
+        ebc_tb_log::error($sformatf(
+                          "%s: stream %0d sent %0d packets that the model did not predict",
+                          name,
+                          s,
+                          seen[s].size()
+                          ));
       if (matched[s] < min_per_stream)
-        ebc_tb_log::error($sformatf("%s: stream %0d matched %0d packets, at least %0d needed", name,
-                                    s, matched[s], min_per_stream));
+        ebc_tb_log::error($sformatf(
+                          "%s: stream %0d matched %0d packets, at least %0d needed",
+                          name,
+                          s,
+                          matched[s],
+                          min_per_stream
+                          ));
       if (latency_samples[s] > 0) begin
         ebc_tb_log::info($sformatf(
-            "%s: stream %0d latency %0d to %0d core cycles (%0d samples) over %0d chunks", name, s,
-            latency_min[s], latency_max[s], latency_min[s] * 4 / 7, latency_samples[s]));
+                         "%s: stream %0d latency %0d to %0d core cycles (%0d samples) over %0d chunks",
+                         name,
+                         s,
+                         latency_min[s],
+                         latency_max[s],
+                         latency_min[s] * 4 / 7,
+                         latency_samples[s]
+                         ));
         // Packets of other streams may leave first, one packet each at most
         if (latency_max[s] - latency_min[s] > latency_spread + (num_streams - 1) * 15)
-          ebc_tb_log::error($sformatf("%s: stream %0d latency varies by %0d cycles", name, s,
-                                      latency_max[s] - latency_min[s]));
+          ebc_tb_log::error($sformatf(
+                            "%s: stream %0d latency varies by %0d cycles",
+                            name,
+                            s,
+                            latency_max[s] - latency_min[s]
+                            ));
       end else if (!sink.ever_stalled && latency_spread > 0) begin
         ebc_tb_log::error($sformatf("%s: stream %0d has no latency measurement", name, s));
       end
     end
+    for (int s = 0; s < num_streams; s++) begin
+      if (allow_drops && !still_running[s]) begin
+        spec_missing[s] += spec_expected[s].size();
+        spec_expected[s].delete();
+      end
+      if (still_running[s]) spec_expected[s].delete();
+      if (spec_expected[s].size() > 0)
+        ebc_tb_log::error($sformatf(
+                          "%s: stream %0d lost %0d predicted dump packets, first %s",
+                          name,
+                          s,
+                          spec_expected[s].size(),
+                          spec_expected[s][0].sprint()
+                          ));
+      if (spec_seen[s].size() > 0)
+        ebc_tb_log::error($sformatf(
+                          "%s: stream %0d sent %0d dump packets that the model did not predict, first %s",
+                          name,
+                          s,
+                          spec_seen[s].size(),
+                          spec_seen[s][0].packet.sprint()
+                          ));
+    end
     for (int f = 0; f < ebc_pkg::NumFlows; f++) begin
       if (beam_seen[f].size() > 0)
-        ebc_tb_log::error($sformatf("%s: beam %0d stream %0d sent %0d packets that the model did not predict, first %s",
-                                    name, f / 4, f % 4, beam_seen[f].size(),
-                                    beam_seen[f][0].packet.sprint()));
+        ebc_tb_log::error($sformatf(
+                          "%s: beam %0d stream %0d sent %0d packets that the model did not predict, first %s",
+                          name,
+                          f / 4,
+                          f % 4,
+                          beam_seen[f].size(),
+                          beam_seen[f][0].packet.sprint()
+                          ));
       if (model != null && model.ring != null && model.ring.beam_out[f].size() > 0)
-        ebc_tb_log::error($sformatf("%s: beam %0d stream %0d lost %0d predicted packets, first %s",
-                                    name, f / 4, f % 4, model.ring.beam_out[f].size(),
-                                    model.ring.beam_out[f][0].sprint()));
+        ebc_tb_log::error($sformatf(
+                          "%s: beam %0d stream %0d lost %0d predicted packets, first %s",
+                          name,
+                          f / 4,
+                          f % 4,
+                          model.ring.beam_out[f].size(),
+                          model.ring.beam_out[f][0].sprint()
+                          ));
     end
     if (model != null && model.error_count() > 0)
-      ebc_tb_log::error($sformatf("%s: reference model reported %0d errors", name,
-                                  model.error_count()));
+      ebc_tb_log::error($sformatf(
+                        "%s: reference model reported %0d errors", name, model.error_count()));
   endfunction
 endclass

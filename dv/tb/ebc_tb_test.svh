@@ -69,6 +69,7 @@ class ebc_tb_test;
       "top_gap": test_gap();
       "top_delay_cross": test_delay_cross();
       "top_backpressure": test_backpressure();
+      "top_counters": test_counters();
       "top_fmt4": test_fmt4();
       "top_ingest_reset": test_ingest_reset();
       "top_core_reset": test_core_reset();
@@ -79,11 +80,16 @@ class ebc_tb_test;
       "top_arm_past": test_arm_past();
       "top_arm_duplicate": test_arm_duplicate();
       "top_arm_reset": test_arm_reset();
+      "top_arm_copy": test_arm_copy();
       "top_interp_cross": test_interp_cross();
       "top_table_refused": test_table_refused();
       "top_random_a", "top_random_b", "top_random_c": test_random();
-      "ring_basic", "ring_skew_ded_crc", "ring_late", "ring_stopped_member", "ring_outage", "ring_nonmember", "ring_five_beams_256", "ring_membership", "throughput":
+      "ring_basic", "ring_skew_ded_crc", "ring_late", "ring_stopped_member", "ring_link_outage", "ring_nonmember", "ring_five_beams_256", "ring_membership",
+          "ring_length_membership", "throughput":
       ebc_tb_test_ring::run_named(name, seed, envs, num_streams, max_log2n);
+      "top_spectrometer_basic", "top_spectrometer_length_cut", "top_spectrometer_backpressure":
+      ebc_tb_test_spectrometer::run_named(name, seed, envs, num_streams, max_log2n);
+      "top_scrub": ebc_tb_test_scrub::run_named(name, seed, envs, num_streams, max_log2n);
       default: ebc_tb_log::error($sformatf("no test named %s", name));
     endcase
   endtask
@@ -250,6 +256,272 @@ class ebc_tb_test;
     if (env.sink.cut_packets != 0) ebc_tb_log::error("a packet was cut");
   endtask
 
+  // Counter addresses by stream, RAM group and link
+  localparam bit [15:0] RegCntIngestOverflow = 16'h010C;
+  localparam bit [15:0] RegCntLossOfLock = 16'h0110;
+  localparam bit [15:0] RegCntArmReject = 16'h0114;
+  localparam bit [15:0] CntBlank = 16'h0014;
+  localparam bit [15:0] CntTagMiss = 16'h0018;
+  localparam bit [15:0] CntBeamSat = 16'h001C;
+  localparam bit [15:0] RegSpecCntBase = 16'h01C0;
+  localparam bit [15:0] SpecCntStride = 16'h0008;
+  localparam bit [15:0] RegRamCntBase = 16'h0300;
+  localparam bit [15:0] RamCntStride = 16'h0008;
+  localparam int unsigned NumRamGroups = 11;
+  localparam bit [15:0] RegStreamIngestBase = 16'h0380;
+  localparam bit [15:0] StreamIngestStride = 16'h0010;
+  localparam bit [15:0] RegLinkCntBase = 16'h0400;
+  localparam bit [15:0] LinkCntStride = 16'h0040;
+  localparam int unsigned LinkCounters = 13;
+  localparam int unsigned LinkCycles = 9;
+
+  // Predicted value of every counter, by address
+  longint unsigned predicted[bit [15:0]];
+
+  // Fill the predictions: all zero but the events this test injects
+  function void predict_counters(ebc_tb_env env, longint unsigned stale, longint unsigned window,
+                                 longint unsigned lost_lock);
+    predicted.delete();
+    predicted[RegCntFilled] = env.tracker.fills_below('1);
+    predicted[RegCntStale] = env.tracker.stale;
+    predicted[RegCntOutOfWindow] = env.tracker.out_of_window;
+    predicted[RegCntIngestOverflow] = 0;
+    predicted[RegCntLossOfLock] = lost_lock;
+    predicted[RegCntArmReject] = env.cp.arms_refused;
+    for (int s = 0; s < num_streams; s++) begin
+      bit [15:0] base;
+      longint unsigned fills;
+      base = RegStreamCntBase + StreamCntStride * 16'(s);
+      predicted[base+CntClamp] = env.model.clamp_count[s];
+      predicted[base+CntJump] = env.model.jump_count[s];
+      predicted[base+CntFftOverflow] = env.model.overflow_frames[s];
+      predicted[base+CntRequantSat] = env.model.requant_sat[s];
+      predicted[base+CntOutDrop] = env.scoreboard.missing[s];
+      predicted[base+CntBlank] = 0;
+      predicted[base+CntTagMiss] = 0;
+      predicted[base+CntBeamSat] = 0;
+      base = RegSpecCntBase + SpecCntStride * 16'(s);
+      predicted[base] = 0;
+      predicted[base+16'h4] = 0;
+
+      // Ingest events while the stream ran, which covers every injection
+      fills = 0;
+      if (env.cp.runs[s].size() > 0) begin
+        longint unsigned first;
+        longint unsigned last;
+        first = env.cp.runs[s][0].start;
+        last  = env.cp.runs[s][$].stop;
+        fills = env.tracker.fills_below(last) - env.tracker.fills_below(first);
+      end
+      base = RegStreamIngestBase + StreamIngestStride * 16'(s);
+      predicted[base] = fills;
+      predicted[base+16'h4] = stale;
+      predicted[base+16'h8] = window;
+    end
+    for (int g = 0; g < NumRamGroups; g++) begin
+      predicted[RegRamCntBase+RamCntStride*16'(g)] = 0;
+      predicted[RegRamCntBase+RamCntStride*16'(g)+16'h4] = 0;
+    end
+    for (int l = 0; l < 2; l++)
+    for (int c = 0; c < LinkCounters; c++)
+    if (c != LinkCycles) predicted[RegLinkCntBase+LinkCntStride*16'(l)+16'(4*c)] = 0;
+  endfunction
+
+  // Read every predicted counter, or expect zero when cleared is set
+  task compare_counters(ebc_tb_env env, bit cleared, string when);
+    foreach (predicted[address]) begin
+      longint unsigned value;
+      env.cp.read_counter(address, value);
+      env.compare_counter($sformatf("0x%04h %s", address, when), value,
+                          cleared ? 0 : predicted[address]);
+    end
+  endtask
+
+  // Clear every predicted counter by a write
+  task clear_counters(ebc_tb_env env);
+    foreach (predicted[address]) env.cp.write(address, 32'h0);
+  endtask
+
+  // A write clears CYCLES, which then counts the core cycles up to a read
+  task check_link_cycles(ebc_tb_env env, int unsigned gap);
+    for (int l = 0; l < 2; l++) begin
+      bit [15:0] address;
+      longint unsigned cleared_time;
+      longint unsigned value;
+      longint unsigned cycles;
+      address = RegLinkCntBase + LinkCntStride * 16'(l) + 16'(4 * LinkCycles);
+      env.cp.write(address, 32'h0);
+      cleared_time = $time;
+      repeat (gap) @(posedge env.nif.clk_core);
+      env.cp.read_counter(address, value);
+      cycles = ($time - cleared_time) / core_period;
+      ebc_tb_log::info($sformatf("link %0d CYCLES reads %0d over %0d core cycles", l, value, cycles
+                       ));
+      if (value + 3 < cycles || value > cycles + 1)
+        ebc_tb_log::error($sformatf(
+                          "link %0d CYCLES reads %0d over %0d core cycles", l, value, cycles));
+    end
+  endtask
+
+  // An injection that the bookkeeping does not see leaves its counter unchecked
+  function void expect_injected(longint unsigned count, string what);
+    if (count == 0) ebc_tb_log::error($sformatf("the %s injection produced no event", what));
+  endfunction
+
+  // Known events of every counted kind, with every counter read over APB
+  task test_counters();
+    ebc_tb_env env;
+    longint unsigned start;
+    longint unsigned at;
+    longint unsigned now;
+    longint unsigned from;
+    longint unsigned stale_start;
+    longint unsigned window_start;
+    longint unsigned held_start;
+    longint unsigned requant_total;
+    ebc_pkg::stream_cfg_t cfg[4];
+    int unsigned streams[$];
+    int unsigned reason;
+    int unsigned lost_lock;
+    bit [31:0] status;
+    bit [31:0] want_status;
+    env = envs[0];
+    env.scoreboard.allow_drops = 1'b1;
+
+    // Strong tones on streams 0 and 1
+    env.signal.amplitude[0] = 110.0;
+    env.signal.sigma[0] = 3.0;
+    if (num_streams > 1) begin
+      env.signal.amplitude[1] = 90.0;
+      env.signal.sigma[1] = 3.0;
+    end
+    bring_up_all();
+
+    // Nothing counted yet but what the lock may have dropped
+    stale_start  = env.tracker.stale;
+    window_start = env.tracker.out_of_window;
+    predict_counters(env, 0, 0, 0);
+    compare_counters(env, 1'b0, "after bring-up");
+    env.cp.write(RegStatus, 32'h0000_0FFF);
+
+    // Stream 0 unscaled, stream 2 ramped into the window edge
+    for (int s = 0; s < num_streams; s++) cfg[s] = env.stream_cfg(s, ebc_pkg::FmtC8, 16'h1400 + s);
+    cfg[0].fft_scale = '0;
+    if (num_streams > 2) begin
+      cfg[2].delay_diff[0] = ebc_pkg::diff_t'(longint'(127.90625 * 2.0 ** 39));
+      cfg[2].delay_diff[1] = ebc_pkg::diff_t'(64'sd1 <<< 46);
+      cfg[2].delay_diff[2] = ebc_pkg::diff_t'(64'sd1 <<< 30);
+    end
+    for (int s = 0; s < num_streams; s++) begin
+      env.cp.write_stream(s, cfg[s]);
+      streams.push_back(s);
+    end
+    env.cp.start_streams(streams, start);
+    held_start = env.gateway.held_total;
+
+    // An arm in the past is refused and counted
+    env.cp.read_time(now);
+    env.cp.arm(4'b0001, '0, next_multiple(now, 1024) - 2048, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonPast, "arm in the past");
+
+    // Leave out 100 counts mid-frame, then 300, which is past the loss-of-lock limit
+    from = start + 2 * nmax() + 300;
+    env.gateway.skip(from, from + 100);
+    ebc_tb_log::info($sformatf("gap of counts %0d to %0d", from, from + 99));
+    env.wait_count(from + 600);
+    from = env.tracker.time_base_estimate() + 400;
+    env.gateway.skip(from, from + 300);
+    ebc_tb_log::info($sformatf("gap of counts %0d to %0d", from, from + 299));
+    env.wait_count(from + 800);
+
+    // Beats late by the playout plus 20 samples are stale, for about 100 samples
+    ebc_tb_log::info($sformatf("gateway latency steps to %0d samples", env.tracker.playout + 20));
+    env.gateway.latency = env.tracker.playout + 20;
+    env.wait_count(env.tracker.time_base_estimate() + 100);
+    env.gateway.latency = 0;
+    env.wait_count(env.tracker.time_base_estimate() + 600);
+
+    // Beats 90 samples early leave the head more than 64 above T, for about 80 samples
+    ebc_tb_log::info("gateway runs 90 samples early");
+    env.gateway.latency = -90;
+    env.wait_count(env.tracker.time_base_estimate() + 80);
+    env.gateway.latency = 0;
+    env.wait_count(env.tracker.time_base_estimate() + 600);
+
+    // Move stream 3 forward by 40 samples with a new segment
+    if (num_streams > 3) begin
+      ebc_pkg::stream_cfg_t next;
+      next = env.cp.cfg[3];
+      next.delay_diff[0] = next.delay_diff[0] + ebc_pkg::diff_t'(64'sd40 <<< 39);
+      next.model_load = 1'b1;
+      next.epoch = next.epoch + 16'h0010;
+      env.cp.wait_released(3);
+      env.cp.next_landing(nmax(), at);
+      env.cp.change_stream(3, next, at, reason);
+      expect_reason(reason, ebc_ref_commit::ReasonOk, "segment arm of stream 3");
+      env.wait_count(at + 2 * nmax());
+    end
+
+    // Hold the output long enough to drop packets
+    ebc_tb_log::info("holding TREADY low for 24000 cycles");
+    env.sink.stall(24000);
+    repeat (28000) @(posedge env.nif.clk_core);
+    env.wait_count(env.tracker.time_base_estimate() + 2 * nmax());
+
+    // Stop, drain and compare the stream counters and FILLED
+    env.finish(4, 0);
+
+    // The injections must have produced events, or the comparisons prove little
+    requant_total = 0;
+    for (int s = 0; s < num_streams; s++) requant_total += env.model.requant_sat[s];
+    lost_lock = env.tracker.long_fill_runs(ebc_pkg::LossOfLockDefault);
+    expect_injected(env.tracker.fills_below('1), "gap");
+    expect_injected(lost_lock, "long gap");
+    expect_injected(env.tracker.stale - stale_start, "late beat");
+    expect_injected(env.tracker.out_of_window - window_start, "early beat");
+    expect_injected(env.model.overflow_frames[0], "unscaled tone");
+    expect_injected(requant_total, "strong tone");
+    if (num_streams > 2) expect_injected(env.model.clamp_count[2], "delay ramp");
+    if (num_streams > 3) expect_injected(env.model.jump_count[3], "segment jump");
+    expect_injected(env.total_missing(), "output stall");
+    ebc_tb_log::info($sformatf(
+                     "predicted %0d fills, %0d stale, %0d out of window, %0d loss of lock, %0d requantizer saturations",
+                     env.tracker.fills_below(
+                         '1
+                     ),
+                     env.tracker.stale - stale_start,
+                     env.tracker.out_of_window - window_start,
+                     lost_lock,
+                     requant_total
+                     ));
+
+    // Overflow is predicted as zero only while the gateway was never held
+    if (env.gateway.held_total != held_start)
+      ebc_tb_log::error($sformatf(
+                        "the gateway was held for %0d cycles, INGEST_OVERFLOW is unknown",
+                        env.gateway.held_total - held_start
+                        ));
+
+    // Every counter, twice, because a read changes nothing, then cleared by writes
+    predict_counters(env, env.tracker.stale - stale_start, env.tracker.out_of_window - window_start,
+                     lost_lock);
+    compare_counters(env, 1'b0, "at the end");
+    compare_counters(env, 1'b0, "on a second read");
+    clear_counters(env);
+    compare_counters(env, 1'b1, "after a clear");
+    check_link_cycles(env, 1000);
+
+    // Sticky status of the events
+    env.cp.read(RegStatus, status);
+    want_status = EBC_STATUS_LOSS_OF_LOCK_MASK | EBC_STATUS_FFT_OVERFLOW_MASK |
+        EBC_STATUS_REQUANT_SAT_MASK | EBC_STATUS_OUT_DROP_MASK | EBC_STATUS_ARM_REJECT_MASK;
+    if (num_streams > 2) want_status |= EBC_STATUS_DELAY_CLAMP_MASK;
+    if (num_streams > 3) want_status |= EBC_STATUS_DELAY_JUMP_MASK;
+    if ((status & 32'h3FF) != want_status)
+      ebc_tb_log::error(
+          $sformatf("STATUS bits 9:0 read 0x%03h, expected 0x%03h", status & 32'h3FF, want_status));
+  endtask
+
   task test_fmt4();
     ebc_tb_env env;
     longint unsigned start;
@@ -312,7 +584,8 @@ class ebc_tb_test;
     env.tracker.hold = 1'b1;
     env.tracker.hold_from = estimate - env.tracker.guard;
     env.gateway.ingest_generation++;
-    env.nif.rst_ingest_n = 1'b0;
+    env.gateway.node_first = 1'b1;
+    env.nif.rst_ingest_n   = 1'b0;
     ebc_tb_log::info($sformatf("ingest reset asserted near count %0d", estimate));
     repeat (200) @(posedge env.nif.clk_ingest);
     env.nif.rst_ingest_n <= 1'b1;
@@ -327,7 +600,7 @@ class ebc_tb_test;
     foreach (env.gateway.accepted[i]) begin
       ebc_tb_beat beat;
       beat = env.gateway.accepted[i];
-      if (beat.ingest_generation != env.gateway.ingest_generation) continue;
+      if (beat.ingest_generation != env.gateway.ingest_generation || beat.tainted) continue;
       if (env.tracker.late(beat) <= longint'(env.tracker.playout - env.tracker.guard)) begin
         resume = beat.count;
         found  = 1'b1;
@@ -427,7 +700,8 @@ class ebc_tb_test;
     env.cp.read_counter(RegCntStale, stale_before);
     #5;
     env.gateway.ingest_generation++;
-    env.nif.rst_ingest_n = 1'b0;
+    env.gateway.node_first = 1'b1;
+    env.nif.rst_ingest_n   = 1'b0;
     repeat (100) @(posedge env.nif.clk_ingest);
     env.nif.rst_ingest_n <= 1'b1;
     env.gateway.resume_at(env.gateway.due() + 1);
@@ -802,6 +1076,65 @@ class ebc_tb_test;
     env.bring_up();
     env.start_all(ebc_pkg::FmtC8, 16'h1100, start);
     env.wait_count(start + 10 * nmax());
+    env.finish(chunks(10), 8);
+  endtask
+
+  // Write only the shadow EPOCH of a stream, leaving the released copy as it is
+  task write_epoch_only(ebc_tb_env env, int unsigned stream, bit [15:0] epoch);
+    ebc_pkg::stream_cfg_t value;
+    bit refused;
+    value = env.cp.commit.shadow_cfg(stream);
+    value.epoch = epoch;
+    refused = env.cp.commit.shadow_write_refused(stream);
+    env.cp.write_checked(env.cp.bank_base(stream, !env.cp.commit.active[stream]) + BankEpoch,
+                         32'(epoch), refused, "shadow EPOCH");
+    if (!refused) env.cp.commit.write_shadow(stream, value);
+  endtask
+
+  // Arms of the released copies as they are, which must keep every setting and the running model
+  task test_arm_copy();
+    ebc_tb_env env;
+    longint unsigned start;
+    longint unsigned at;
+    ebc_pkg::stream_cfg_t cfg;
+    int unsigned reason;
+    int unsigned copied;
+    env = envs[0];
+    copied = num_streams > 1 ? 2 : 1;
+    bring_up_all();
+    env.cp.load_gains(4'b0001, 1, mix64(seed ^ 64'h1500), env.gain_channels);
+    env.start_all(ebc_pkg::FmtC8, 16'h1500, start);
+
+    // Stream 0 moves to 512 points and gain bank 1, and its model runs on
+    env.cp.wait_released(0);
+    cfg = env.cp.commit.shadow_cfg(0);
+    cfg.log2n = 4'd9;
+    cfg.gain_bank = 1'b1;
+    cfg.epoch = 16'h1580;
+    env.cp.next_landing(8192, at);
+    env.cp.change_stream(0, cfg, at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "length and gain bank arm of stream 0");
+
+    // Stream 1 loads a new segment, so a restart at a later arm would reset its phase ramp
+    if (copied > 1) begin
+      env.cp.wait_released(1);
+      cfg = env.cp.commit.shadow_cfg(1);
+      cfg.delay_diff[0] = ebc_pkg::diff_t'(longint'(6.25 * 2.0 ** 39));
+      cfg.model_load = 1'b1;
+      cfg.epoch = 16'h1581;
+      env.cp.change_stream(1, cfg, at + nmax(), reason);
+      expect_reason(reason, ebc_ref_commit::ReasonOk, "segment arm of stream 1");
+    end
+
+    // The releases read back the copies, then arms take them with a new epoch only
+    for (int s = 0; s < copied; s++) env.cp.wait_released(s);
+    env.cp.next_landing(8192, at);
+    for (int s = 0; s < copied; s++) begin
+      write_epoch_only(env, s, 16'h15C0 + 16'(s));
+      env.cp.arm(4'(1 << s), '0, at + longint'(s) * nmax(), reason);
+      expect_reason(reason, ebc_ref_commit::ReasonOk, $sformatf("epoch-only arm of stream %0d", s));
+    end
+    env.wait_count(at + 10 * nmax());
     env.finish(chunks(10), 8);
   endtask
 

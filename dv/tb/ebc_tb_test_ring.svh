@@ -15,6 +15,9 @@ class ebc_tb_test_ring;
   int unsigned dirs[ebc_pkg::NumBeams];
   int unsigned formats[ebc_pkg::NumBeams];
   int unsigned launches[ebc_pkg::NumBeams];
+  // Deadline cap of the default skew buffer, min(15,000, 16 SkewRows - 1,384)
+  localparam int unsigned DeadlineLimit = 15000;
+
   int unsigned deadline_base = 1500;
   int unsigned deadline_step = 1500;
   ebc_pkg::beam_cfg_t plan[4][ebc_pkg::NumBeams];
@@ -58,10 +61,11 @@ class ebc_tb_test_ring;
       "ring_skew_ded_crc": test_skew_ded_crc();
       "ring_late": test_late();
       "ring_stopped_member": test_stopped_member();
-      "ring_outage": test_outage();
+      "ring_link_outage": test_link_outage();
       "ring_nonmember": test_nonmember();
       "ring_five_beams_256": test_five_beams_256();
       "ring_membership": test_membership();
+      "ring_length_membership": test_length_membership();
       "throughput": test_throughput();
       default: ebc_tb_log::error($sformatf("no ring test named %s", name));
     endcase
@@ -100,7 +104,11 @@ class ebc_tb_test_ring;
           cfg.out_fmt = ebc_pkg::out_fmt_e'(formats[b]);
           cfg.epoch = 16'(epoch + b);
           cfg.launch_delay = 16'(launches[b]);
-          cfg.deadline = 16'(launches[b] + deadline_base + deadline_step * (distance - 1));
+          cfg.deadline = 16'(launches[b] + deadline_base +
+                             deadline_step * (distance > 0 ? distance - 1 : 0));
+          if (cfg.deadline > DeadlineLimit)
+            ebc_tb_log::error($sformatf("beam %0d: the plan gives node %0d a deadline of %0d, above %0d",
+                                        b, n, cfg.deadline, DeadlineLimit));
           for (int s = 0; s < 4; s++) begin
             cfg.phase_step[s] = 32'(prng.next64());
             cfg.phase[s] = 32'(prng.next64());
@@ -118,13 +126,18 @@ class ebc_tb_test_ring;
   endfunction
 
   function ebc_pkg::stream_cfg_t stream_cfg(int unsigned node, int unsigned stream);
+    return length_cfg(node, stream, log2n);
+  endfunction
+
+  function ebc_pkg::stream_cfg_t length_cfg(int unsigned node, int unsigned stream,
+                                            int unsigned length_log2n);
     ebc_pkg::stream_cfg_t cfg;
     cfg = envs[node].stream_cfg(stream, stream == 3 ? ebc_pkg::FmtC4 : ebc_pkg::FmtC8,
                                 stream_epoch + stream);
-    if (log2n != max_log2n) begin
-      cfg.log2n = ebc_pkg::log2n_t'(log2n);
+    if (length_log2n != max_log2n) begin
+      cfg.log2n = ebc_pkg::log2n_t'(length_log2n);
       cfg.fft_scale = '0;
-      for (int unsigned k = 0; k < log2n - 4; k++) cfg.fft_scale[13-log2n+k] = 1'b1;
+      for (int unsigned k = 0; k < length_log2n - 4; k++) cfg.fft_scale[13-length_log2n+k] = 1'b1;
     end
     return cfg;
   endfunction
@@ -352,7 +365,7 @@ class ebc_tb_test_ring;
     end
   endtask
 
-  task test_outage();
+  task test_link_outage();
     virtual ebc_tb_link_if link;
     longint unsigned flits_before;
     longint unsigned skips_before;
@@ -486,21 +499,67 @@ class ebc_tb_test_ring;
       ebc_tb_log::error("node 2 dropped no packet of the other stream epoch");
   endtask
 
+  task test_length_membership();
+    ebc_pkg::beam_cfg_t change[4][ebc_pkg::NumBeams];
+    ebc_pkg::stream_cfg_t shorter[4][4];
+    longint unsigned at;
+    bring_up();
+    add_beam(0, "HMMT", 0, 0, 150);
+    add_beam(1, "H-MT", 0, 1, 300);
+    add_beam(5, "TMMH", 1, 0, 150);
+    make_plan(16'h1600);
+    start();
+    wait_units(4);
+
+    // Beam 0 drops node 2 and beam 1 takes node 1 in, in the arm that takes stream 2 to 256 points
+    change = plan;
+    change[2][0].role = ebc_pkg::RoleOff;
+    change[1][1].role = ebc_pkg::RoleMiddle;
+    for (int n = 0; n < 4; n++) begin
+      change[n][0].epoch = 16'h1680;
+      change[n][1].epoch = 16'h1681;
+      for (int s = 0; s < 4; s++) shorter[n][s] = '0;
+      shorter[n][2] = length_cfg(n, 2, 8);
+      shorter[n][2].epoch = 16'h16F2;
+      shorter[n][2].model_load = 1'b0;
+      shorter[n][2].enable = 1'b1;
+    end
+    ring.land_beams_streams(change, 10'h003, shorter, 4'b0100, 0, at);
+    ebc_tb_log::info($sformatf("beams 0 and 1 change members and stream 2 goes to 256 points at %0d",
+                               at));
+    wait_all(ring.ring.nodes[0].ready(at) + 16 * 512 + 6000);
+    finish(40);
+
+    // The new length must have reached the tails with the new members
+    if (ring.ring.nodes[3].combined(2, 8) == 0)
+      ebc_tb_log::error("tail node 3 combined no 256-point unit of beam 0 stream 2");
+    if (ring.ring.nodes[3].combined(6, 8) == 0)
+      ebc_tb_log::error("tail node 3 combined no 256-point unit of beam 1 stream 2");
+    if (ring.ring.nodes[1].combined(6, 8) == 0)
+      ebc_tb_log::error("new member node 1 combined no 256-point unit of beam 1 stream 2");
+    if (ring.ring.nodes[0].combined(22, 8) == 0)
+      ebc_tb_log::error("tail node 0 combined no 256-point unit of beam 5 stream 2");
+  endtask
+
   task test_throughput();
     longint unsigned valid_from;
     longint unsigned counted_to;
     longint unsigned flits[8], cycles[8];
+    longint unsigned at_start[8][$], at_end[8][$];
+    int unsigned tails[ebc_pkg::NumBeams];
     bit failed;
     bring_up();
+
+    // Node 0 east and node 3 west carry all five beams of their direction
     add_beam(0, "HMMT", 0, 0, 150);
-    add_beam(1, "THMM", 0, 0, 400);
+    add_beam(1, "MMTH", 0, 0, 400);
     add_beam(2, "MTHM", 0, 0, 736);
     add_beam(3, "MMTH", 0, 0, 1072);
     add_beam(4, "HMMT", 0, 0, 1408);
     add_beam(5, "TMMH", 1, 0, 150);
     add_beam(6, "HTMM", 1, 0, 400);
     add_beam(7, "MHTM", 1, 0, 736);
-    add_beam(8, "MMHT", 1, 0, 1072);
+    add_beam(8, "HTMM", 1, 0, 1072);
     add_beam(9, "TMMH", 1, 0, 1408);
     make_plan(16'h1500);
     start();
@@ -509,18 +568,26 @@ class ebc_tb_test_ring;
     valid_from = starts[0];
     foreach (starts[i]) if (starts[i] > valid_from) valid_from = starts[i];
     valid_from += ebc_pkg::RefillFrames * nmax();
+    if (beams_at > valid_from) begin
+      ebc_tb_log::info($sformatf("throughput: beams land at %0d, after the first valid frame at %0d",
+                                 beams_at, valid_from));
+      valid_from = beams_at;
+    end
     counted_to = valid_from + next_multiple(200000, nmax());
     foreach (envs[n]) begin
       envs[n].scoreboard.quality_from = valid_from;
       envs[n].scoreboard.quality_to = counted_to;
     end
     ebc_tb_log::info($sformatf("throughput: counting samples %0d to %0d", valid_from, counted_to));
+
+    // Open the load window and take the fault counters when the first counted unit is ready
     wait_all(valid_from + ring.ring.nodes[0].ready(0));
     foreach (envs[n]) begin
       for (int l = 0; l < 2; l++) begin
         ring.clear_load(n, l);
         ring.agent(n, l).start_window();
       end
+      read_faults(n, at_start[n]);
     end
     while (ring.ring.nodes[0].ready(counted_to) > ring.now(0)) begin
       wait_all(ring.now(0) + 16384);
@@ -529,19 +596,37 @@ class ebc_tb_test_ring;
     end
     foreach (envs[n]) begin
       for (int l = 0; l < 2; l++) ring.read_load(n, l, flits[2*n+l], cycles[2*n+l]);
+      read_faults(n, at_end[n]);
     end
     finish(0);
 
-    // Figures
+    // Link load from the counters
     failed = 1'b0;
     foreach (envs[n]) begin
       for (int l = 0; l < 2; l++) begin
         real load;
         load = cycles[2*n+l] == 0 ? 100.0 : 100.0 * real'(flits[2*n+l]) / real'(cycles[2*n+l]);
-        ebc_tb_log::info($sformatf("throughput: node%0d link %s load %0.2f %% (counters), %0.2f %% (wire)",
-                                   n, l == 0 ? "E" : "W", load, 100.0 * ring.agent(n, l).load()));
+        ebc_tb_log::info($sformatf(
+            "throughput: node%0d link %s load %0.2f %% (counters, %0d flits in %0d cycles), %0.2f %% (wire)",
+            n, l == 0 ? "E" : "W", load, flits[2*n+l], cycles[2*n+l], 100.0 * ring.agent(n, l).load()));
+        if (cycles[2*n+l] == 0) ebc_tb_log::info($sformatf("throughput: node%0d link %0d counted no cycle", n, l));
         if (load >= 75.0) failed = 1'b1;
       end
+    end
+
+    // No drop, skip, blank, tag miss or saturation counted in the window
+    foreach (envs[n]) begin
+      foreach (at_start[n][i]) begin
+        if (at_end[n][i] != at_start[n][i]) begin
+          ebc_tb_log::info($sformatf("throughput: node%0d %s counted %0d in the window", n,
+                                     fault_name(i), at_end[n][i] - at_start[n][i]));
+          failed = 1'b1;
+        end
+      end
+    end
+
+    // Flagged outputs and compared samples
+    foreach (envs[n]) begin
       ebc_tb_log::info($sformatf(
           "throughput: node%0d %0d antenna and %0d beam packets flagged among the counted samples",
           n, envs[n].scoreboard.antenna_flagged, envs[n].scoreboard.beam_flagged));
@@ -554,17 +639,82 @@ class ebc_tb_test_ring;
                                    samples));
         if (samples < 200000) failed = 1'b1;
       end
+    end
+
+    // Every flow reaches its tail with every member summed, and no other node outputs it
+    foreach (tails[b]) begin
+      tails[b] = 4;
+      for (int m = 0; m < 4; m++) if (roles[b][m] == "T") tails[b] = m;
+    end
+    foreach (envs[n]) begin
       for (int f = 0; f < ebc_pkg::NumFlows; f++) begin
         int unsigned members;
+        int unsigned fewest;
         members = 0;
         for (int m = 0; m < 4; m++) if (roles[f/4][m] != "-") members++;
-        if (envs[n].scoreboard.beam_fewest[f] != '1 && envs[n].scoreboard.beam_fewest[f] < members) begin
-          ebc_tb_log::info($sformatf("throughput: node%0d beam %0d stream %0d had a unit of %0d contributors",
-                                     n, f / 4, f % 4, envs[n].scoreboard.beam_fewest[f]));
+        fewest = envs[n].scoreboard.beam_fewest[f];
+        if (tails[f/4] != n) begin
+          if (fewest != '1) begin
+            ebc_tb_log::info($sformatf("throughput: node%0d sent beam %0d stream %0d, which it is not the tail of",
+                                       n, f / 4, f % 4));
+            failed = 1'b1;
+          end
+        end else if (fewest == '1) begin
+          ebc_tb_log::info($sformatf("throughput: tail node%0d sent no counted unit of beam %0d stream %0d",
+                                     n, f / 4, f % 4));
+          failed = 1'b1;
+        end else if (fewest != members) begin
+          ebc_tb_log::info($sformatf("throughput: node%0d beam %0d stream %0d had a unit of %0d contributors, not %0d",
+                                     n, f / 4, f % 4, fewest, members));
           failed = 1'b1;
         end
       end
     end
     if (failed) ebc_tb_log::error("throughput target missed");
   endtask
+
+  // Fault counters of one node in a fixed order, named by fault_name
+  task read_faults(int unsigned node, output longint unsigned values[$]);
+    longint unsigned value;
+    values.delete();
+    for (int link = 0; link < 2; link++) begin
+      for (int c = 0; c < ebc_pkg::NumDropCauses; c++) begin
+        envs[node].cp.read_counter(RegLinkCntBase + LinkCntStride * 16'(link) + LinkDropOffset[c],
+                                   value);
+        values.push_back(value);
+      end
+      envs[node].cp.read_counter(RegLinkCntBase + LinkCntStride * 16'(link) + LinkSkipSent, value);
+      values.push_back(value);
+      envs[node].cp.read_counter(RegLinkCntBase + LinkCntStride * 16'(link) + LinkBeamOutDrop,
+                                 value);
+      values.push_back(value);
+    end
+    for (int s = 0; s < num_streams; s++) begin
+      for (int k = 0; k < 3; k++) begin
+        envs[node].cp.read_counter(RegStreamRingCntBase + StreamCntStride * 16'(s) + 16'(4 * k),
+                                   value);
+        values.push_back(value);
+      end
+    end
+  endtask
+
+  function string fault_name(int index);
+    int link_counters;
+    link_counters = ebc_pkg::NumDropCauses + 2;
+    if (index < 2 * link_counters) begin
+      int link;
+      int k;
+      link = index / link_counters;
+      k = index % link_counters;
+      if (k < ebc_pkg::NumDropCauses) return $sformatf("link %0d drop cause %0d", link, k);
+      return $sformatf("link %0d %s", link, k == ebc_pkg::NumDropCauses ? "skips sent" :
+                       "beam output drops");
+    end
+    index -= 2 * link_counters;
+    case (index % 3)
+      0: return $sformatf("stream %0d blanked rows", index / 3);
+      1: return $sformatf("stream %0d tag misses", index / 3);
+      default: return $sformatf("stream %0d beam saturations", index / 3);
+    endcase
+  endfunction
 endclass

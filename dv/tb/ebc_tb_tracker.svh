@@ -10,6 +10,9 @@ class ebc_tb_tracker;
   // A beat later than playout - guard is taken, later than playout + guard is stale
   int unsigned guard = 8;
 
+  // A head more than this many samples above T is dropped as out of window
+  int unsigned lock_window = 64;
+
   // Lock as the node should see it
   bit locked;
   longint unsigned lock_count;
@@ -31,6 +34,7 @@ class ebc_tb_tracker;
   longint unsigned pushed = 0;
   longint unsigned filled = 0;
   longint unsigned stale = 0;
+  longint unsigned out_of_window = 0;
   longint unsigned fill_counts[$];
   int unsigned ambiguous = 0;
 
@@ -49,6 +53,7 @@ class ebc_tb_tracker;
     flush_from = '1;
     filled = 0;
     stale = 0;
+    out_of_window = 0;
     pushed = 0;
     fill_counts.delete();
   endfunction
@@ -76,6 +81,7 @@ class ebc_tb_tracker;
 
   function void step();
     ebc_tb_beat beat;
+    longint signed early;
 
     // Find the lock packet
     while (!locked && gateway.accepted.size() > 0) begin
@@ -88,8 +94,13 @@ class ebc_tb_tracker;
         lock_lateness = beat.lateness;
         next_push = lock_count;
         gateway.accepted.push_front(beat);
-        ebc_tb_log::info($sformatf("%s: expecting lock to count %0d (packet at %0d, playout %0d)",
-                                   name, lock_count, beat.count, playout));
+        ebc_tb_log::info($sformatf(
+                         "%s: expecting lock to count %0d (packet at %0d, playout %0d)",
+                         name,
+                         lock_count,
+                         beat.count,
+                         playout
+                         ));
       end
     end
     if (!locked || model == null) return;
@@ -120,8 +131,21 @@ class ebc_tb_tracker;
         continue;
       end
       void'(gateway.accepted.pop_front());
-      // A packet whose first beat waited on TREADY is discarded whole
+      // Held packets are dropped whole, and an early beat reaches the head E to E + P above T
+      early = -late(beat);
       if (flushed(beat) || beat.tainted) begin
+        push(next_push, 1'b0, '0);
+      end else if (early > longint'(lock_window + guard)) begin
+        out_of_window++;
+        push(next_push, 1'b0, '0);
+      end else if (early + longint'(playout) >= longint'(lock_window - guard)) begin
+        ambiguous++;
+        ebc_tb_log::error($sformatf(
+                          "%s: beat %0d arrived %0d samples early, too close to the window",
+                          name,
+                          beat.count,
+                          early
+                          ));
         push(next_push, 1'b0, '0);
       end else if (late(beat) <= longint'(playout) - longint'(guard)) begin
         push(next_push, 1'b1, beat.data);
@@ -130,8 +154,12 @@ class ebc_tb_tracker;
         push(next_push, 1'b0, '0);
       end else begin
         ambiguous++;
-        ebc_tb_log::error($sformatf("%s: beat %0d arrived %0d samples late, too close to the playout",
-                                    name, beat.count, beat.lateness));
+        ebc_tb_log::error($sformatf(
+                          "%s: beat %0d arrived %0d samples late, too close to the playout",
+                          name,
+                          beat.count,
+                          beat.lateness
+                          ));
         push(next_push, 1'b0, '0);
       end
     end
@@ -141,6 +169,20 @@ class ebc_tb_tracker;
   function longint unsigned time_base_estimate();
     if (!locked) return 0;
     return lock_count + ($time - lock_time) / ingest_period;
+  endfunction
+
+  // Runs of consecutive filled counts longer than a limit, which each raise loss of lock
+  function int unsigned long_fill_runs(int unsigned limit);
+    int unsigned runs;
+    int unsigned length;
+    runs   = 0;
+    length = 0;
+    foreach (fill_counts[i]) begin
+      if (i > 0 && fill_counts[i] == fill_counts[i-1] + 1) length++;
+      else length = 1;
+      if (length == limit + 1) runs++;
+    end
+    return runs;
   endfunction
 
   // Fills predicted for counts below a limit
