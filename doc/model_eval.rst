@@ -69,7 +69,8 @@ and then handles the streams in order, eight cycles each.
    * - Cycle of a stream
      - Work
    * - 0
-     - Compare the step start with ``sw_i.at``, one 32-bit half per comparator
+     - Compare the step start with ``sw_i.at``, one 32-bit half per comparator,
+       and take ``pending`` and the enable and load bits in the same cycle
    * - 1
      - Pick the bank and decide whether the segment loads
    * - 2
@@ -99,9 +100,16 @@ For each stream and step start X the engine applies these rules.
   increments, its ``start`` still advances, and the sums are left as they
   are.
 
-``sw_i`` is read in the first three cycles of a stream, which fall between
-T = X + 48 and T = X + 70. The control block must present an arm before then.
-Arms land on multiples of 512, so they always do.
+The engine takes ``at``, ``pending`` and the bits of ``cur`` and ``next`` that
+it needs from ``sw_i`` in cycle 0 of a stream, and the segment of ``next`` in
+cycle 2. These cycles fall between T = X + 48 and T = X + 70. An arm can be
+accepted in any cycle, and ``pending`` and ``at`` change together. If the
+pending bit were read one cycle after the count, an arm accepted between the
+two reads would meet the count of the previous arm, which is past, and the
+record of a step before the new count would be zeroed or taken from the wrong
+bank. The segment read in cycle 2 is safe, because a load happens only at X =
+``at``, and the bank is locked from before the arm is accepted, which is more
+than 1,024 samples before ``at``.
 
 Storage
 -------
@@ -176,6 +184,11 @@ never changes inside its window.
      - An arm mid-segment whose bank is the released copy with only a setting
        outside the model changed, then a load arm with a new segment
      - 1,600, 0 mismatches
+   * - ``arm_race``
+     - On each of the four streams, a stop or a restart is accepted at every
+       one of the 64 counts of a step, while ``at`` still holds the past count
+       of the previous arm
+     - 8,512, 0 mismatches
    * - ``relock_jump``
      - A stream runs and stops, the time base jumps forward by 1,000,037
        samples, and two streams start after the jump. The two records after

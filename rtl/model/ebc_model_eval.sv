@@ -87,6 +87,10 @@ module ebc_model_eval #(
   logic                                             low_eq_q;
   logic                                             high_gt_q;
   logic                                             high_eq_q;
+  logic                                             pending_q;
+  logic                                             cur_enable_q;
+  logic                                             next_enable_q;
+  logic                                             next_load_q;
   logic                                             active_q;
   logic                                             load_q;
   logic         [DelayTopWidth-1:0]                 delay_top_q;
@@ -161,29 +165,41 @@ module ebc_model_eval #(
   end
 
   // Compare the step start with the switch count, one half per stage
+  //
+  // The pending bit and the enables are taken in the cycle of the count. An arm accepted
+  // one cycle later would otherwise meet the previous arm's count, which is past, and
+  // zero the record of a step before its own count.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       low_ge_q <= 1'b0;
       low_eq_q <= 1'b0;
       high_gt_q <= 1'b0;
       high_eq_q <= 1'b0;
+      pending_q <= 1'b0;
+      cur_enable_q <= 1'b0;
+      next_enable_q <= 1'b0;
+      next_load_q <= 1'b0;
       active_q <= 1'b0;
       load_q <= 1'b0;
     end else if (busy_q) begin
       if (sub == SubCompare) begin
-        low_ge_q  <= step_start_q[31:0] >= sw.at[31:0];
-        low_eq_q  <= step_start_q[31:0] == sw.at[31:0];
+        low_ge_q <= step_start_q[31:0] >= sw.at[31:0];
+        low_eq_q <= step_start_q[31:0] == sw.at[31:0];
         high_gt_q <= step_start_q[63:32] > sw.at[63:32];
         high_eq_q <= step_start_q[63:32] == sw.at[63:32];
+        pending_q <= sw.pending;
+        cur_enable_q <= sw.cur.enable;
+        next_enable_q <= sw.next.enable;
+        next_load_q <= sw.next.model_load;
       end
       if (sub == SubDecide) begin
-        if (sw.pending && (high_gt_q || (high_eq_q && low_ge_q))) begin
-          active_q <= sw.next.enable;
+        if (pending_q && (high_gt_q || (high_eq_q && low_ge_q))) begin
+          active_q <= next_enable_q;
         end else begin
-          active_q <= sw.cur.enable;
+          active_q <= cur_enable_q;
         end
-        load_q <= sw.pending && high_eq_q && low_eq_q && sw.next.enable &&
-            (!sw.cur.enable || sw.next.model_load);
+        load_q <= pending_q && high_eq_q && low_eq_q && next_enable_q &&
+            (!cur_enable_q || next_load_q);
       end
     end
   end

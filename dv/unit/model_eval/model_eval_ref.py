@@ -64,9 +64,9 @@ class Schedule:
         self.events = []
         self.jumps = []
 
-    def _emit(self, apply, stream):
+    def _emit(self, apply, stream, anywhere=False):
         state = self.state[stream]
-        assert apply % STEP == 32, "events sit mid-window, away from the engine's read"
+        assert anywhere or apply % STEP == 32, "events sit mid-window, away from the engine's read"
         earlier = [item[0] for item in self.events if item[1] == stream]
         assert not earlier or apply > max(earlier), "events of a stream must stay in order"
         self.events.append((apply, stream, Switch(state.pending, state.at, state.cur, state.next)))
@@ -76,6 +76,13 @@ class Schedule:
         assert at % 512 == 0 and not state.pending
         state.pending, state.at, state.next = 1, at, bank
         self._emit(at - lead + 32, stream)
+
+    def arm_at_count(self, stream, at, bank, apply):
+        """Take an arm at any count, as the commit engine can, with its switch past the guard."""
+        state = self.state[stream]
+        assert at % 512 == 0 and not state.pending and at > apply + 1024
+        state.pending, state.at, state.next = 1, at, bank
+        self._emit(apply, stream, anywhere=True)
 
     def land(self, stream, after=256):
         state = self.state[stream]
@@ -250,6 +257,29 @@ def case_gain_only(rng, schedule, base):
     return 400
 
 
+def case_arm_race(rng, schedule, base):
+    for stream in range(STREAMS):
+        schedule.arm(stream, base + 512 * (stream + 1), random_segment(rng))
+    for stream in range(STREAMS):
+        schedule.land(stream)
+
+    # Take stops and restarts at every count of a step, after a past switch count
+    accept = base + 4096
+    for offset in range(STEP // 2):
+        stop = (accept + offset + 1024) // 512 * 512 + 512
+        for stream in range(STREAMS):
+            running = schedule.state[stream].cur
+            schedule.arm_at_count(stream, stop, running.copy(enable=0, model_load=0), accept + offset)
+            schedule.land(stream)
+        accept = stop + 512
+        start = (accept + offset + STEP // 2 + 1024) // 512 * 512 + 512
+        for stream in range(STREAMS):
+            schedule.arm_at_count(stream, start, random_segment(rng), accept + offset + STEP // 2)
+            schedule.land(stream)
+        accept = start + 512
+    return (accept - base) // STEP + 16
+
+
 def case_relock_jump(rng, schedule, base):
     schedule.arm(1, base + 512, random_segment(rng))
     schedule.land(1)
@@ -344,6 +374,7 @@ CASES = {
     "all_streams": case_all_streams,
     "gain_only_arm": case_gain_only,
     "relock_jump": case_relock_jump,
+    "arm_race": case_arm_race,
     "long_1s": case_long(1, 0),
     "long_10s_0": case_long(10, 0),
     "long_10s_1": case_long(10, 1),

@@ -12,7 +12,7 @@ MODEL_EVAL_SOURCES := rtl/pkg/ebc_pkg.sv rtl/model/ebc_model_eval.sv \
   dv/unit/model_eval/tb_model_eval.sv dv/unit/model_eval/tb_main.cpp
 MODEL_EVAL_REF := dv/unit/model_eval/model_eval_ref.py
 MODEL_EVAL_SHORT := random_segments segment_load switch_continuity stopped_zeros all_streams \
-  gain_only_arm relock_jump
+  gain_only_arm relock_jump arm_race
 
 .PHONY: test-model_eval test-model-eval test-model-eval-long model-eval-build
 
