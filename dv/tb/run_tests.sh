@@ -7,6 +7,7 @@ build=$2
 list=$3
 only=${4:-}
 status=0
+limit=${TB_TIME_LIMIT:-1800}
 
 while read -r name test_build seed; do
   case "$name" in ''|'#'*) continue ;; esac
@@ -20,7 +21,7 @@ while read -r name test_build seed; do
     continue
   fi
   echo "run: $name (build $build, seed $seed), log in $log"
-  timeout 1800 "$build_dir/$build/sim" +TEST="$name" +SEED="$seed" +verilator+rand+reset+2 \
+  timeout "$limit" "$build_dir/$build/sim" +TEST="$name" +SEED="$seed" +verilator+rand+reset+2 \
     +verilator+seed+"$seed" 2>&1 | tee "$log" | sed -u "s/^/$name: /"
   code=${PIPESTATUS[0]}
   if [ $code -eq 0 ] && grep -qx "TEST $name PASS" "$log"; then

@@ -3,7 +3,10 @@
 TB_BUILD := $(BUILD)/tb
 TB_LIST := dv/tests/cases/top_tests.txt
 TB_VERILATOR := $(or $(VERILATOR),verilator)
-TB_VFLAGS := --binary --timing --assert -j $(or $(JOBS),2) -Wno-fatal -Wno-lint -Wno-style \
+# Compile the top-level simulators on every core unless JOBS is given, because
+# they are the longest builds of make test
+TB_JOBS := $(if $(filter command line environment,$(origin JOBS)),$(JOBS),$(shell nproc))
+TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --timescale 1ns/1ns
 TB_RTL ?= -f rtl/ebc_default.f
 TB_SOURCES := $(TB_RTL) +incdir+dv/model +incdir+dv/tb +incdir+$(TB_BUILD)/gen \
@@ -57,6 +60,8 @@ test-ring: $(addprefix tb-run-,$(TB_RING_NAMES))
 	  [ -f $(TB_BUILD)/$$name.pass ] || { echo "tb: $$name failed"; failed=1; }; done; \
 	exit $$failed
 
-# The throughput target at 8,192 points on the four-node ring, outside CI
+# The throughput target at 8,192 points on the four-node ring, outside CI, with
+# a wall-clock limit of four hours instead of the half hour of the other tests
+test-throughput: export TB_TIME_LIMIT = 14400
 test-throughput: tb-run-throughput
 	@[ -f $(TB_BUILD)/throughput.pass ]
