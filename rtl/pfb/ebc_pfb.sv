@@ -465,7 +465,9 @@ module ebc_pfb #(
       tbl_in_range_q <= 1'b0;
       tbl_rsp_o <= '0;
     end else begin
-      tbl_rsp_o.ack <= 1'b0;
+      // Clear the whole answer between acks, because the stream ORs the answers
+      // of its three tables into one
+      tbl_rsp_o <= '0;
       unique case (tbl_state_q)
         TblIdle: begin
           if (tbl_issue) begin

@@ -159,5 +159,10 @@ module ebc_stream #(
 
   `EBC_ASSERT(one_table_answer_a, $onehot0({resampler_tbl_rsp.ack, pfb_tbl_rsp.ack,
                                             channel_tbl_rsp.ack}), clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(resampler_idle_answer_a, !resampler_tbl_rsp.ack && resampler_tbl_rsp != '0,
+                    clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(pfb_idle_answer_a, !pfb_tbl_rsp.ack && pfb_tbl_rsp != '0, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(channel_idle_answer_a, !channel_tbl_rsp.ack && channel_tbl_rsp != '0, clk_i,
+                    rst_ni)
 
 endmodule
