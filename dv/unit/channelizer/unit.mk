@@ -11,7 +11,7 @@ CHAN_DIR := dv/unit/channelizer
 CHAN_RTL := rtl/pkg/ebc_pkg.sv rtl/pkg/ebc_secded_pkg.sv \
   rtl/common/ebc_secded_enc.sv rtl/common/ebc_secded_dec.sv \
   rtl/common/ebc_ram_array_1p.sv rtl/common/ebc_ram_array_1r1w.sv \
-  rtl/common/ebc_ram_1p.sv rtl/common/ebc_ram_1r1w.sv rtl/common/ebc_count_cmp.sv \
+  rtl/common/ebc_ram_1p.sv rtl/common/ebc_scrub_port.sv rtl/common/ebc_ram_1r1w.sv rtl/common/ebc_count_cmp.sv \
   rtl/pfb/ebc_chan_cfg.sv rtl/pfb/ebc_pfb_mac.sv rtl/pfb/ebc_pfb.sv \
   rtl/fft/ebc_fft_twiddle_rom.sv rtl/fft/ebc_fft_cfg_delay.sv rtl/fft/ebc_fft_stage.sv \
   rtl/fft/ebc_fft_twiddle.sv rtl/fft/ebc_fft_reorder.sv rtl/fft/ebc_fft.sv \

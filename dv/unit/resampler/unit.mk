@@ -12,6 +12,7 @@ RESAMPLER_SOURCES := \
 	rtl/common/ebc_secded_dec.sv \
 	rtl/common/ebc_ram_array_1p.sv \
 	rtl/common/ebc_ram_1p.sv \
+	rtl/common/ebc_scrub_port.sv \
 	rtl/resampler/ebc_resampler_window.sv \
 	rtl/resampler/ebc_resampler_coef.sv \
 	rtl/resampler/ebc_resampler_mac.sv \
