@@ -66,7 +66,12 @@ armed count, and every ring partial sum carries its timestamp and epochs.
   output FIFOs that drop whole packets under backpressure and count them.
 - APB4 control with posted table writes, a table time-out, indirect table
   windows with broadcast writes, counters, sticky status and an interrupt.
-- SECDED on every RAM, with error counters, capture and injection.
+- SECDED on every RAM, with error counters, capture and injection, and a
+  background scrubber that walks the prototype, coefficient and gain tables in
+  free RAM cycles, writes back corrected words and reports double-bit errors.
+- Counters for every event the specification names, per stream, per link and
+  cause and per RAM group, under one rule for saturation and clearing
+  (`doc/interface.rst`).
 
 The specification is in `doc/` (reStructuredText): `doc/architecture.rst`
 gives every equation of the stream datapath, `doc/ring.rst` those of the beams
@@ -112,7 +117,7 @@ does not install:
 | Target | What it runs |
 |---|---|
 | `make test-model-eval-long` | model evaluator over a 10 s segment |
-| `make test-throughput` | four nodes at 8,192 points with ten beams, 200,000 samples per stream |
+| `make test-throughput` | four nodes at 8,192 points with ten beams, 200,000 samples per stream, with a wall-clock limit of four hours |
 | `make model` | the two Murphi models of the ring (Debian package rumur) |
 | `make synth` | the OpenROAD flow's synthesis of a build (`SYNTH_BUILD`) on ASAP7 and static timing at the slow corner |
 | `make mutants-eqy` | the eqy equivalence proofs of surviving deliberate test bugs |
@@ -128,60 +133,47 @@ does not install:
 | Length change, first valid frame after the armed count, every change of the test | within nine frames | the eighth frame | `make test-channelizer` |
 | Output FIFO, four streams at 8+8, TREADY low without loss | (none stated) | 2,560 cycles (5.85 us) | `make test-packetizer` |
 | Ingest at the largest playout delay (48) | no TREADY drop | 20,224 samples, none, FIFO peak 44 of 64 | `make test-ingest` |
-
 | Reconfiguration: a change of stream 1 from 1,024 to 256 points and from 8+8 to 4+4 lands at its armed count, the other streams stay identical to a run without the change (every chunk compared, 40 per stream), first valid new-mode frame | within nine frames | lands at the armed count, other streams identical, the eighth frame | `make test-top` (`top_reconfig`) |
 | Ingest beat to output header, constant per stream | fixed | 2,802 to 2,828 samples by stream at 1,024 points, 17,153 samples at 8,192 points, each constant over the run | `make test-top` |
-| Output against the reference model, single node | bit-exact | every packet equal in every passing single-node test, including arms, the interpolator crossing an integer inside a frame and random settings | `make test-top` |
+| Output against the reference model, single node | bit-exact | every packet equal in every passing single-node test, including arms, the interpolator crossing an integer inside a frame, random settings and spectrometer dumps | `make test-top` |
+| Ring link load from the link counters, five beams in one direction at 256 points on the four-node harness | under 75 % (the throughput target's figure) | 73.61 % to 73.72 % on the three loaded links | `make test-ring` (`ring_five_beams_256`) |
+| Four-node ring against the reference model | bit-exact | every ring, beam and antenna packet equal in every passing four-node test | `make test-ring` |
 
-The resampler, channelizer, reconfiguration and latency figures above were
-measured on the RTL that CI runs. The ring's throughput and link load are not
-measured (see the known issues).
+The figures above were measured on the RTL that CI runs. The throughput run
+at 8,192 points has not been measured (see the known issues).
 
 ## Known issues
 
 Features not built yet:
 
-- Background scrubber. Every RAM corrects on read, but no unit walks the
-  long-lived tables and writes corrected words back.
 - `make pnr`, coverage (the covergroups exist, no coverage run reads them),
   formal proofs.
-- The spectrometer has no reference model at the top level, so the top-level
-  tests leave it switched off and only its unit test (`make test-spectrometer`)
-  checks it.
 
 Targets not met or not measured:
 
 - Throughput (four streams at 8,192 points, ten beams, four nodes, 200,000
-  samples per stream, link load under 75 %): `make test-throughput` exists but
-  has not been run.
-- Ring link load: no top-level test has measured it from the link counters yet.
-- `make synth` has not finished on any build. The reduced build was stopped by
-  lack of memory in technology mapping after 65 minutes, so there is no cell
-  count, macro count or slack. The RAM tiling it uses is simulated in
-  `make test-common`.
+  samples per stream, link load under 75 %): `make test-throughput` exists,
+  but its four-node 8,192-point build did not finish on the shared machine,
+  so it has never run and nothing is measured.
+- `make synth` has not finished on any build, so there is no cell count, macro
+  count or slack. The reduced build was stopped by lack of memory in
+  technology mapping after 65 minutes. The default build, with the hierarchy
+  kept through the coarse steps, was stopped after 2 hours 26 minutes in its
+  second coarse pass at 7.8 GB, with no netlist. The RAM tiling it uses is
+  simulated in `make test-common`.
 - CI aims at about ten minutes for `make lint test elab`, and it is not met.
-  In this session's run of `.ci/run`, on the 8-core machine while other jobs
-  shared it, `make lint elab` took 163 s and `make test` more than an hour,
-  most of it the Verilator builds of the four-node ring harness and the ring
-  unit test (about 15 to 25 minutes each) and the four-node tests. The time of
-  the mutant part was not measured.
+  In the last run of `.ci/run`, alone on the 8-core machine, `make lint elab`
+  took 92 s, `make test` 2,419 s and `make mutants` 2,321 s (4,832 s in all). The
+  Verilator build of the four-node harness took 706 s on every core, and the
+  four-node tests run after it.
 
 Tests that fail and stay in (listed in `dv/known_failures.txt` with their
 cases):
 
-- `ingest_count_fifo_full`: 90 one-beat packets three counts apart give stale
-  drops that the ingest specification does not allow. Not fixed.
-- `top_random_b`: a random gateway latency step and the flush point after an
-  ingest reset disagree with the tracker. Not triaged.
-- `ring_random_reset` and `ring_rx_overflow` (ring unit test): faults of the
-  testbench's reset sequence and of its expected flit count.
-- Four-node ring tests: `ring_basic` has 21 packets that differ from the model
-  (not triaged between the RTL and the testbench), `ring_skew_ded_crc` matches
-  every ring and beam packet but fails on the testbench's beam arm release,
-  `ring_late`, `ring_nonmember`, `ring_membership` and `ring_five_beams_256`
-  and `ring_stopped_member` fail on the same testbench fault, and
-  `ring_outage` writes deadlines above the specification's limit and then
-  differs from the model at the tail.
+- `ingest_count_fifo_full`: the case's own stimulus repeats counts that the
+  gateway still has queued, so the stale drops it sees follow the ingest
+  specification. The case `count_fifo_full_drained` sends the same packets
+  from a drained FIFO and passes.
 
 Deliberate test bugs that survive (listed in `dv/known_failures.txt`):
 
@@ -193,36 +185,50 @@ Deliberate test bugs that survive (listed in `dv/known_failures.txt`):
 - M21 and M27 are proved equivalent by eqy, and M16 only on the cycles where
   the reorder output is valid. The proofs run in `make mutants-eqy`, outside
   CI (see `dv/mutants/survivors.rst`).
-- M46 does not build, which is not a kill.
-
+- M46 does not build, which is not a kill. The lines of M09 and M33 are gone
+  from the RTL, so the runner cannot apply them.
+- M50 and M52 (counters) look equivalent by reading (a clear loop one past its
+  array, an elaboration check on constants), with no eqy proof. M54 (the
+  scrubber's enable reset to 1) survives because `make test-scrub` does not
+  check the time of the first scrub step after reset.
+- The ring's rows M47 to M49 are not run in CI. In the last `.ci/run` each hit
+  the 1,800 s wall-clock limit of the mutant runner while building the ring
+  unit test, which is not a kill.
+- In that run the channelizer and resampler unit builds lacked the scrub port
+  file, so their rows (M10 to M18, M44 to M46) did not build. With the file
+  list fixed, M10 to M15, M17, M18 and M44 were killed in a rerun of those
+  rows alone, and M16 survived as before.
 Weaknesses found and not fixed:
 
-- Ring: the pipeline model (`make model`, `ring_pipe`) finds that a unit
-  generated at its deadline at the limit `16 SkewRows - 1,384` can wait behind
-  another flow's catch-up long enough for its skew rows to be overwritten. The
-  tag check then blanks the rows, so no wrong data is summed, but the
-  contribution is lost. A lower limit (about `16 SkewRows - 1,800`) or a stated
-  channel-stage latency would close it. The model does not cover the replay of
-  received packets that the engine now uses.
-- Ring: a double-bit error read from the engine's staging buffer is counted but
-  not flagged, because the header has already left. A launch of more than
-  about eight head units against incoming upstream packets can fill the
-  receive queue's data slots. The transmit queue computes its CRC with the
-  bit-serial loop, which is deep for one stage.
+- Ring: a row lost to a double-bit error in the engine's staging buffer goes
+  out as zeros. On a link the RAM error flag is set, but on the tail output it
+  cannot be, because the beam packet header has already been sent.
+- Ring: received packets are taken ahead of the deadline scan, so a long
+  catch-up can hold a due unit back until its skew rows are overwritten. The
+  tag check then blanks and counts the rows, so no wrong data is summed.
+- Ring: no test resets the core of a middle node, and no test loads one link
+  with six beams in one direction.
+- Scrubber: ECC_CAPTURE does not name the stream. A double-bit error in one
+  prototype tap hides a single-bit error in a lower tap of the same branch
+  until the next pass.
+- Counters: saturation is reached only by forcing the count in the unit test.
+  Stale and window drops are given to the streams that run at T when they are
+  counted, not by the beat's own count.
 - Spectrometer: at N = 8,192 the shortest integration is one frame, so four
   streams dump at the channel rate and take about 25 % of the output. Next to
-  ten tail beams, backpressure then drops dump packets (counted).
+  ten tail beams, backpressure then drops dump packets (counted). No top-level
+  test injects a RAM error into its accumulators.
 - Resampler: after a jump, a delay that moves faster than about 0.4 samples per
   sample keeps outputs zeroed until the tap line is full (the specification
   states this). Coefficient phases can sum to 2.4 in magnitude, so inputs near
   full scale can saturate.
 - Commit engine: 14 targets each compare three 64-bit counts in two-stage
   halves, and no synthesis has timed it.
-- Ingest: the count FIFO full case fails its test (above).
 - FFT and skew buffer: the delay lines and the skew buffer map to fakeregfile
   tiles in `make synth`; the timing of the tile read mux plus the SECDED
   decode in one cycle is not measured.
 - Top level: random tests keep the fractional delay in a 32-phase band with
   slow rates, because loading coefficient phases is slow; fast delays and
-  crossings are directed tests only. Release timing of an arm is checked only
-  coarsely.
+  crossings are directed tests only. The scoreboard's check that every output
+  follows the landing in force for its count has not been shown to fail on a
+  deliberately wrong model.
