@@ -30,7 +30,6 @@ module ebc_counters #(
   import ebc_pkg::*;
 
   localparam int unsigned CountBits = 32;
-  localparam int unsigned HalfWidth = CountWidth / 2;
 
   // Lay out the counter indices, oldest registers first
   localparam int unsigned NodeCounters = 5;
@@ -126,55 +125,45 @@ module ebc_counters #(
   logic [IngestKinds-1:0]                ingest_events;
   logic [IngestKinds-1:0]                ingest_q;
   logic [IngestKinds-1:0]                ingest_late_q;
-  logic [ NumStreams-1:0]                high_greater_q;
-  logic [ NumStreams-1:0]                high_equal_q;
-  logic [ NumStreams-1:0]                low_at_least_q;
-  logic [ NumStreams-1:0]                pending_q;
-  logic [ NumStreams-1:0]                enable_cur_q;
-  logic [ NumStreams-1:0]                enable_next_q;
-  logic [ NumStreams-1:0]                running_q;
+  logic [ NumStreams-1:0]                running;
 
   assign ingest_events = {
     ingest_status_i.out_of_window, ingest_status_i.stale, ingest_status_i.filled
   };
 
-  // Compare T with each landing count, one half in each stage
+  // Delay the ingest events to meet the compare of T with each landing count
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ingest_q       <= '0;
-      high_greater_q <= '0;
-      high_equal_q   <= '0;
-      low_at_least_q <= '0;
-      pending_q      <= '0;
-      enable_cur_q   <= '0;
-      enable_next_q  <= '0;
+      ingest_q      <= '0;
+      ingest_late_q <= '0;
     end else begin
       ingest_q      <= ingest_events;
-      pending_q     <= stream_pending_i;
-      enable_cur_q  <= enable_cur_i;
-      enable_next_q <= enable_next_i;
-      for (int s = 0; s < NumStreams; s++) begin
-        high_greater_q[s] <= time_i.count[CountWidth-1:HalfWidth] >
-            stream_at_i[s][CountWidth-1:HalfWidth];
-        high_equal_q[s] <= time_i.count[CountWidth-1:HalfWidth] ==
-            stream_at_i[s][CountWidth-1:HalfWidth];
-        low_at_least_q[s] <= time_i.count[HalfWidth-1:0] >= stream_at_i[s][HalfWidth-1:0];
-      end
+      ingest_late_q <= ingest_q;
     end
   end
 
   // Pick the enable of the bank that holds count T
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ingest_late_q <= '0;
-      running_q     <= '0;
-    end else begin
-      ingest_late_q <= ingest_q;
-      for (int s = 0; s < NumStreams; s++) begin
-        running_q[s] <= (pending_q[s] && (high_greater_q[s] || (high_equal_q[s] && low_at_least_q[s])))
-            ? enable_next_q[s] : enable_cur_q[s];
-      end
-    end
+  for (genvar s = 0; s < NumStreams; s++) begin : g_running
+    logic       compare_valid_unused;
+    logic       use_next;
+    logic [1:0] enables;
+
+    ebc_count_cmp #(
+        .PayloadWidth(2)
+    ) u_cmp (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .valid_i   (1'b1),
+        .count_i   (time_i.count),
+        .pending_i (stream_pending_i[s]),
+        .at_i      (stream_at_i[s]),
+        .payload_i ({enable_next_i[s], enable_cur_i[s]}),
+        .valid_o   (compare_valid_unused),
+        .use_next_o(use_next),
+        .payload_o (enables)
+    );
+
+    assign running[s] = use_next ? enables[1] : enables[0];
   end
 
   assign unused_time = ^{time_i.locked, time_i.slot, ingest_status_i.locked};
@@ -225,7 +214,7 @@ module ebc_counters #(
         event_in[SpecFirst+SpecCounters*s+1] = stream_events_i[s].spec_drop;
       end
       for (int kind = 0; kind < IngestKinds; kind++) begin
-        event_in[StreamIngestFirst+IngestKinds*s+kind] = ingest_late_q[kind] && running_q[s];
+        event_in[StreamIngestFirst+IngestKinds*s+kind] = ingest_late_q[kind] && running[s];
       end
     end
     for (int g = 0; g < NumRamGroups; g++) begin

@@ -5,6 +5,7 @@ BUILD ?= build
 
 COMMIT_RTL := rtl/pkg/ebc_pkg.sv \
   rtl/common/ebc_fifo_sync.sv \
+  rtl/common/ebc_count_cmp.sv \
   rtl/control/ebc_counters.sv \
   rtl/control/ebc_table_port.sv \
   rtl/control/ebc_commit.sv \

@@ -6,6 +6,7 @@ PYTHON ?= python3
 
 CONTROL_RTL := rtl/pkg/ebc_pkg.sv \
   rtl/common/ebc_fifo_sync.sv \
+  rtl/common/ebc_count_cmp.sv \
   rtl/control/ebc_counters.sv \
   rtl/control/ebc_table_port.sv \
   rtl/control/ebc_commit.sv \

@@ -4,7 +4,7 @@ VERILATOR ?= verilator
 BUILD ?= build
 PYTHON ?= python3
 
-COUNTERS_RTL := rtl/pkg/ebc_pkg.sv rtl/control/ebc_counters.sv
+COUNTERS_RTL := rtl/pkg/ebc_pkg.sv rtl/common/ebc_count_cmp.sv rtl/control/ebc_counters.sv
 COUNTERS_TB := dv/unit/counters/tb_counters.sv
 COUNTERS_DIR := $(BUILD)/counters_unit
 COUNTERS_FLAGS := --binary --timing --assert -j 2 -Wall -Wno-fatal -Wno-lint -Wno-style \

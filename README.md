@@ -188,7 +188,8 @@ Deliberate test bugs that survive (listed in `dv/known_failures.txt`):
 - M46 does not build, which is not a kill. The lines of M09 and M33 are gone
   from the RTL, so the runner cannot apply them.
 - M50 and M52 (counters) look equivalent by reading (a clear loop one past its
-  array, an elaboration check on constants), with no eqy proof. M54 (the
+  array, an elaboration check on constants), with no eqy proof. The line of
+  M50 has since moved to a place the runner cannot tell apart. M54 (the
   scrubber's enable reset to 1) survives because `make test-scrub` does not
   check the time of the first scrub step after reset.
 - The ring's rows M47 to M49 are not run in CI. In the last `.ci/run` each hit
