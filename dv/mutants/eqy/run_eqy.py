@@ -4,6 +4,7 @@
 import argparse
 import os
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -11,7 +12,6 @@ sys.path.insert(0, "scripts")
 import mutant_run  # noqa: E402
 
 CONFIG_DIR = "dv/mutants/eqy"
-TIME_LIMIT = 1800
 
 
 def find_row(ident):
@@ -22,53 +22,73 @@ def find_row(ident):
 
 
 def prepare(ident, row, root):
-    # Link the product as gold and copy the RTL as gate
+    # Copy the product as gold, and gold as gate, so that edits to the tree
+    # during a long proof reach neither side
     work = os.path.join(root, ident)
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    os.symlink(os.path.abspath("."), os.path.join(work, "gold"))
-    shutil.copytree("rtl", os.path.join(work, "gate", "rtl"))
+    gold = os.path.join(work, "gold")
+    shutil.copytree("rtl", os.path.join(gold, "rtl"))
+    shutil.copytree(CONFIG_DIR, os.path.join(gold, CONFIG_DIR))
+    shutil.copytree(os.path.join(gold, "rtl"), os.path.join(work, "gate", "rtl"))
 
     # Apply the fault to the gate copy only
     path, number, old, new = row[3], row[4], row[5], row[6]
     source = os.path.join(work, "gate", path)
     with open(source) as handle:
         lines = handle.readlines()
+    # Follow the line if edits above it moved it, as long as it is unique
     if number > len(lines) or lines[number - 1].strip() != old:
-        return None, f"line {path}:{number} no longer reads '{old}'"
+        places = [index + 1 for index, line in enumerate(lines) if line.strip() == old]
+        if len(places) != 1:
+            return None, None, f"line {path}:{number} is gone ('{old}' found {len(places)} times)"
+        print(f"eqy: {ident} line moved from {number} to {places[0]}", flush=True)
+        number = places[0]
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + new + "\n"
     with open(source, "w") as handle:
         handle.writelines(lines)
-    return work, None
+    return work, number, None
 
 
-def prove(config, work, jobs):
-    command = ["eqy", "-f", "-j", str(jobs), "-d", "proof", os.path.abspath(config)]
+def prove(config, work, jobs, limit, resume):
+    # Continue a proof that ran out of time from the partitions it has left
+    mode = "-c" if resume else "-f"
+    command = ["eqy", mode, "-j", str(jobs), "-d", "proof", os.path.abspath(config)]
     try:
-        result = subprocess.run(command, cwd=work, capture_output=True, text=True,
-                                timeout=TIME_LIMIT)
+        process = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, text=True, start_new_session=True)
     except FileNotFoundError:
         return None, "eqy is not installed"
+    try:
+        output, _ = process.communicate(timeout=limit)
     except subprocess.TimeoutExpired:
-        return None, f"no answer within {TIME_LIMIT} s"
-    output = result.stdout + result.stderr
-    with open(os.path.join(work, "eqy.log"), "w") as handle:
+        # Stop the solvers that eqy started as well
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return None, f"no answer within {limit} s, which is not a proof"
+    with open(os.path.join(work, "eqy.log"), "a" if resume else "w") as handle:
         handle.write(output)
-    return result.returncode, output
+    return process.returncode, output
 
 
-def run_one(name, ident, config, root, jobs, expect_equivalent):
+def run_one(name, ident, config, root, jobs, limit, resume, expect_equivalent):
     row = find_row(ident)
     if row is None:
         return f"row {ident} is not in the table or its unit is not enabled", False
     if not os.path.isfile(config):
         return f"{config} is missing", False
-    work, problem = prepare(name, row, root)
-    if problem:
-        return problem, False
-    print(f"eqy: {name} proving {row[3]}:{row[4]} against the product", flush=True)
-    status, output = prove(config, work, jobs)
+    work = os.path.join(root, name)
+    # A control always starts afresh, because its cached result prints no refutation
+    if resume and expect_equivalent and os.path.isdir(os.path.join(work, "proof")):
+        print(f"eqy: {name} continuing the proof in {work}", flush=True)
+    else:
+        resume = False
+        work, number, problem = prepare(name, row, root)
+        if problem:
+            return problem, False
+        print(f"eqy: {name} proving {row[3]}:{number} against the product", flush=True)
+    status, output = prove(config, work, jobs, limit, resume)
     if status is None:
         return output, False
     proved = status == 0 and "Successfully proved designs equivalent" in output \
@@ -88,9 +108,13 @@ def main():
     parser.add_argument("ids", nargs="*")
     parser.add_argument("--build", default="build")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--time-limit", type=int, default=1800,
+                        help="wall-clock seconds for each proof")
     parser.add_argument("--control", action="append", default=[],
                         help="FAULT:CONFIG, a row that eqy must refute with another row's config")
     parser.add_argument("--controls-only", action="store_true")
+    parser.add_argument("--resume", action="store_true",
+                        help="continue each proof in its existing work folder")
     args = parser.parse_args()
 
     root = os.path.join(args.build, "mutants-eqy")
@@ -110,7 +134,8 @@ def main():
 
     failures = 0
     for name, ident, config, expect_equivalent in runs:
-        reason, passed = run_one(name, ident, config, root, args.jobs, expect_equivalent)
+        reason, passed = run_one(name, ident, config, root, args.jobs, args.time_limit,
+                                 args.resume, expect_equivalent)
         print(f"eqy: {name} {reason}", flush=True)
         print(f"TEST {name} {'PASS' if passed else 'FAIL'}", flush=True)
         failures += not passed

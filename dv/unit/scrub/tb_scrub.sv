@@ -171,6 +171,80 @@ module tb_scrub;
     last_rate <= rate;
   end
 
+  // Check the start after each reset. With the rate held, the first step
+  // comes within 2^rate + 1 cycles of the first cycle with every RAM ready.
+  bit                start_open;
+  bit                start_rate_held;
+  logic        [3:0] start_rate;
+  longint            start_cycle;
+  longint            start_ready;
+  int unsigned       start_index;
+  int unsigned       start_steps;
+  int unsigned       start_failures;
+  int unsigned       start_failures_before;
+
+  function automatic bit scrub_access();
+    return (u_lane0.init_done && u_lane0.u_ram.array_req && !u_lane0.req) ||
+        (u_lane1.init_done && u_lane1.u_ram.array_req && !u_lane1.req) ||
+        (u_lane2.init_done && u_lane2.u_ram.array_req && !u_lane2.req);
+  endfunction
+
+  function automatic void start_fail(string text);
+    start_failures++;
+    $display("tb_scrub: reset %0d, cycle %0d after it: %s", start_index, start_cycle, text);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (!start_open || start_cycle != 0) begin
+        start_index++;
+        start_failures_before = start_failures;
+      end
+      start_open = 1'b1;
+      start_rate_held = 1'b1;
+      start_rate = rate;
+      start_cycle = 0;
+      start_ready = -1;
+    end else if (start_open) begin
+      start_cycle++;
+      if (rate != start_rate) begin
+        start_rate_held = 1'b0;
+      end
+      if (ready && start_ready < 0) begin
+        start_ready = start_cycle;
+      end
+      if (scrub_access()) begin
+        start_fail("scrub access before the first step");
+      end
+
+      // Close the check at the first step, or when the step is overdue
+      if (step != '0) begin
+        start_open = 1'b0;
+        start_steps++;
+        if (start_ready < 0) begin
+          start_fail("step before every RAM has finished its clear");
+        end else begin
+          $display("tb_scrub: first step after reset %0d, %0d cycles after the clear at rate %0d",
+                   start_index, start_cycle - start_ready, rate);
+          if (start_rate_held && rate == 0) begin
+            start_fail("step at rate 0");
+          end else if (start_rate_held && start_cycle - start_ready > (longint'(1) << rate) + 1)
+          begin
+            start_fail("first step later than 2^rate + 1 cycles after the clear");
+          end
+        end
+      end else if (start_rate_held && rate != 0 && start_ready >= 0 &&
+                   start_cycle - start_ready > (longint'(1) << rate) + 1) begin
+        start_open = 1'b0;
+        start_fail("no step within 2^rate + 1 cycles after the clear");
+      end
+      if (!start_open) begin
+        $display("TEST scrub.start%0d %s", start_index,
+                 start_failures == start_failures_before ? "PASS" : "FAIL");
+      end
+    end
+  end
+
   // Merge of the per-stream error events, checked by counting
   ebc_pkg::ecc_event_t [3:0] merge_in;
   ebc_pkg::ecc_event_t       merge_out;
@@ -268,6 +342,31 @@ module tb_scrub;
     end
   endtask
 
+  // Reset with the rate held and wait for the first step
+  task automatic reset_start(string name, int unsigned start_rate_value);
+    int unsigned steps_before;
+
+    steps_before = start_steps;
+    $display("tb_scrub: phase %s, reset at rate %0d", name, start_rate_value);
+    @(negedge clk);
+    rate = 4'(start_rate_value);
+    load = 0;
+    hazard = 0;
+    bounded = 1'b0;
+    quiet = 1'b1;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    wait (u_lane0.init_done && u_lane1.init_done && u_lane2.init_done);
+    repeat ((1 << start_rate_value) + 8) @(posedge clk);
+    if (start_steps == steps_before) begin
+      $display("tb_scrub: phase %s: no step after the reset", name);
+      $display("TEST scrub.%s FAIL", name);
+      start_failures++;
+    end
+  endtask
+
   initial begin
     rst_n = 1'b1;
     rate = '0;
@@ -288,6 +387,12 @@ module tb_scrub;
     merge_failures = 0;
     merge_hold = 1'b0;
     steps_seen = 0;
+    start_index = 0;
+    start_steps = 0;
+    start_failures = 0;
+    start_failures_before = 0;
+    start_open = 1'b0;
+    start_cycle = 0;
     // Lower the reset before the first edge so that no assertion sees random state
     #1 rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -328,7 +433,16 @@ module tb_scrub;
     end else begin
       $display("TEST scrub.merge PASS");
     end
-    total_failures = sum(failures) + walker_failures + merge_failures;
+    // Reset at the reset value of SCRUB_CFG.rate and at a fast rate
+    reset_start("start_rate10", 10);
+    reset_start("start_rate2", 2);
+
+    // Check that each of the four resets was followed by a step
+    if (start_steps < 4) begin
+      $display("tb_scrub: only %0d starts after reset were checked", start_steps);
+      start_failures++;
+    end
+    total_failures = sum(failures) + walker_failures + merge_failures + start_failures;
     if (steps_seen == 0 || sum(fixed) == 0 || sum(ded_seen) == 0 || sum(hazard_writes) == 0) begin
       $display("tb_scrub: missing activity: %0d steps, %0d write-backs, %0d DED, %0d hazard writes",
                steps_seen, sum(fixed), sum(ded_seen), sum(hazard_writes));
@@ -345,6 +459,7 @@ module tb_scrub;
     $finish;
   end
 
-  assign ready = 1'b1;
+  // Start the walker when every RAM has finished its clear, as the top level does
+  assign ready = u_lane0.init_done && u_lane1.init_done && u_lane2.init_done;
 
 endmodule
