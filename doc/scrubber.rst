@@ -57,6 +57,11 @@ starts after every RAM has finished its clear. Its cycle count runs on when
 you change the rate, so the first step after a change comes within 2^rate
 cycles.
 
+After a core reset no step is given, and no RAM makes a scrub access, until
+every RAM has finished its clear. If the rate is not 0 and does not change,
+the first step comes at most 2^rate + 1 cycles after the first cycle in which
+every RAM is ready (1,025 cycles at the reset rate).
+
 A step makes every scrubbed RAM of its stream check its next word. The RAM
 reads the word in the first cycle in which its user has no request. In the
 cycle after the read it decodes the word. A word with a single-bit error is
@@ -85,15 +90,13 @@ Reports
 A scrub read reports through the same path as a datapath read of the RAM.
 A single-bit error counts once in the group's SEC counter and sets
 STATUS.sec. A double-bit error counts in the group's DED counter, sets
-STATUS.ded and is captured in ECC_CAPTURE with its group and address. The
+STATUS.ded and is captured in ECC_CAPTURE with its group, stream and address. The
 interrupt follows STATUS and IRQ_MASK as the interface specification gives.
 Datapath and table reads that meet the same damaged word report it as well,
 so a word that the datapath reads often is counted several times before the
 scrubber repairs it.
 
-ECC_CAPTURE does not name the stream. To find it, you read the captured word
-of each stream through the table window. The stream whose read returns
-PSLVERR holds the error. The events of the streams are merged per group by
+ECC_CAPTURE gives the stream of the error in its instance field. The events of the streams are merged per group by
 ``ebc_ecc_merge``, which keeps a backlog of up to 15 events of each kind per
 group and passes one per cycle, so events that meet in one cycle are all
 counted. The walker serves one stream per step, so two scrub reports never
@@ -155,7 +158,9 @@ Verification
        every scrub report, every write-back (data and address) and the bound
        above. Phases cover rates 0, 1, 2, 3, 4 and 6, writes aimed at the word in
        flight (hazard), the injection held on across write-backs, a load of
-       90 %, a reset in traffic and an idle RAM.
+       90 %, a reset in traffic and an idle RAM. After each of four resets
+       (at rates 0, 3, 10 and 2) it checks the start rule above, with the
+       walker's ready input following the RAMs' clear as in the top level.
        The event merge gets random events from four sources, and every event
        in must come out.
    * - ``top_scrub``
@@ -195,7 +200,9 @@ Results
        state), a write-back of a double-bit error, a read in a busy cycle, a
        skipped word and an injected write-back. Removing the held step was
        not caught, because the bound is only checked at rates where a step
-       never finds the previous word still in progress.
+       never finds the previous word still in progress. Row M54 of
+       ``dv/mutants/table.tsv``, which resets the walker's enable to 1, is
+       caught by ``scrub.start1``.
    * - ``top_scrub``, run once outside ``test-top`` on the RTL before
        ``ebc_ecc_merge`` was added
      - Fails, and is listed in the known failures. The double-bit errors

@@ -33,9 +33,20 @@ ARM_REASONS = [
 ]
 DEFAULT_BUILD = {"streams": 4, "max_log2n": 13, "beams": 1, "spectrometer": 1}
 
+BY_STREAM = "stream"
+BY_LINK = "link that the engine sends on (0 east, 1 west)"
 RAM_GROUPS = [
-    "window", "resampler coefficients", "history", "prototype", "FFT delay lines", "reorder buffer",
-    "gain", "output FIFO", "skew buffer", "transmit queue", "spectrometer",
+    ("window", BY_STREAM),
+    ("resampler coefficients", BY_STREAM),
+    ("history", BY_STREAM),
+    ("prototype", BY_STREAM),
+    ("FFT delay lines", BY_STREAM),
+    ("reorder buffer", BY_STREAM),
+    ("gain", BY_STREAM),
+    ("output FIFO", "0"),
+    ("skew buffer, one copy per engine", BY_LINK),
+    ("transmit queue, receive queue and staging buffer of one engine", BY_LINK),
+    ("spectrometer", BY_STREAM),
 ]
 
 # Access types
@@ -178,6 +189,7 @@ GLOBAL = Block("Node registers", "", 0x0000, [], [
     Reg("ECC_CAPTURE", 0x02C, "RC", "Last double-bit error", [
         Field("addr", 19, 0, 0, "Word address"),
         Field("group", 23, 20, 0, "RAM group"),
+        Field("instance", 25, 24, 0, "Stream or link of the RAM, as the RAM group table gives"),
         Field("valid", 31, 31, 0, "A double-bit error was captured"),
     ], directed=True),
     Reg("RING_CFG", 0x030, "RW", "Ring settings",
@@ -478,7 +490,8 @@ def doc():
                   ["Code", "Name", "Meaning"])
     out.append("RAM groups, as numbered in ECC_INJECT, ECC_CAPTURE and the RAM error counters:")
     out.append("")
-    out += table([[k, name] for k, name in enumerate(RAM_GROUPS)], ["Group", "RAM"])
+    out += table([[k, name, instance] for k, (name, instance) in enumerate(RAM_GROUPS)],
+                 ["Group", "RAM", "ECC_CAPTURE.instance"])
     return "\n".join(out).rstrip("\n") + "\n"
 
 

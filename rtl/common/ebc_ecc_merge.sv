@@ -14,10 +14,12 @@ module ebc_ecc_merge #(
   localparam int unsigned PendingWidth = 4;
   localparam int unsigned SumWidth = PendingWidth + 1;
   localparam logic [SumWidth-1:0] PendingMax = SumWidth'((1 << PendingWidth) - 1);
+  localparam int unsigned SourceWidth = ebc_pkg::EccSourceWidth;
 
   logic [PendingWidth-1:0] sec_pending_q;
   logic [PendingWidth-1:0] ded_pending_q;
   logic [            19:0] ded_addr_q;
+  logic [ SourceWidth-1:0] ded_source_q;
   logic [    SumWidth-1:0] sec_total;
   logic [    SumWidth-1:0] ded_total;
   logic [    SumWidth-1:0] sec_left;
@@ -25,23 +27,29 @@ module ebc_ecc_merge #(
   logic                    ded_now;
   logic [            19:0] sec_addr;
   logic [            19:0] ded_addr;
+  logic [ SourceWidth-1:0] sec_source;
+  logic [ SourceWidth-1:0] ded_source;
 
   // Count the events of this cycle, the lowest source gives the address
   always_comb begin
-    sec_total = SumWidth'(sec_pending_q);
-    ded_total = SumWidth'(ded_pending_q);
-    ded_now   = 1'b0;
-    sec_addr  = '0;
-    ded_addr  = '0;
+    sec_total  = SumWidth'(sec_pending_q);
+    ded_total  = SumWidth'(ded_pending_q);
+    ded_now    = 1'b0;
+    sec_addr   = '0;
+    ded_addr   = '0;
+    sec_source = '0;
+    ded_source = '0;
     for (int source = NumSources - 1; source >= 0; source--) begin
       sec_total += SumWidth'(events_i[source].sec);
       ded_total += SumWidth'(events_i[source].ded);
       if (events_i[source].sec) begin
-        sec_addr = events_i[source].addr;
+        sec_addr   = events_i[source].addr;
+        sec_source = SourceWidth'(source);
       end
       if (events_i[source].ded) begin
-        ded_now  = 1'b1;
-        ded_addr = events_i[source].addr;
+        ded_now    = 1'b1;
+        ded_addr   = events_i[source].addr;
+        ded_source = SourceWidth'(source);
       end
     end
   end
@@ -50,6 +58,7 @@ module ebc_ecc_merge #(
   assign event_o.sec = sec_total != '0;
   assign event_o.ded = ded_total != '0;
   assign event_o.addr = ded_now ? ded_addr : (ded_pending_q != '0) ? ded_addr_q : sec_addr;
+  assign event_o.source = ded_now ? ded_source : (ded_pending_q != '0) ? ded_source_q : sec_source;
 
   assign sec_left = event_o.sec ? sec_total - 1'b1 : '0;
   assign ded_left = event_o.ded ? ded_total - 1'b1 : '0;
@@ -60,16 +69,19 @@ module ebc_ecc_merge #(
       sec_pending_q <= '0;
       ded_pending_q <= '0;
       ded_addr_q <= '0;
+      ded_source_q <= '0;
     end else begin
       sec_pending_q <= PendingWidth'((sec_left > PendingMax) ? PendingMax : sec_left);
       ded_pending_q <= PendingWidth'((ded_left > PendingMax) ? PendingMax : ded_left);
       if (ded_now) begin
-        ded_addr_q <= ded_addr;
+        ded_addr_q   <= ded_addr;
+        ded_source_q <= ded_source;
       end
     end
   end
 
   `EBC_ASSERT_INIT(sources_a, NumSources >= 1 && NumSources < (1 << PendingWidth))
+  `EBC_ASSERT_INIT(source_width_a, NumSources <= (1 << SourceWidth))
   `EBC_ASSERT_KNOWN(event_known_a, {event_o.sec, event_o.ded}, clk_i, rst_ni)
   `EBC_COVER(backlog_c, sec_pending_q != '0 || ded_pending_q != '0, clk_i, rst_ni)
 

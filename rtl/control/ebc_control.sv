@@ -100,9 +100,10 @@ module ebc_control #(
   } apb_req_t;
 
   typedef struct packed {
-    logic        valid;
-    logic [3:0]  group;
-    logic [19:0] addr;
+    logic                      valid;
+    logic [EccSourceWidth-1:0] source;
+    logic [3:0]                group;
+    logic [19:0]               addr;
   } ecc_capture_t;
 
   apb_state_e                    state_q;
@@ -473,7 +474,12 @@ module ebc_control #(
         global_rdata[15:6] = inject_q.bit_a;
         global_rdata[25:16] = inject_q.bit_b;
       end
-      WordEccCapture: global_rdata = {capture_q.valid, 7'd0, capture_q.group, capture_q.addr};
+      WordEccCapture: begin
+        global_rdata[31] = capture_q.valid;
+        global_rdata[24+:EccSourceWidth] = capture_q.source;
+        global_rdata[23:20] = capture_q.group;
+        global_rdata[19:0] = capture_q.addr;
+      end
       WordRingCfg: global_rdata[7:0] = hop_limit_q;
       WordScrubCfg: global_rdata[3:0] = scrub_rate_q;
       WordArmTargets: global_rdata = target_word(arm_targets_q);
@@ -627,6 +633,7 @@ module ebc_control #(
       if (ecc_i[g].ded) begin
         ded_any = 1'b1;
         ded_capture.valid = 1'b1;
+        ded_capture.source = ecc_i[g].source;
         ded_capture.group = 4'(g);
         ded_capture.addr = ecc_i[g].addr;
       end

@@ -335,10 +335,14 @@ package ebc_pkg;
     logic [9:0] bit_b;
   } ecc_inject_t;
 
+  // Instance of a RAM within its group (stream or link, else 0)
+  localparam int unsigned EccSourceWidth = $clog2(MaxStreams);
+
   typedef struct packed {
-    logic        sec;
-    logic        ded;
-    logic [19:0] addr;
+    logic                      sec;
+    logic                      ded;
+    logic [EccSourceWidth-1:0] source;
+    logic [19:0]               addr;
   } ecc_event_t;
 
   typedef enum logic [3:0] {
@@ -486,6 +490,9 @@ package ebc_pkg;
     logic [FlitWidth-1:0] data;
   } tail_flit_t;
 
+  // Reserved bit of a tail row flit, set on a row that the staging buffer lost
+  localparam int unsigned TailRowLostBit = $bits(beam_row_t);
+
   // Ring drop causes, counted per link
   typedef enum logic [2:0] {
     DropCrc      = 3'd0,
@@ -527,41 +534,33 @@ package ebc_pkg;
                                                int unsigned bits);
     logic [31:0] state;
     state = crc;
-    for (int unsigned bit_index = 0; bit_index < FlitWidth; bit_index++) begin
-      if (bit_index < bits) begin
-        state = (state >> 1) ^ ((state[0] ^ data[bit_index]) ? Crc32Poly : 32'h0);
-      end
+    for (int unsigned bit_index = 0; bit_index < FlitWidth && bit_index < bits; bit_index++) begin
+      state = (state >> 1) ^ ((state[0] ^ data[bit_index]) ? Crc32Poly : 32'h0);
     end
     return state;
   endfunction
 
-  // CRC-32 of one flit as 32 parity masks over {state, flit}. Use these in
-  // logic, because Yosys without ABC keeps the bitwise loop of crc32_update
-  // as a path of over 200 gates per flit, and the masks as a tree of 10.
+  // CRC-32 of one flit as 32 parity masks over {state, flit}, one column per
+  // input bit from crc32_update, which holds because the CRC is linear. Use
+  // these in logic, because Yosys without ABC keeps the bitwise loop of
+  // crc32_update as a path of over 200 gates per flit, and the masks as a
+  // tree of 10.
   typedef logic [FlitWidth+31:0] crc_mask_t;
   typedef crc_mask_t [31:0] crc_masks_t;
 
   function automatic crc_masks_t crc_masks(int unsigned bits);
-    crc_masks_t state;
-    crc_mask_t  feedback;
-    for (int out = 0; out < 32; out++) begin
-      state[out] = '0;
-      state[out][FlitWidth+out] = 1'b1;
-    end
-    for (int k = 0; k < int'(bits); k++) begin
-      feedback = state[0];
-      feedback[k] = !feedback[k];
-      for (int out = 0; out < 31; out++) begin
-        state[out] = state[out+1];
-      end
-      state[31] = '0;
+    crc_masks_t masks;
+    crc_mask_t input_bit;
+    logic [31:0] column;
+    for (int index = 0; index < FlitWidth + 32; index++) begin
+      input_bit = '0;
+      input_bit[index] = 1'b1;
+      column = crc32_update(input_bit[FlitWidth+:32], input_bit[FlitWidth-1:0], bits);
       for (int out = 0; out < 32; out++) begin
-        if (Crc32Poly[out]) begin
-          state[out] = state[out] ^ feedback;
-        end
+        masks[out][index] = column[out];
       end
     end
-    return state;
+    return masks;
   endfunction
 
   function automatic logic [31:0] crc_apply(crc_masks_t masks, logic [31:0] state,

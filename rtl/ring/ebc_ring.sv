@@ -49,6 +49,7 @@ module ebc_ring #(
   logic           [  NumLinks-1:0]                                      tx_ready;
   logic           [  NumLinks-1:0]                                      tx_flit;
   ecc_event_t     [ QueueRams-1:0]                                      queue_err;
+  ecc_event_t     [  NumLinks-1:0]                                      engine_err;
   logic           [  NumLinks-1:0]                                      rx_drop_crc;
   logic           [  NumLinks-1:0]                                      rx_drop_full;
   logic           [  NumLinks-1:0][NumDropCauses-1:0]                   engine_drop;
@@ -222,17 +223,27 @@ module ebc_ring #(
 
   assign init_done_o = skew_ready && (&rx_ready) && (&rows_ready) && (&tx_ready);
 
-  // Merge the queue RAM errors, lowest RAM's address first
-  always_comb begin
-    ecc_queue_o = '0;
-    for (int ram = QueueRams - 1; ram >= 0; ram--) begin
-      if (queue_err[ram].sec || queue_err[ram].ded) begin
-        ecc_queue_o.addr = queue_err[ram].addr;
-      end
-      ecc_queue_o.sec = ecc_queue_o.sec || queue_err[ram].sec;
-      ecc_queue_o.ded = ecc_queue_o.ded || queue_err[ram].ded;
-    end
+  // Merge the queue RAM errors of each engine, then tag them with the engine's
+  // output link
+  for (genvar engine = 0; engine < NumLinks; engine++) begin : g_queue_merge
+    ebc_ecc_merge #(
+        .NumSources(3)
+    ) u_ecc_merge (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .events_i(queue_err[3*engine+:3]),
+        .event_o (engine_err[engine])
+    );
   end
+
+  ebc_ecc_merge #(
+      .NumSources(NumLinks)
+  ) u_ecc_merge (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .events_i(engine_err),
+      .event_o (ecc_queue_o)
+  );
 
   // Count drops by input and sent packets by output
   always_comb begin

@@ -310,7 +310,7 @@ module ebc_skew_buffer #(
   end
 
   // One copy per engine, read one row per cycle
-  ecc_event_t ram_err[NumLinks];
+  ecc_event_t [NumLinks-1:0] ram_err;
 
   for (genvar e = 0; e < NumLinks; e++) begin : g_copy
     logic                        req1_q;
@@ -409,13 +409,15 @@ module ebc_skew_buffer #(
   assign unused_time = ^{time_i.locked, time_i.slot};
   assign init_done_o = ram_ready;
 
-  // Report the first copy's address when both see an error
-  always_comb begin
-    ecc_o = '0;
-    ecc_o.sec = ram_err[0].sec || ram_err[1].sec;
-    ecc_o.ded = ram_err[0].ded || ram_err[1].ded;
-    ecc_o.addr = (ram_err[0].sec || ram_err[0].ded) ? ram_err[0].addr : ram_err[1].addr;
-  end
+  // Merge the errors of both copies, tagged with the engine's output link
+  ebc_ecc_merge #(
+      .NumSources(NumLinks)
+  ) u_ecc_merge (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .events_i(ram_err),
+      .event_o (ecc_o)
+  );
 
   `EBC_ASSERT_INIT(rows_pow2_a, (1 << RowWidth) == SkewRows && SkewRows >= 2 * ChunkRows)
   `EBC_ASSERT_INIT(streams_in_range_a, NumStreams >= 1 && NumStreams <= MaxStreams)

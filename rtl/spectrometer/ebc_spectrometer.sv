@@ -73,17 +73,15 @@ module ebc_spectrometer #(
 
   assign init_done_o = &stream_init_done;
 
-  // Merge the RAM errors, lowest stream's address first
-  always_comb begin
-    ecc_o = '0;
-    for (int s = NumStreams - 1; s >= 0; s--) begin
-      if (stream_ecc[s].sec || stream_ecc[s].ded) begin
-        ecc_o.addr = stream_ecc[s].addr;
-      end
-      ecc_o.sec = ecc_o.sec || stream_ecc[s].sec;
-      ecc_o.ded = ecc_o.ded || stream_ecc[s].ded;
-    end
-  end
+  // Merge the RAM errors, tagged with the stream
+  ebc_ecc_merge #(
+      .NumSources(NumStreams)
+  ) u_ecc_merge (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .events_i(stream_ecc),
+      .event_o (ecc_o)
+  );
 
   logic unused_time;
   assign unused_time = ^{time_i.locked, time_i.slot};

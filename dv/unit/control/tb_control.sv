@@ -11,10 +11,12 @@ module tb_control #(
 
   import ebc_pkg::*;
 
+  localparam string UnitName = "control";
   localparam int unsigned WatchdogCycles = 2_000_000;
   localparam int unsigned Nmax = 2 ** MaxLog2N;
   localparam longint unsigned Drain = 8 * Nmax;
   localparam int unsigned DedLastCounter = 5 + 5 * NumStreams + 2 * NumRamGroups - 1;
+  localparam int unsigned StreamRamGroups = 7;
 
   // Clock, reset and ports
   logic                              clk = 1'b0;
@@ -40,13 +42,14 @@ module tb_control #(
   tbl_req_t                          tbl_req;
   tbl_rsp_t                          tbl_rsp = '0;
   stream_events_t [  NumStreams-1:0] stream_events = '0;
-  ecc_event_t     [NumRamGroups-1:0] ecc = '0;
+  ecc_event_t     [NumRamGroups-1:0] ecc;
+  ecc_event_t     [  NumStreams-1:0] ram_ecc            [         NumRamGroups] = '{default: '0};
   ecc_inject_t                       inject;
   ring_cfg_t                         ring_cfg;
   link_events_t   [    NumLinks-1:0] link_events = '0;
   beam_events_t   [  NumStreams-1:0] beam_events = '0;
   logic           [    NumLinks-1:0] beam_drop = '0;
-  bit                                active_bank         [MaxStreams + NumBeams];
+  bit                                active_bank        [MaxStreams + NumBeams];
 
   always #8 clk = ~clk;
 
@@ -88,25 +91,27 @@ module tb_control #(
       .beam_drop_i    (beam_drop)
   );
 
-  // Register table from the register description
-  typedef struct {
-    int unsigned   addr;
-    string access;
-    logic [31:0]   reset;
-    logic [31:0]   mask;
-    bit            directed;
-    string         name;
-  } reg_entry_t;
+  // Gather the RAM errors as the top level does, merging the streams of groups 0 to 6
+  for (genvar g = 0; g < NumRamGroups; g++) begin : g_ecc
+    if (g < StreamRamGroups) begin : g_merge
+      ebc_ecc_merge #(
+          .NumSources(NumStreams)
+      ) u_merge (
+          .clk_i   (clk),
+          .rst_ni  (rst_n),
+          .events_i(ram_ecc[g]),
+          .event_o (ecc[g])
+      );
+    end else begin : g_single
+      assign ecc[g] = ram_ecc[g][0];
+    end
+  end
 
-  reg_entry_t         regs                    [$];
+  `include "tb_register_table.svh"
+
   int                 by_addr                 [int unsigned];
   int unsigned        by_name                 [string];
   logic        [31:0] mirror                  [int unsigned];
-
-  int                 errors = 0;
-  int                 test_errors = 0;
-  string              current_test = "setup";
-  longint             cycle = 0;
 
   // Table responder state
   logic        [31:0] table_mem               [longint];
@@ -118,66 +123,18 @@ module tb_control #(
   int                 relock_pulses = 0;
 
   always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("TEST control_%s.%s FAIL (cycle watchdog at %0d cycles)", Config, current_test,
-               cycle);
-      $fatal(1, "watchdog");
-    end
     if (rst_n && ingest_cfg.relock) begin
       relock_pulses <= relock_pulses + 1;
     end
   end
 
-  function automatic void fail(string text);
-    errors++;
-    $display("  error at cycle %0d: %s", cycle, text);
-  endfunction
-
-  // Load the testbench table
+  // Index the register table by address and name
   task automatic load_table();
-    string path;
-    int    fd;
-    string line;
-    if (!$value$plusargs("regs=%s", path)) begin
-      $fatal(1, "no +regs= table given");
+    load_regs();
+    foreach (regs[k]) begin
+      by_addr[regs[k].addr] = k;
+      by_name[regs[k].name] = regs[k].addr;
     end
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $fatal(1, "cannot open %s", path);
-    end
-    while ($fgets(
-        line, fd
-    ) != 0) begin
-      reg_entry_t entry;
-      int         directed;
-      int         fields;
-      if (line.len() == 0 || line[0] == "#") begin
-        continue;
-      end
-      fields = $sscanf(
-          line,
-          "%h %s %h %h %d %s",
-          entry.addr,
-          entry.access,
-          entry.reset,
-          entry.mask,
-          directed,
-          entry.name
-      );
-      if (fields != 6) begin
-        $fatal(1, "unparsed table line: %s", line);
-      end
-      entry.directed = directed != 0;
-      by_addr[entry.addr] = regs.size();
-      by_name[entry.name] = entry.addr;
-      regs.push_back(entry);
-    end
-    $fclose(fd);
-    if (regs.size() == 0) begin
-      $fatal(1, "empty register table");
-    end
-    $display("  loaded %0d registers", regs.size());
   endtask
 
   function automatic int unsigned addr_of(string name);
@@ -340,26 +297,21 @@ module tb_control #(
   endtask
 
   task automatic pulse_ecc(input int g, input bit ded, input logic [19:0] addr);
-    ecc[g].sec  = !ded;
-    ecc[g].ded  = ded;
-    ecc[g].addr = addr;
+    ram_ecc[g][0].sec  = !ded;
+    ram_ecc[g][0].ded  = ded;
+    ram_ecc[g][0].addr = addr;
     @(negedge clk);
-    ecc = '0;
+    ram_ecc = '{default: '0};
   endtask
 
-  task automatic begin_test(input string name);
-    test_errors  = errors;
-    current_test = name;
-    $display("  running %s", name);
+  task automatic set_ded(input int g, input int instance_index, input logic [19:0] addr);
+    ram_ecc[g][instance_index].ded  = 1'b1;
+    ram_ecc[g][instance_index].addr = addr;
   endtask
 
-  task automatic end_test(input string name);
-    if (errors == test_errors) begin
-      $display("TEST control_%s.%s PASS", Config, name);
-    end else begin
-      $display("TEST control_%s.%s FAIL (%0d errors)", Config, name, errors - test_errors);
-    end
-  endtask
+  function automatic logic [31:0] capture_word(int g, int instance_index, logic [19:0] addr);
+    return 32'h8000_0000 | (32'(instance_index) << 24) | (32'(g) << 20) | 32'(addr);
+  endfunction
 
   // Expected settings of a stream from the mirror
   function automatic stream_cfg_t expected_cfg(int s, int bank);
@@ -800,8 +752,7 @@ module tb_control #(
       link_events[g].tag_miss = 1'b1;
       @(negedge clk);
       link_events = '0;
-    end
-    else if ($sscanf(name, "CNT_LINK_BEAM_OUT_DROP[%d]", g) == 1) begin
+    end else if ($sscanf(name, "CNT_LINK_BEAM_OUT_DROP[%d]", g) == 1) begin
       beam_drop[g] = 1'b1;
       @(negedge clk);
       beam_drop = '0;
@@ -901,7 +852,8 @@ module tb_control #(
         wr(16'(cycles), '0);
         check(16'(flits), '0, "TX_FLITS after a CYCLES write");
         rd(16'(cycles), value);
-        if (value < 2 || value > 8) fail($sformatf("CYCLES %0d a few cycles after its clear", value));
+        if (value < 2 || value > 8)
+          fail($sformatf("CYCLES %0d a few cycles after its clear", value));
         repeat (2) pulse_link(l, 8);
         idle(10);
         wr(16'(flits), '0);
@@ -923,12 +875,10 @@ module tb_control #(
     check(16'(capture), '0, "after a single-bit error");
     pulse_ecc(7, 1'b1, 20'habcde);
     check(16'(capture), 32'h8000_0000 | (32'd7 << 20) | 32'habcde, "after a double-bit error");
-    ecc[9].ded  = 1'b1;
-    ecc[9].addr = 20'h11111;
-    ecc[3].ded  = 1'b1;
-    ecc[3].addr = 20'h22222;
+    set_ded(9, 0, 20'h11111);
+    set_ded(3, 0, 20'h22222);
     @(negedge clk);
-    ecc = '0;
+    ram_ecc = '{default: '0};
     check(16'(capture), 32'h8000_0000 | (32'd3 << 20) | 32'h22222, "two groups in one cycle");
     wr(16'(capture), 32'h0);
     check(16'(capture), '0, "after clear");
@@ -944,6 +894,78 @@ module tb_control #(
     end
     wr(16'(addr_of("ECC_INJECT")), '0);
     end_test("ecc");
+  endtask
+
+  // Instance of the captured RAM when several RAMs of one group fail
+  task automatic test_ecc_instance();
+    int unsigned capture;
+    int unsigned ded_counter;
+    int          low;
+    int          high;
+    begin_test("ecc_instance");
+    capture = addr_of("ECC_CAPTURE");
+    ded_counter = addr_of($sformatf("CNT_DED[%0d]", int'(RamPrototype)));
+    low = NumStreams - 2;
+    high = NumStreams - 1;
+
+    // Fail two streams' prototype RAMs in one cycle
+    wr(16'(capture), '0);
+    wr(16'(ded_counter), '0);
+    set_ded(RamPrototype, high, 20'h0_0a11);
+    set_ded(RamPrototype, low, 20'h0_0b22);
+    @(negedge clk);
+    ram_ecc = '{default: '0};
+    idle(4);
+    check(16'(capture), capture_word(RamPrototype, low, 20'h0_0b22), "two streams in one cycle");
+    check(16'(ded_counter), 32'd2, "CNT_DED after two streams in one cycle");
+
+    // Fail the lower stream, then the higher one in the next cycle
+    wr(16'(capture), '0);
+    set_ded(RamPrototype, low, 20'h0_0c33);
+    @(negedge clk);
+    ram_ecc = '{default: '0};
+    set_ded(RamPrototype, high, 20'h0_0d44);
+    @(negedge clk);
+    ram_ecc = '{default: '0};
+    idle(4);
+    check(16'(capture), capture_word(RamPrototype, high, 20'h0_0d44),
+          "lower stream, then higher stream");
+
+    // Fail the higher stream, then the lower one in the next cycle
+    wr(16'(capture), '0);
+    set_ded(RamGain, high, 20'h0_0e55);
+    @(negedge clk);
+    ram_ecc = '{default: '0};
+    set_ded(RamGain, low, 20'h0_0f66);
+    @(negedge clk);
+    ram_ecc = '{default: '0};
+    idle(4);
+    check(16'(capture), capture_word(RamGain, low, 20'h0_0f66), "higher stream, then lower stream");
+
+    // Pass the link of a ring RAM through
+    wr(16'(capture), '0);
+    set_ded(RamSkew, 0, 20'h0_1177);
+    ram_ecc[RamSkew][0].source = EccSourceWidth'(1);
+    @(negedge clk);
+    ram_ecc = '{default: '0};
+    check(16'(capture), capture_word(RamSkew, 1, 20'h0_1177), "skew buffer of link 1");
+
+    // Fail a RAM in the cycle before the clearing write, then in the same cycle
+    for (int offset = 0; offset < 2; offset++) begin
+      fork
+        wr(16'(capture), '0);
+        begin
+          repeat (offset) @(negedge clk);
+          set_ded(RamOutFifo, 0, 20'h0_2288);
+          @(negedge clk);
+          ram_ecc = '{default: '0};
+        end
+      join
+      check(16'(capture), offset == 0 ? '0 : capture_word(RamOutFifo, 0, 20'h0_2288),
+            offset == 0 ? "error before the clearing write" : "error in the clearing cycle");
+    end
+    wr(16'(capture), '0);
+    end_test("ecc_instance");
   endtask
 
   // Time base readout
@@ -1060,9 +1082,11 @@ module tb_control #(
   task automatic check_switch(input int s, input bit pending, input count_t at, input bit cur,
                               input bit next, input string what);
     if (stream_sw[s].pending !== pending || (pending && stream_sw[s].at !== at)
-        || stream_sw[s].next !== expected_cfg(s, !active_bank[s])
-        || stream_sw[s].cur !== expected_cfg(s, active_bank[s])
-        || stream_sw[s].cur.enable !== cur || stream_sw[s].next.enable !== next) begin
+        || stream_sw[s].next !== expected_cfg(
+            s, !active_bank[s]
+        ) || stream_sw[s].cur !== expected_cfg(
+            s, active_bank[s]
+        ) || stream_sw[s].cur.enable !== cur || stream_sw[s].next.enable !== next) begin
       fail($sformatf(
            "%s: stream %0d pending %0d at %h cur.enable %0d next.enable %0d, expected %0d %h %0d %0d",
            what,
@@ -1102,7 +1126,7 @@ module tb_control #(
       int unsigned base;
       base = 32'h1100 + 32'h200 * s + 32'h80 * released;
       if (regs[k].addr >= base && regs[k].addr < base + 32'h80) begin
-        mirror[regs[k].addr] = mirror[regs[k].addr ^ 32'h80];
+        mirror[regs[k].addr] = mirror[regs[k].addr^32'h80];
         if (regs[k].addr == base) begin
           mirror[regs[k].addr][7] = 1'b0;
         end
@@ -1111,7 +1135,7 @@ module tb_control #(
   endtask
 
   task automatic test_start_stop();
-    count_t times[$];
+    count_t times         [$];
     count_t t;
     count_t at;
     int     s;
@@ -1123,8 +1147,15 @@ module tb_control #(
     arm_stream(0, 64'd5000, 1, at);
     check_switch(0, 1'b0, '0, 1'b0, 1'b1, "refused start");
     time_base.locked = 1'b1;
-    times = '{64'd0, 64'd7167, 64'd7168, 64'd7169, 64'd15359, 64'h0000_0001_ffff_e3ff,
-              64'h1234_5678_9abc_def0};
+    times = '{
+        64'd0,
+        64'd7167,
+        64'd7168,
+        64'd7169,
+        64'd15359,
+        64'h0000_0001_ffff_e3ff,
+        64'h1234_5678_9abc_def0
+    };
     foreach (times[k]) begin
       s = k % NumStreams;
       t = times[k];
@@ -1472,6 +1503,7 @@ module tb_control #(
     test_status_irq();
     test_counters();
     test_ecc();
+    test_ecc_instance();
     test_time_latch();
     test_ram_wait();
     test_start_stop();

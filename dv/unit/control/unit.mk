@@ -7,6 +7,7 @@ PYTHON ?= python3
 CONTROL_RTL := rtl/pkg/ebc_pkg.sv \
   rtl/common/ebc_fifo_sync.sv \
   rtl/common/ebc_count_cmp.sv \
+  rtl/common/ebc_ecc_merge.sv \
   rtl/control/ebc_counters.sv \
   rtl/control/ebc_table_port.sv \
   rtl/control/ebc_commit.sv \
@@ -14,9 +15,10 @@ CONTROL_RTL := rtl/pkg/ebc_pkg.sv \
   rtl/control/ebc_beam_bank.sv \
   rtl/control/ebc_control.sv
 CONTROL_TB := dv/unit/control/tb_control.sv
+CONTROL_INCLUDES := rtl/include/ebc_assert.svh dv/unit/common/tb_register_table.svh
 CONTROL_DIR := $(BUILD)/control
 CONTROL_FLAGS := --binary --timing --assert -j 2 -Wall -Wno-fatal -Wno-lint -Wno-style \
-  -Irtl/include --top-module tb_control -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+  -Irtl/include -Idv/unit/common --top-module tb_control -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
 # Build parameters and register table options of each configuration
 CONTROL_PARAMS_default := -GConfig='"default"'
@@ -24,7 +26,7 @@ CONTROL_TABLE_default := --streams 4 --max-log2n 13 --beams 1 --spectrometer 1
 CONTROL_PARAMS_reduced := -GNumStreams=2 -GMaxLog2N=10 -GSkewRows=256 -GBeamEnable=0 -GSpectrometerEnable=0 -GConfig='"reduced"'
 CONTROL_TABLE_reduced := --streams 2 --max-log2n 10 --beams 0 --spectrometer 0
 
-$(CONTROL_DIR)/%/Vtb_control: $(CONTROL_RTL) $(CONTROL_TB) rtl/include/ebc_assert.svh
+$(CONTROL_DIR)/%/Vtb_control: $(CONTROL_RTL) $(CONTROL_TB) $(CONTROL_INCLUDES)
 	@mkdir -p $(CONTROL_DIR)/$*
 	$(VERILATOR) $(CONTROL_FLAGS) $(CONTROL_PARAMS_$*) --Mdir $(CONTROL_DIR)/$* -o Vtb_control \
 	  $(CONTROL_RTL) $(CONTROL_TB) > $(CONTROL_DIR)/$*/build.log 2>&1 || { cat $(CONTROL_DIR)/$*/build.log; exit 1; }

@@ -11,6 +11,7 @@ module tb_counters #(
 
   import ebc_pkg::*;
 
+  localparam string UnitName = "counters";
   localparam int unsigned WatchdogCycles = 2_000_000;
   localparam longint unsigned CountMax = 64'hFFFF_FFFF;
   localparam int unsigned IngestDelay = 2;
@@ -84,33 +85,14 @@ module tb_counters #(
   );
 
   // Hold the counter list and the model
-  counter_t                                 counters               [          $];
-  int                                       by_addr                [int unsigned];
-  longint unsigned                          model                  [          $];
-  bit              [                   2:0] ingest_history         [IngestDelay]  [NumStreams];
-  int unsigned                              register_words         [int unsigned];
+  counter_t                                 counters      [          $];
+  int                                       by_addr       [int unsigned];
+  longint unsigned                          model         [          $];
+  bit              [                   2:0] ingest_history[IngestDelay]  [NumStreams];
+  int unsigned                              register_words[int unsigned];
   logic            [$bits(dut.count_q)-1:0] preset_all;
 
-  int                                       errors = 0;
-  int                                       test_errors = 0;
-  string                                    current_test = "setup";
-  longint                                   cycle = 0;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("TEST counters_%s.%s FAIL (cycle watchdog at %0d cycles)", Config, current_test,
-               cycle);
-      $fatal(1, "watchdog");
-    end
-  end
-
-  function automatic void fail(string text);
-    errors++;
-    if (errors - test_errors <= 20) begin
-      $display("  error at cycle %0d: %s", cycle, text);
-    end
-  endfunction
+  `include "tb_register_table.svh"
 
   // Split NAME[i] into its base and index, -1 without an index
   function automatic void split_name(string name, output string base, output int index);
@@ -213,52 +195,26 @@ module tb_counters #(
     return sub >= 0;
   endfunction
 
-  // Load the counters from the register description table
+  // Take the counters from the register table
   task automatic load_table();
-    string path;
-    int    fd;
-    string line;
-    if (!$value$plusargs("regs=%s", path)) begin
-      $fatal(1, "no +regs= table given");
-    end
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $fatal(1, "cannot open %s", path);
-    end
-    while ($fgets(
-        line, fd
-    ) != 0) begin
-      counter_t           c;
-      int unsigned        address;
-      string              access;
-      logic        [31:0] reset;
-      logic        [31:0] mask;
-      int                 directed;
-      string              name;
-      if (line.len() == 0 || line[0] == "#") begin
+    load_regs();
+    foreach (regs[r]) begin
+      counter_t c;
+      register_words[regs[r].addr] = 1;
+      if (regs[r].access != "RC" || regs[r].name == "ECC_CAPTURE") begin
         continue;
       end
-      if ($sscanf(
-              line, "%h %s %h %h %d %s", address, access, reset, mask, directed, name
-          ) != 6) begin
-        $fatal(1, "unparsed table line: %s", line);
-      end
-      register_words[address] = 1;
-      if (access != "RC" || name == "ECC_CAPTURE") begin
-        continue;
-      end
-      c.name = name;
-      c.addr = address;
+      c.name = regs[r].name;
+      c.addr = regs[r].addr;
       if (!decode(c)) begin
-        $fatal(1, "no event known for counter %s", name);
+        $fatal(1, "no event known for counter %s", c.name);
       end
-      if (reset != 0) begin
-        $fatal(1, "counter %s has a nonzero reset value", name);
+      if (regs[r].reset != 0) begin
+        $fatal(1, "counter %s has a nonzero reset value", c.name);
       end
-      by_addr[address] = counters.size();
+      by_addr[c.addr] = counters.size();
       counters.push_back(c);
     end
-    $fclose(fd);
     foreach (counters[k]) begin
       if (counters[k].kind == KindLink && counters[k].sub == 8) begin
         counters[k].partner = by_addr[counters[k].addr+4];
@@ -472,20 +428,6 @@ module tb_counters #(
         endcase
       end
     endcase
-  endtask
-
-  task automatic begin_test(string name);
-    current_test = name;
-    test_errors  = errors;
-    $display("counters_%s: %s", Config, name);
-  endtask
-
-  task automatic end_test(string name);
-    if (errors == test_errors) begin
-      $display("TEST counters_%s.%s PASS", Config, name);
-    end else begin
-      $display("TEST counters_%s.%s FAIL (%0d errors)", Config, name, errors - test_errors);
-    end
   endtask
 
   // Check the reset values and the decoded addresses

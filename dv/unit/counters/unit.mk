@@ -6,9 +6,10 @@ PYTHON ?= python3
 
 COUNTERS_RTL := rtl/pkg/ebc_pkg.sv rtl/common/ebc_count_cmp.sv rtl/control/ebc_counters.sv
 COUNTERS_TB := dv/unit/counters/tb_counters.sv
+COUNTERS_INCLUDES := rtl/include/ebc_assert.svh dv/unit/common/tb_register_table.svh
 COUNTERS_DIR := $(BUILD)/counters_unit
 COUNTERS_FLAGS := --binary --timing --assert -j 2 -Wall -Wno-fatal -Wno-lint -Wno-style \
-  -Irtl/include --top-module tb_counters -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+  -Irtl/include -Idv/unit/common --top-module tb_counters -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 
 # Build parameters and register table options of each shipped and reduced build
 COUNTERS_PARAMS_default := -GConfig='"default"'
@@ -18,7 +19,7 @@ COUNTERS_TABLE_correlator := --streams 4 --max-log2n 13 --beams 0 --spectrometer
 COUNTERS_PARAMS_reduced := -GNumStreams=2 -GConfig='"reduced"'
 COUNTERS_TABLE_reduced := --streams 2 --max-log2n 10 --beams 1 --spectrometer 1
 
-$(COUNTERS_DIR)/%/Vtb_counters: $(COUNTERS_RTL) $(COUNTERS_TB) rtl/include/ebc_assert.svh
+$(COUNTERS_DIR)/%/Vtb_counters: $(COUNTERS_RTL) $(COUNTERS_TB) $(COUNTERS_INCLUDES)
 	@mkdir -p $(COUNTERS_DIR)/$*
 	$(VERILATOR) $(COUNTERS_FLAGS) $(COUNTERS_PARAMS_$*) --Mdir $(COUNTERS_DIR)/$* -o Vtb_counters \
 	  $(COUNTERS_RTL) $(COUNTERS_TB) > $(COUNTERS_DIR)/$*/build.log 2>&1 || { cat $(COUNTERS_DIR)/$*/build.log; exit 1; }

@@ -1,0 +1,95 @@
+// Register table and test reports of the control unit testbenches
+
+// The including module declares clk, Config, UnitName and WatchdogCycles.
+
+typedef struct {
+  int unsigned   addr;
+  string access;
+  logic [31:0]   reset;
+  logic [31:0]   mask;
+  bit            directed;
+  string         name;
+} reg_entry_t;
+
+localparam int unsigned ErrorsShown = 20;
+
+reg_entry_t regs[$];
+
+int errors = 0;
+int test_errors = 0;
+string current_test = "setup";
+longint cycle = 0;
+
+// Stop a test that hangs
+always @(posedge clk) begin
+  cycle <= cycle + 1;
+  if (cycle > WatchdogCycles) begin
+    $display("TEST %s_%s.%s FAIL (cycle watchdog at %0d cycles)", UnitName, Config, current_test,
+             cycle);
+    $fatal(1, "watchdog");
+  end
+end
+
+// Count an error, printing the first few of each test
+function automatic void fail(string text);
+  errors++;
+  if (errors - test_errors <= ErrorsShown) begin
+    $display("  error at cycle %0d: %s", cycle, text);
+  end
+endfunction
+
+task automatic begin_test(input string name);
+  test_errors  = errors;
+  current_test = name;
+  $display("%s_%s: running %s", UnitName, Config, name);
+endtask
+
+task automatic end_test(input string name);
+  if (errors == test_errors) begin
+    $display("TEST %s_%s.%s PASS", UnitName, Config, name);
+  end else begin
+    $display("TEST %s_%s.%s FAIL (%0d errors)", UnitName, Config, name, errors - test_errors);
+  end
+endtask
+
+// Read the table that scripts/gen_regs.py writes for this build
+task automatic load_regs();
+  string path;
+  int    fd;
+  string line;
+  if (!$value$plusargs("regs=%s", path)) begin
+    $fatal(1, "no +regs= table given");
+  end
+  fd = $fopen(path, "r");
+  if (fd == 0) begin
+    $fatal(1, "cannot open %s", path);
+  end
+  while ($fgets(
+      line, fd
+  ) != 0) begin
+    reg_entry_t entry;
+    int         directed;
+    if (line.len() == 0 || line[0] == "#") begin
+      continue;
+    end
+    if ($sscanf(
+            line,
+            "%h %s %h %h %d %s",
+            entry.addr,
+            entry.access,
+            entry.reset,
+            entry.mask,
+            directed,
+            entry.name
+        ) != 6) begin
+      $fatal(1, "unparsed table line: %s", line);
+    end
+    entry.directed = directed != 0;
+    regs.push_back(entry);
+  end
+  $fclose(fd);
+  if (regs.size() == 0) begin
+    $fatal(1, "empty register table");
+  end
+  $display("  loaded %0d registers from %s", regs.size(), path);
+endtask
