@@ -296,9 +296,18 @@ by the beam's format:
    c8 = sat8(rnd(sum, 10))
    c4 = sat4(rnd(sum, 14))
 
-A skip unit gives a beam packet with a zero payload, 0 contributors and the skip
-flag. A beam packet that finds the output FIFO full is dropped whole and
-counted.
+A skip unit gives a beam packet of one beat, the header alone with payload
+beats 0, 0 contributors and the skip flag. A catch-up therefore costs the
+output one beat per skipped unit, as it costs the link one flit. A beam packet
+that finds the output FIFO full is dropped whole and counted.
+
+A row that was lost to a staging-buffer error reaches the packetizer as a
+zero row with bit 504 of the flit set (``TailRowLostBit``, the first reserved
+bit after the 14 sums). Every other tail flit has the bit clear. The header
+of that unit is already in the output FIFO, so the packetizer keeps one RAM
+error bit with the packet and sets flag bit 4 in the header as it reads the
+header out. The beam packet therefore carries the RAM error flag as a link
+packet would, with zeros in the 14 channels of the lost row.
 
 Counters
 --------
@@ -326,8 +335,10 @@ Ring load
 Five beams per direction at any length give 20 flows, each sending a 33-flit
 packet every 512 samples (896 cycles), which loads a link to 73.7 %. Six beams
 in one direction give 88 % and seven overload the link, so software must keep
-to five beams per direction. An overloaded engine fills its receive queue, and
-the packets that do not fit are dropped and counted.
+to five beams per direction. An overloaded engine falls behind, so most of the
+excess arrives after its unit was generated at the deadline and is dropped as
+late, and packets that do not fit the receive queue are dropped as receive
+queue full. Both causes are counted.
 
 Direction engine
 ----------------
@@ -427,11 +438,10 @@ error flag of the unit.
 A double-bit error in a row read back from the staging buffer is counted in RAM
 group 9, and the row is sent as zeros, because the staging buffer holds only
 the sum and the upstream and local values of that row are gone. The header has
-already been written by then. On a link output the transmit queue sets the RAM
-error flag in the header as the packet leaves (see Transmit queue). On
-``tail_o`` the flag cannot be set, so the beam packet carries the zero row
-without it. This is a known limit of the tail output, and the error is seen
-only in the RAM group 9 counter and the error capture.
+already been written by then, so the RAM error flag is set further on. On a
+link output the transmit queue sets it in the header as the packet leaves (see
+Transmit queue). On ``tail_o`` the zero row is marked instead, and the output
+packetizer sets the flag in the beam packet (see Tail output).
 
 From the last flit of a packet at the link input to its decision takes at
 least 8 cycles, 3 in the receiver and 5 in the pipeline. The header of the
@@ -454,6 +464,14 @@ The blanked row and tag miss pulses are also given per link, unmerged, on the
 output link of the engine that read the row (``blank`` and ``tag_miss`` of
 ``link_events_t``). An engine reads one row per cycle, so these pulses are
 exact and never delayed.
+
+RAM errors pass through ``ebc_ecc_merge``, once over the two skew buffer copies
+(group 8) and, for group 9, once over the receive queue, staging buffer and
+transmit queue of each engine and then over the two engines. Errors that meet
+in one cycle are passed on in later cycles, within the backlog that the
+interface specification gives for a RAM group. The event carries the output
+link of the engine whose RAM reported it, which the error capture gives as the
+instance.
 
 Limits
 ~~~~~~

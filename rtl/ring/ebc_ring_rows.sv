@@ -136,6 +136,7 @@ module ebc_ring_rows #(
   logic                             emit_ram_error;
   out_fmt_e                         emit_fmt;
   logic         [    FlitWidth-1:0] emit_data;
+  logic         [    FlitWidth-1:0] tail_data;
 
   // Queue the decisions
   always_ff @(posedge clk_i) begin
@@ -423,11 +424,13 @@ module ebc_ring_rows #(
     end else if (!emit_ram_error) begin
       emit_data[RowBits-1:0] = stage_rd_data;
     end
+    tail_data = emit_data;
+    tail_data[TailRowLostBit] = emit_ram_error;
   end
 
   // Register the flit toward the link or the tail output. A staging row with a
-  // double-bit error goes out as zeros, and the transmit queue sets the RAM
-  // error flag in the header that has already been written.
+  // double-bit error goes out as zeros after its header has been written, so
+  // the transmit queue or the beam packetizer sets the RAM error flag later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tx_o <= '0;
@@ -441,7 +444,7 @@ module ebc_ring_rows #(
       tail_o.valid <= emit_valid && emit_tail;
       tail_o.sop <= emit_sop && emit_tail;
       tail_o.fmt <= emit_tail ? emit_fmt : FmtC8;
-      tail_o.data <= emit_tail ? emit_data : '0;
+      tail_o.data <= emit_tail ? tail_data : '0;
     end
   end
 

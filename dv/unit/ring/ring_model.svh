@@ -81,6 +81,8 @@
     int     hops;
     int     re           [ChunkRows] [BeamLanes];
     int     im           [ChunkRows] [BeamLanes];
+    // Reserved bits 511:504 of each payload flit
+    int     marks        [ChunkRows];
 
     function new();
       kind = 0;
@@ -91,6 +93,7 @@
         re[r][i] = 0;
         im[r][i] = 0;
       end
+      foreach (marks[r]) marks[r] = 0;
     endfunction
 
     function ring_packet clone();
@@ -108,7 +111,27 @@
       copy.hops = hops;
       copy.re = re;
       copy.im = im;
+      copy.marks = marks;
       return copy;
+    endfunction
+
+    // Fill the payload with uniform values in [-amplitude, amplitude]. A
+    // method keeps the loop out of the module functions, where Verilator
+    // would unroll it at every call.
+    function void fill(int amplitude);
+      foreach (re[r, i]) begin
+        re[r][i] = int'($urandom_range(0, 2 * amplitude)) - amplitude;
+        im[r][i] = int'($urandom_range(0, 2 * amplitude)) - amplitude;
+      end
+    endfunction
+
+    // Fill the payload within margin of the largest real and the most
+    // negative imaginary part
+    function void fill_near_limit(int margin);
+      foreach (re[r, i]) begin
+        re[r][i] = 131071 - int'($urandom_range(0, margin));
+        im[r][i] = -131071 + int'($urandom_range(0, margin));
+      end
     endfunction
 
     function int flit_count();
@@ -171,6 +194,7 @@
         re[row][lane] = int'($signed(flit[36*lane+:18]));
         im[row][lane] = int'($signed(flit[36*lane+18+:18]));
       end
+      marks[row] = int'(flit[FlitWidth-1:TailRowLostBit]);
     endfunction
 
     function string name();
@@ -208,6 +232,11 @@
               re[r][i],
               im[r][i]
           );
+      end
+      foreach (marks[r]) begin
+        if (marks[r] != other.marks[r])
+          return $sformatf("row %0d bits 511:504 0x%02x, expected 0x%02x", r, other.marks[r],
+                           marks[r]);
       end
       return "";
     endfunction
@@ -342,6 +371,27 @@
       return chunks[t*8+stream].channels == ChunkChannels && chunks[t*8+stream].flags == 0;
     endfunction
 
+    // Weight one local value and add it to the sum, clipped to 18 bits. A
+    // method keeps the lane loop of add_local small, because Verilator
+    // unrolls it.
+    function bit add_lane(ring_packet out, int row, int lane, int re, int im,
+                          logic [31:0] theta);
+      longint sine;
+      longint cosine;
+      longint product_re;
+      longint product_im;
+      bit     clipped;
+      clipped = 0;
+      sin_cos(theta, sine, cosine);
+      product_re = longint'(re) * cosine - longint'(im) * sine;
+      product_im = longint'(re) * sine + longint'(im) * cosine;
+      out.re[row][lane] = int'(clip18(longint'(out.re[row][lane]) + ((product_re + 2048) >>> 12),
+                                      clipped));
+      out.im[row][lane] = int'(clip18(longint'(out.im[row][lane]) + ((product_im + 2048) >>> 12),
+                                      clipped));
+      return clipped;
+    endfunction
+
     // Add the weighted local rows to up, as one engine reads them
     function void add_local(int beam, int stream, longint t, ring_packet out);
       beam_cfg_t   cfg;
@@ -349,10 +399,6 @@
       chunk_record rec;
       logic [31:0] step;
       logic [31:0] theta;
-      longint      sine;
-      longint      cosine;
-      longint      product_re;
-      longint      product_im;
       int          channel_index;
       int          j;
       bit          clipped;
@@ -380,13 +426,7 @@
           if (scfg.log2n <= 8) channel_index = BeamLanes * (row % 16) + lane;
           else channel_index = ChunkChannels * j + BeamLanes * row + lane;
           theta = cfg.phase[stream] + 32'(channel_index) * step;
-          sin_cos(theta, sine, cosine);
-          product_re = longint'(rec.re[row][lane]) * cosine - longint'(rec.im[row][lane]) * sine;
-          product_im = longint'(rec.re[row][lane]) * sine + longint'(rec.im[row][lane]) * cosine;
-          out.re[row][lane] = int'(clip18(longint'(out.re[row][lane]) + ((product_re + 2048) >>> 12),
-                                          clipped));
-          out.im[row][lane] = int'(clip18(longint'(out.im[row][lane]) + ((product_im + 2048) >>> 12),
-                                          clipped));
+          if (add_lane(out, row, lane, rec.re[row][lane], rec.im[row][lane], theta)) clipped = 1;
         end
         if (clipped) begin
           any_clip = 1;
@@ -448,14 +488,20 @@
       stage_lost[(t*NumBeams+beam)*8+stream] = 1;
     endfunction
 
-    // Send lost staging rows as zeros, flagged only where the transmit queue can
+    // Send lost staging rows as zeros. A link packet carries the RAM error
+    // flag, and a tail row is marked with the lost-row bit instead, because
+    // its header has left before the row is read.
     function void drop_stage_rows(ring_packet p, bit tail);
       if (p.kind == 1 || !stage_lost.exists((p.ts * NumBeams + p.beam) * 8 + p.stream)) return;
       foreach (p.re[r, i]) begin
         p.re[r][i] = 0;
         p.im[r][i] = 0;
       end
-      if (!tail) p.flags |= 1 << RingFlagRamError;
+      if (tail) begin
+        foreach (p.marks[r]) p.marks[r] = 1;
+      end else begin
+        p.flags |= 1 << RingFlagRamError;
+      end
       if (counting) stage_ded_rows += ChunkRows;
     endfunction
 

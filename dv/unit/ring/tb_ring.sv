@@ -18,6 +18,8 @@ module tb_ring;
 
   localparam longint LockCount = 65636;
   localparam longint FirstUnit = 63488;
+  // Offset of a case whose units cross 2^32 in its middle
+  localparam longint HighOffset = (longint'(1) << 32) - 65536;
   // Largest DEADLINE, min(15,000, 16 SkewRows - 1,800)
   localparam int DeadlineLimit = 14584;
   localparam int Amplitude = 20000;
@@ -96,6 +98,7 @@ module tb_ring;
   int                         send_index      [      2];
 
   // Time base and stimulus state
+  longint                     base;
   longint                     cycle_index;
   longint                     count;
   bit                         locked;
@@ -175,8 +178,14 @@ module tb_ring;
     model.beams[beam].next = model.beams[beam].cur;
   endfunction
 
+  // Move every count of the case by offset, a multiple of 8,192
+  function automatic void move_time(longint offset);
+    base  = offset;
+    count = LockCount + base - 200;
+  endfunction
+
   function automatic longint unit_at(int index);
-    return FirstUnit + longint'(index) * ChunkSamples;
+    return FirstUnit + base + longint'(index) * ChunkSamples;
   endfunction
 
   function automatic longint ready_at(int index);
@@ -193,10 +202,7 @@ module tb_ring;
     ring_packet packet = model.local_header(beam, stream, t);
     packet.contributors = 1 + int'($urandom_range(0, 3));
     packet.hops = 1 + int'($urandom_range(0, 2));
-    foreach (packet.re[r, i]) begin
-      packet.re[r][i] = int'($urandom_range(0, 2 * amplitude)) - amplitude;
-      packet.im[r][i] = int'($urandom_range(0, 2 * amplitude)) - amplitude;
-    end
+    packet.fill(amplitude);
     return packet;
   endfunction
 
@@ -441,6 +447,9 @@ module tb_ring;
         tail_packet[link] = new();
         tail_packet[link].parse_header(tflit.data);
         tail_row[link] = 0;
+        if (tflit.data[TailRowLostBit])
+          report($sformatf(
+                 "tail %0d: %s header has the lost-row bit set", link, tail_packet[link].name()));
         if (tail_packet[link].beam < NumBeams) begin
           cfg = model.beam_at(tail_packet[link].beam, tail_packet[link].ts);
           if (tflit.fmt != cfg.out_fmt)
@@ -482,7 +491,7 @@ module tb_ring;
     time_base.slot = (cycle_index % SlotCycles) % 2 == 0;
     if (time_base.slot) count++;
     time_base.count = count_t'(count);
-    if (!locked && count == LockCount && time_base.slot) begin
+    if (!locked && count == LockCount + base && time_base.slot) begin
       locked = 1;
       model.lock(count);
     end
@@ -532,6 +541,7 @@ module tb_ring;
     generate_lag = 0;
     errors = 0;
     locked = 0;
+    base = 0;
     count = LockCount - 200;
     inject_on = 0;
     inject_off = 0;
@@ -556,17 +566,16 @@ module tb_ring;
     repeat (5) @(negedge clk);
     rst_n  = 1'b1;
     waited = 0;
-    while (!init_done) begin
+    while (!init_done && waited <= 200000) begin
       @(negedge clk);
       waited++;
-      if (waited > 200000) begin
-        report("init_done_o never rose");
-        finish_test(name);
-        return;
-      end
     end
-    cycle_index = 0;
-    while (count < stop_count) cycle();
+    if (init_done) begin
+      cycle_index = 0;
+      while (count < stop_count) cycle();
+    end else begin
+      report("init_done_o never rose");
+    end
     finish_test(name);
   endtask
 
@@ -685,325 +694,395 @@ module tb_ring;
 
   // Test cases
 
-  // Head, middle, tail and off in both directions, and a middle left alone
-  function automatic void setup_roles(int unit_count);
-    set_beam(0, RoleHead, DirEast, 1600);
-    set_beam(1, RoleMiddle, DirEast, 1600);
-    set_beam(2, RoleTail, DirEast, 2600);
-    set_beam(3, RoleOff, DirEast, 1600);
-    set_beam(4, RoleHead, DirWest, 1600);
-    set_beam(5, RoleMiddle, DirWest, 1600);
-    set_beam(6, RoleTail, DirWest, 2600);
-    set_beam(7, RoleOff, DirWest, 1600);
-    set_beam(8, RoleMiddle, DirEast, 1600);
-    for (int index = -1; index < unit_count; index++) begin
-      foreach (model.beams[b]) begin
-        if (b == 1 || b == 5) send_unit(b, index, 300);
-        if (b == 2 || b == 6) send_unit(b, index, 300 + 4 * Spacing);
-        if (b == 3 || b == 7) send_unit(b, index, 300 + 8 * Spacing);
+  // The set-up of every case is a method, so that Verilator compiles each
+  // as a function of its own. Module functions called from the initial
+  // block are all inlined into one coroutine, which the C++ compiler takes
+  // many minutes over.
+  class ring_cases;
+
+    // Head, middle, tail and off in both directions, and a middle left alone
+    function void setup_roles(int unit_count);
+      set_beam(0, RoleHead, DirEast, 1600);
+      set_beam(1, RoleMiddle, DirEast, 1600);
+      set_beam(2, RoleTail, DirEast, 2600);
+      set_beam(3, RoleOff, DirEast, 1600);
+      set_beam(4, RoleHead, DirWest, 1600);
+      set_beam(5, RoleMiddle, DirWest, 1600);
+      set_beam(6, RoleTail, DirWest, 2600);
+      set_beam(7, RoleOff, DirWest, 1600);
+      set_beam(8, RoleMiddle, DirEast, 1600);
+      for (int index = -1; index < unit_count; index++) begin
+        foreach (model.beams[b]) begin
+          if (b == 1 || b == 5) send_unit(b, index, 300);
+          if (b == 2 || b == 6) send_unit(b, index, 300 + 4 * Spacing);
+          if (b == 3 || b == 7) send_unit(b, index, 300 + 8 * Spacing);
+        end
+      end
+    endfunction
+
+    function longint test_roles();
+      setup_roles(8);
+      return ready_at(8) + 4000;
+    endfunction
+
+    function longint test_crc();
+      setup_roles(8);
+      corrupt(1, 0, unit_at(2), 5);
+      corrupt(1, 1, unit_at(3), 0);
+      corrupt(2, 2, unit_at(4), 32);
+      corrupt(3, 0, unit_at(2), 1);
+      corrupt(5, 3, unit_at(5), 17);
+      return ready_at(8) + 4000;
+    endfunction
+
+    function longint test_late_early();
+      setup_roles(6);
+      send(1, ready_at(2) + 2300, upstream(1, 0, unit_at(2)));
+      send(1, ready_at(6) + 2300, upstream(1, 1, unit_at(6)));
+      send(1, ready_at(2) - 800, upstream(1, 2, unit_at(2)));
+      send(1, ready_at(4) - 400, upstream(2, 3, unit_at(4)));
+      return ready_at(7) + 4000;
+    endfunction
+
+    function longint test_mismatch();
+      ring_packet packet;
+      setup_roles(6);
+      packet = upstream(1, 0, unit_at(6));
+      packet.beam_epoch++;
+      send(1, ready_at(6) + 300, packet);
+      packet = upstream(1, 1, unit_at(6));
+      packet.stream_epoch++;
+      send(1, ready_at(6) + 300, packet);
+      packet = upstream(1, 2, unit_at(6));
+      packet.log2n = 9;
+      send(1, ready_at(6) + 300, packet);
+      packet = upstream(1, 3, unit_at(6));
+      packet.chunk ^= 1;
+      send(1, ready_at(6) + 300, packet);
+      packet = upstream(2, 0, unit_at(6));
+      packet.beam_epoch += 2;
+      send(1, ready_at(6) + 300, packet);
+      send(1, ready_at(3) + 400, upstream(0, 1, unit_at(3)));
+      send(1, ready_at(3) + 400, upstream(5, 2, unit_at(3)));
+      send(0, ready_at(3) + 400, upstream(4, 3, unit_at(3)));
+      packet = upstream(1, 1, unit_at(3));
+      packet.beam = 12;
+      send(1, ready_at(3) + 400, packet);
+      packet = upstream(1, 2, unit_at(3));
+      packet.ts += 16;
+      send(1, ready_at(3) + 400, packet);
+      send_unit(1, 7, 300, 2 * Spacing);
+      send_unit(2, 7, 300 + 8 * Spacing);
+      return ready_at(8) + 4000;
+    endfunction
+
+    function longint test_hop_limit();
+      ring_packet packet;
+      model.hop_limit = 4;
+      setup_roles(6);
+      packet = upstream(3, 0, unit_at(6));
+      packet.hops = 3;
+      send(1, ready_at(6) + 300, packet);
+      packet = upstream(3, 1, unit_at(6));
+      packet.hops = 4;
+      send(1, ready_at(6) + 300, packet);
+      packet = upstream(1, 0, unit_at(6));
+      packet.hops = 4;
+      send(1, ready_at(6) + 300, packet);
+      packet = upstream(2, 1, unit_at(6));
+      packet.hops = 5;
+      send(1, ready_at(6) + 300, packet);
+      send_unit(1, 7, 300, 2 * Spacing);
+      send_unit(2, 7, 300 + 8 * Spacing);
+      return ready_at(8) + 4000;
+    endfunction
+
+    // Units lost upstream, then a later packet, and skip packets from upstream
+    function longint test_lost_units();
+      set_beam(1, RoleMiddle, DirEast, 3000);
+      set_beam(2, RoleTail, DirEast, 3500);
+      for (int index = -1; index < 8; index++) begin
+        for (int s = 0; s < Streams; s++) begin
+          if (!(s == 0 && index >= 1 && index <= 3) && !(s == 2 && index == 2))
+            send(1, ready_at(index) + 300 + Spacing * s, upstream(1, s, unit_at(index)));
+          if (!(s == 1 && index >= 1 && index <= 2) && !(s == 3 && index == 2))
+            send(1, ready_at(index) + 300 + Spacing * (s + 4), upstream(2, s, unit_at(index)));
+        end
+        if (index == 2) begin
+          send(1, ready_at(index) + 300 + Spacing * 2, upstream_skip(1, 2, unit_at(index)));
+          send(1, ready_at(index) + 300 + Spacing * 7, upstream_skip(2, 3, unit_at(index)));
+        end
+      end
+      return ready_at(8) + 5000;
+    endfunction
+
+    function longint test_unit_outage();
+      set_beam(0, RoleHead, DirEast, 1600);
+      set_beam(1, RoleMiddle, DirEast, 3000);
+      set_beam(2, RoleTail, DirEast, 3500);
+      set_beam(3, RoleOff, DirEast, 1600);
+      for (int index = -1; index < 9; index++) begin
+        if (index >= 2 && index <= 4) continue;
+        send_unit(1, index, 300, index == 5 ? 0 : 45);
+        send_unit(2, index, 300 + 4 * 45, index == 5 ? 0 : 45);
+        send_unit(3, index, 300 + 8 * 45, index == 5 ? 0 : 45);
+      end
+      return ready_at(9) + 5000;
+    endfunction
+
+    function longint test_stopped_stream();
+      setup_roles(8);
+      model.streams[1].pending = 1'b1;
+      model.streams[1].at = count_t'(unit_at(4));
+      model.streams[1].next.enable = 1'b0;
+      frame_flags[3][unit_at(4)] = 1;
+      return ready_at(8) + 4000;
+    endfunction
+
+    // Double-bit errors in rows 5 to 9 of one unit, with CRC errors around them
+    function longint test_skew_ded();
+      setup_roles(7);
+      inject_on  = unit_at(3) + 16 * 5 + 8 + ChanLatency;
+      inject_off = unit_at(3) + 16 * 10 + 8 + ChanLatency;
+      for (int s = 0; s < Streams; s++) begin
+        for (int row = 5; row < 10; row++) model.corrupt_row(s, unit_at(3), row);
+      end
+      corrupt(1, 0, unit_at(3), 9);
+      corrupt(2, 1, unit_at(3), 0);
+      corrupt(1, 2, unit_at(4), 20);
+      return ready_at(7) + 4000;
+    endfunction
+
+    function longint test_saturation();
+      ring_packet packet;
+      setup_roles(6);
+      for (int index = 2; index < 4; index++) begin
+        packet = upstream(1, 2, unit_at(index));
+        packet.fill_near_limit(40);
+        send(1, ready_at(index) + 1000, packet);
+      end
+      return ready_at(6) + 4000;
+    endfunction
+
+    // Twelve catch-ups arrive back to back while the engine launches eight
+    // head units, so the receive queue must overflow
+    function longint test_rx_overflow();
+      set_beam(0, RoleHead, DirEast, 1600);
+      set_beam(4, RoleHead, DirEast, 1600);
+      model.beams[0].cur.launch_delay = 16'd100;
+      model.beams[4].cur.launch_delay = 16'd100;
+      model.beams[0].next = model.beams[0].cur;
+      model.beams[4].next = model.beams[4].cur;
+      set_beam(1, RoleMiddle, DirEast, 3000);
+      set_beam(8, RoleMiddle, DirEast, 3000);
+      set_beam(9, RoleMiddle, DirEast, 3000);
+      for (int index = -1; index < 7; index++) begin
+        if (index == 2) continue;
+        foreach (model.beams[b]) begin
+          if (b != 1 && b != 8 && b != 9) continue;
+          for (int s = 0; s < Streams; s++) begin
+            send(1, ready_at(index) + (index == 3 ? 100 : 600 + Spacing * (4 * (b % 3) + s)),
+                 upstream(b, s, unit_at(index)), 0, 1, index == 3);
+          end
+        end
+      end
+      return ready_at(7) + 5000;
+    endfunction
+
+    // A packet completes close to the deadline of the unit before it, so the
+    // scan and the receive path decide on one flow a few cycles apart. Skip
+    // packets back to back give two decisions on one flow in two cycles.
+    function longint test_deadline_race();
+      longint start;
+      set_beam(1, RoleMiddle, DirEast, 1600);
+      set_beam(8, RoleMiddle, DirEast, 1600);
+      set_beam(9, RoleMiddle, DirEast, 1600);
+      for (int s = 0; s < Streams; s++) begin
+        send(1, ready_at(-1) + 300, upstream(1, s, unit_at(-1)));
+        send(1, ready_at(-1) + 300, upstream(8, s, unit_at(-1)));
+      end
+      for (int pair = 0; pair < 8; pair++) begin
+        start = ready_at(2 * pair) + 1600 - 40 + 4 * pair;
+        send(1, start, upstream(1, pair % Streams, unit_at(2 * pair + 1)));
+        send(1, start, upstream(8, pair % Streams, unit_at(2 * pair + 1)));
+        send(1, start, upstream(8, (pair + 1) % Streams, unit_at(2 * pair + 1)));
+      end
+      for (int index = -1; index < 16; index++) begin
+        for (int s = 0; s < Streams; s++) begin
+          if (s < 2 && index >= 1 && index <= 3) begin
+            if (index == 3) begin
+              for (int skipped = 1; skipped <= 3; skipped++)
+              send(1, ready_at(3) + 300 + 200 * s, upstream_skip(9, s, unit_at(skipped)));
+            end
+          end else if (s < 2 && index == 5) begin
+            send(1, ready_at(6) + 300 + 200 * s, upstream_skip(9, s, unit_at(5)));
+            send(1, ready_at(6) + 300 + 200 * s, upstream(9, s, unit_at(6)));
+          end else if (!(s < 2 && index == 6)) begin
+            send(1, ready_at(index) + 300, upstream(9, s, unit_at(index)));
+          end
+        end
+      end
+      return ready_at(16) + 3000;
+    endfunction
+
+    // At the largest deadline every flow of five beams is generated at one
+    // deadline, after four of them caught up 20 units, and no skew row may
+    // be lost
+    function longint test_deadline_burst();
+      for (int b = 0; b < 5; b++) set_beam(b, RoleMiddle, DirEast, DeadlineLimit);
+      send_unit(4, -1, 300);
+      send_unit(4, 0, 300);
+      for (int s = 0; s < Streams; s++) send(1, ready_at(21) + 60, upstream(4, s, unit_at(21)));
+      return ready_at(24) + DeadlineLimit + 1000;
+    endfunction
+
+    // Five beams of four streams arrive back to back at the full link rate,
+    // the load that the five-beam rule allows, and none may be dropped
+    function longint test_link_rate_burst();
+      for (int b = 0; b < 5; b++) set_beam(b, RoleMiddle, DirEast, 1600);
+      for (int index = -1; index < 7; index++) begin
+        for (int b = 0; b < 5; b++) send_unit(b, index, 300, 0);
+      end
+      return ready_at(7) + 4000;
+    endfunction
+
+    // Twelve flows fall due at the largest deadline while eight catch-ups, a
+    // CRC failure and an early skip packet arrive just ahead of it. The
+    // catch-ups take the job queue first, and no row of the late flows may
+    // be overwritten before it is read.
+    function longint test_deadline_crowd();
+      longint start;
+      for (int b = 0; b < 5; b++) set_beam(b, RoleMiddle, DirEast, DeadlineLimit);
+
+      // Start every flow, then feed beams 2 and 3 up to unit 3
+      send_unit(0, -1, 300 + 8 * Spacing);
+      send_unit(1, -1, 300 + 12 * Spacing);
+      send_unit(4, -1, 300 + 16 * Spacing);
+      for (int index = -1; index < 4; index++) begin
+        send_unit(2, index, 300);
+        send_unit(3, index, 300 + 4 * Spacing);
+      end
+
+      // Send unit 5 of beams 2 and 3 back to back, ending before unit 4 is due
+      start = ready_at(4) + DeadlineLimit - 230;
+      for (int s = 0; s < Streams; s++) send(1, start, upstream(2, s, unit_at(5)));
+      send(1, start, upstream(0, 0, unit_at(4)), 1, 12);
+      send(1, start, upstream_skip(1, 0, unit_at(34)));
+      for (int s = 0; s < Streams; s++) send(1, start, upstream(3, s, unit_at(5)));
+      return ready_at(7) + DeadlineLimit + 1000;
+    endfunction
+
+    // Double-bit errors in every staging row of one tail unit. The tail
+    // sends the rows as zeros with the lost-row bit set and leaves the header
+    // flags alone, and nothing else writes a queue RAM while the injection is
+    // on.
+    function longint test_stage_ded();
+      set_beam(2, RoleTail, DirEast, 1600);
+      for (int s = 0; s < Streams; s++) model.lose_stage(2, s, unit_at(3));
+      inject_group = RamTxQueue;
+      inject_on = ready_at(3) + 1600 - 16;
+      inject_off = ready_at(3) + 1600 + 250;
+      return ready_at(6) + 4000;
+    endfunction
+
+    // The roles case with units on both sides of 2^32, so that the upper
+    // halves of the split subtracts and compares are not all zero. One early
+    // packet arrives before 2^32 for the unit at 2^32.
+    function longint test_high_count();
+      move_time(HighOffset);
+      setup_roles(8);
+      send(1, ready_at(6) + 2300, upstream(1, 1, unit_at(6)));
+      send(1, ready_at(5) - 800, upstream(1, 2, unit_at(5)));
+      send(1, ready_at(4) - 3400, upstream(2, 3, unit_at(4)));
+      return ready_at(8) + 4000;
+    endfunction
+
+    function longint test_random_reset();
+      set_beam(0, RoleHead, DirEast, 1600);
+      return LockCount + 2000;
+    endfunction
+
+    // Set up one case and give the count it runs to
+    function longint setup(int index);
+      longint stop;
+      case (index)
+        0: stop = test_roles();
+        1: stop = test_crc();
+        2: stop = test_late_early();
+        3: stop = test_mismatch();
+        4: stop = test_hop_limit();
+        5: stop = test_lost_units();
+        6: stop = test_unit_outage();
+        7: stop = test_stopped_stream();
+        8: stop = test_skew_ded();
+        9: stop = test_saturation();
+        10: stop = test_rx_overflow();
+        11: stop = test_deadline_race();
+        12: stop = test_deadline_burst();
+        13: stop = test_link_rate_burst();
+        14: stop = test_deadline_crowd();
+        15: stop = test_stage_ded();
+        16: stop = test_high_count();
+        default: stop = test_random_reset();
+      endcase
+      return stop;
+    endfunction
+  endclass
+
+  // Cases in the order they run, after the reset from random flop contents
+  localparam int NumCases = 17;
+  localparam string CaseNames[NumCases] = '{
+      "roles",
+      "crc",
+      "late_early",
+      "mismatch",
+      "hop_limit",
+      "lost_units",
+      "unit_outage",
+      "stopped_stream",
+      "skew_ded",
+      "saturation",
+      "rx_overflow",
+      "deadline_race",
+      "deadline_burst",
+      "link_rate_burst",
+      "deadline_crowd",
+      "stage_ded",
+      "high_count"
+  };
+
+  // Check that a case reached the condition it was written for
+  function automatic void check_reached(int index);
+    if (index >= 0 && CaseNames[index] == "rx_overflow") begin
+      if (model.overflow_taken[0] == 0) begin
+        $display("  no receive queue overflow was reached");
+        $display("TEST ring_rx_overflow_reached FAIL");
+        failed_tests++;
+      end else begin
+        $display("TEST ring_rx_overflow_reached PASS");
+      end
+    end
+    if (index >= 0 && CaseNames[index] == "stage_ded") begin
+      if (model.stage_ded_rows != Streams * ChunkRows) begin
+        $display("  %0d staging rows expected lost, not %0d", model.stage_ded_rows,
+                 Streams * ChunkRows);
+        $display("TEST ring_stage_ded_reached FAIL");
+        failed_tests++;
+      end else begin
+        $display("TEST ring_stage_ded_reached PASS");
       end
     end
   endfunction
 
-  task automatic test_roles();
-    begin_test();
-    setup_roles(8);
-    run("roles", ready_at(8) + 4000);
-  endtask
-
-  task automatic test_crc();
-    begin_test();
-    setup_roles(8);
-    corrupt(1, 0, unit_at(2), 5);
-    corrupt(1, 1, unit_at(3), 0);
-    corrupt(2, 2, unit_at(4), 32);
-    corrupt(3, 0, unit_at(2), 1);
-    corrupt(5, 3, unit_at(5), 17);
-    run("crc", ready_at(8) + 4000);
-  endtask
-
-  task automatic test_late_early();
-    begin_test();
-    setup_roles(6);
-    send(1, ready_at(2) + 2300, upstream(1, 0, unit_at(2)));
-    send(1, ready_at(6) + 2300, upstream(1, 1, unit_at(6)));
-    send(1, ready_at(2) - 800, upstream(1, 2, unit_at(2)));
-    send(1, ready_at(4) - 400, upstream(2, 3, unit_at(4)));
-    run("late_early", ready_at(7) + 4000);
-  endtask
-
-  task automatic test_mismatch();
-    ring_packet packet;
-    begin_test();
-    setup_roles(6);
-    packet = upstream(1, 0, unit_at(6));
-    packet.beam_epoch++;
-    send(1, ready_at(6) + 300, packet);
-    packet = upstream(1, 1, unit_at(6));
-    packet.stream_epoch++;
-    send(1, ready_at(6) + 300, packet);
-    packet = upstream(1, 2, unit_at(6));
-    packet.log2n = 9;
-    send(1, ready_at(6) + 300, packet);
-    packet = upstream(1, 3, unit_at(6));
-    packet.chunk ^= 1;
-    send(1, ready_at(6) + 300, packet);
-    packet = upstream(2, 0, unit_at(6));
-    packet.beam_epoch += 2;
-    send(1, ready_at(6) + 300, packet);
-    send(1, ready_at(3) + 400, upstream(0, 1, unit_at(3)));
-    send(1, ready_at(3) + 400, upstream(5, 2, unit_at(3)));
-    send(0, ready_at(3) + 400, upstream(4, 3, unit_at(3)));
-    packet = upstream(1, 1, unit_at(3));
-    packet.beam = 12;
-    send(1, ready_at(3) + 400, packet);
-    packet = upstream(1, 2, unit_at(3));
-    packet.ts += 16;
-    send(1, ready_at(3) + 400, packet);
-    send_unit(1, 7, 300, 2 * Spacing);
-    send_unit(2, 7, 300 + 8 * Spacing);
-    run("mismatch", ready_at(8) + 4000);
-  endtask
-
-  task automatic test_hop_limit();
-    ring_packet packet;
-    begin_test();
-    model.hop_limit = 4;
-    setup_roles(6);
-    packet = upstream(3, 0, unit_at(6));
-    packet.hops = 3;
-    send(1, ready_at(6) + 300, packet);
-    packet = upstream(3, 1, unit_at(6));
-    packet.hops = 4;
-    send(1, ready_at(6) + 300, packet);
-    packet = upstream(1, 0, unit_at(6));
-    packet.hops = 4;
-    send(1, ready_at(6) + 300, packet);
-    packet = upstream(2, 1, unit_at(6));
-    packet.hops = 5;
-    send(1, ready_at(6) + 300, packet);
-    send_unit(1, 7, 300, 2 * Spacing);
-    send_unit(2, 7, 300 + 8 * Spacing);
-    run("hop_limit", ready_at(8) + 4000);
-  endtask
-
-  // Units lost upstream, then a later packet, and skip packets from upstream
-  task automatic test_lost_units();
-    begin_test();
-    set_beam(1, RoleMiddle, DirEast, 3000);
-    set_beam(2, RoleTail, DirEast, 3500);
-    for (int index = -1; index < 8; index++) begin
-      for (int s = 0; s < Streams; s++) begin
-        if (!(s == 0 && index >= 1 && index <= 3) && !(s == 2 && index == 2))
-          send(1, ready_at(index) + 300 + Spacing * s, upstream(1, s, unit_at(index)));
-        if (!(s == 1 && index >= 1 && index <= 2) && !(s == 3 && index == 2))
-          send(1, ready_at(index) + 300 + Spacing * (s + 4), upstream(2, s, unit_at(index)));
-      end
-      if (index == 2) begin
-        send(1, ready_at(index) + 300 + Spacing * 2, upstream_skip(1, 2, unit_at(index)));
-        send(1, ready_at(index) + 300 + Spacing * 7, upstream_skip(2, 3, unit_at(index)));
-      end
-    end
-    run("lost_units", ready_at(8) + 5000);
-  endtask
-
-  task automatic test_unit_outage();
-    begin_test();
-    set_beam(0, RoleHead, DirEast, 1600);
-    set_beam(1, RoleMiddle, DirEast, 3000);
-    set_beam(2, RoleTail, DirEast, 3500);
-    set_beam(3, RoleOff, DirEast, 1600);
-    for (int index = -1; index < 9; index++) begin
-      if (index >= 2 && index <= 4) continue;
-      send_unit(1, index, 300, index == 5 ? 0 : 45);
-      send_unit(2, index, 300 + 4 * 45, index == 5 ? 0 : 45);
-      send_unit(3, index, 300 + 8 * 45, index == 5 ? 0 : 45);
-    end
-    run("unit_outage", ready_at(9) + 5000);
-  endtask
-
-  task automatic test_stopped_stream();
-    begin_test();
-    setup_roles(8);
-    model.streams[1].pending = 1'b1;
-    model.streams[1].at = count_t'(unit_at(4));
-    model.streams[1].next.enable = 1'b0;
-    frame_flags[3][unit_at(4)] = 1;
-    run("stopped_stream", ready_at(8) + 4000);
-  endtask
-
-  // Double-bit errors in rows 5 to 9 of one unit, with CRC errors around them
-  task automatic test_skew_ded();
-    begin_test();
-    setup_roles(7);
-    inject_on  = unit_at(3) + 16 * 5 + 8 + ChanLatency;
-    inject_off = unit_at(3) + 16 * 10 + 8 + ChanLatency;
-    for (int s = 0; s < Streams; s++) begin
-      for (int row = 5; row < 10; row++) model.corrupt_row(s, unit_at(3), row);
-    end
-    corrupt(1, 0, unit_at(3), 9);
-    corrupt(2, 1, unit_at(3), 0);
-    corrupt(1, 2, unit_at(4), 20);
-    run("skew_ded", ready_at(7) + 4000);
-  endtask
-
-  task automatic test_saturation();
-    ring_packet packet;
-    begin_test();
-    setup_roles(6);
-    for (int index = 2; index < 4; index++) begin
-      packet = upstream(1, 2, unit_at(index));
-      foreach (packet.re[r, i]) begin
-        packet.re[r][i] = 131071 - int'($urandom_range(0, 40));
-        packet.im[r][i] = -131071 + int'($urandom_range(0, 40));
-      end
-      send(1, ready_at(index) + 1000, packet);
-    end
-    run("saturation", ready_at(6) + 4000);
-  endtask
-
-  // Twelve catch-ups arrive back to back while the engine launches eight
-  // head units, so the receive queue must overflow
-  task automatic test_rx_overflow();
-    begin_test();
-    set_beam(0, RoleHead, DirEast, 1600);
-    set_beam(4, RoleHead, DirEast, 1600);
-    model.beams[0].cur.launch_delay = 16'd100;
-    model.beams[4].cur.launch_delay = 16'd100;
-    model.beams[0].next = model.beams[0].cur;
-    model.beams[4].next = model.beams[4].cur;
-    set_beam(1, RoleMiddle, DirEast, 3000);
-    set_beam(8, RoleMiddle, DirEast, 3000);
-    set_beam(9, RoleMiddle, DirEast, 3000);
-    for (int index = -1; index < 7; index++) begin
-      if (index == 2) continue;
-      foreach (model.beams[b]) begin
-        if (b != 1 && b != 8 && b != 9) continue;
-        for (int s = 0; s < Streams; s++) begin
-          send(1, ready_at(index) + (index == 3 ? 100 : 600 + Spacing * (4 * (b % 3) + s)),
-               upstream(b, s, unit_at(index)), 0, 1, index == 3);
-        end
-      end
-    end
-    run("rx_overflow", ready_at(7) + 5000);
-    if (model.overflow_taken[0] == 0) begin
-      $display("  no receive queue overflow was reached");
-      $display("TEST ring_rx_overflow_reached FAIL");
-      failed_tests++;
-    end else begin
-      $display("TEST ring_rx_overflow_reached PASS");
-    end
-  endtask
-
-  // A packet completes close to the deadline of the unit before it, so the
-  // scan and the receive path decide on one flow a few cycles apart. Skip
-  // packets back to back give two decisions on one flow in two cycles.
-  task automatic test_deadline_race();
-    longint start;
-    begin_test();
-    set_beam(1, RoleMiddle, DirEast, 1600);
-    set_beam(8, RoleMiddle, DirEast, 1600);
-    set_beam(9, RoleMiddle, DirEast, 1600);
-    for (int s = 0; s < Streams; s++) begin
-      send(1, ready_at(-1) + 300, upstream(1, s, unit_at(-1)));
-      send(1, ready_at(-1) + 300, upstream(8, s, unit_at(-1)));
-    end
-    for (int pair = 0; pair < 8; pair++) begin
-      start = ready_at(2 * pair) + 1600 - 40 + 4 * pair;
-      send(1, start, upstream(1, pair % Streams, unit_at(2 * pair + 1)));
-      send(1, start, upstream(8, pair % Streams, unit_at(2 * pair + 1)));
-      send(1, start, upstream(8, (pair + 1) % Streams, unit_at(2 * pair + 1)));
-    end
-    for (int index = -1; index < 16; index++) begin
-      for (int s = 0; s < Streams; s++) begin
-        if (s < 2 && index >= 1 && index <= 3) begin
-          if (index == 3) begin
-            for (int skipped = 1; skipped <= 3; skipped++)
-            send(1, ready_at(3) + 300 + 200 * s, upstream_skip(9, s, unit_at(skipped)));
-          end
-        end else if (s < 2 && index == 5) begin
-          send(1, ready_at(6) + 300 + 200 * s, upstream_skip(9, s, unit_at(5)));
-          send(1, ready_at(6) + 300 + 200 * s, upstream(9, s, unit_at(6)));
-        end else if (!(s < 2 && index == 6)) begin
-          send(1, ready_at(index) + 300, upstream(9, s, unit_at(index)));
-        end
-      end
-    end
-    run("deadline_race", ready_at(16) + 3000);
-  endtask
-
-  // At the largest deadline every flow of five beams is generated at one
-  // deadline, after four of them caught up 20 units, and no skew row may
-  // be lost
-  task automatic test_deadline_burst();
-    begin_test();
-    for (int b = 0; b < 5; b++) set_beam(b, RoleMiddle, DirEast, DeadlineLimit);
-    send_unit(4, -1, 300);
-    send_unit(4, 0, 300);
-    for (int s = 0; s < Streams; s++) send(1, ready_at(21) + 60, upstream(4, s, unit_at(21)));
-    run("deadline_burst", ready_at(24) + DeadlineLimit + 1000);
-  endtask
-
-  // Five beams of four streams arrive back to back at the full link rate,
-  // the load that the five-beam rule allows, and none may be dropped
-  task automatic test_link_rate_burst();
-    begin_test();
-    for (int b = 0; b < 5; b++) set_beam(b, RoleMiddle, DirEast, 1600);
-    for (int index = -1; index < 7; index++) begin
-      for (int b = 0; b < 5; b++) send_unit(b, index, 300, 0);
-    end
-    run("link_rate_burst", ready_at(7) + 4000);
-  endtask
-
-  // Twelve flows fall due at the largest deadline while eight catch-ups, a
-  // CRC failure and an early skip packet arrive just ahead of it. The
-  // catch-ups take the job queue first, and no row of the late flows may
-  // be overwritten before it is read.
-  task automatic test_deadline_crowd();
-    longint start;
-    begin_test();
-    for (int b = 0; b < 5; b++) set_beam(b, RoleMiddle, DirEast, DeadlineLimit);
-
-    // Start every flow, then feed beams 2 and 3 up to unit 3
-    send_unit(0, -1, 300 + 8 * Spacing);
-    send_unit(1, -1, 300 + 12 * Spacing);
-    send_unit(4, -1, 300 + 16 * Spacing);
-    for (int index = -1; index < 4; index++) begin
-      send_unit(2, index, 300);
-      send_unit(3, index, 300 + 4 * Spacing);
-    end
-
-    // Send unit 5 of beams 2 and 3 back to back, ending before unit 4 is due
-    start = ready_at(4) + DeadlineLimit - 230;
-    for (int s = 0; s < Streams; s++) send(1, start, upstream(2, s, unit_at(5)));
-    send(1, start, upstream(0, 0, unit_at(4)), 1, 12);
-    send(1, start, upstream_skip(1, 0, unit_at(34)));
-    for (int s = 0; s < Streams; s++) send(1, start, upstream(3, s, unit_at(5)));
-    run("deadline_crowd", ready_at(7) + DeadlineLimit + 1000);
-  endtask
-
-  // Double-bit errors in every staging row of one tail unit. The tail
-  // sends the rows as zeros without the RAM error flag, and nothing else
-  // writes a queue RAM while the injection is on.
-  task automatic test_stage_ded();
-    begin_test();
-    set_beam(2, RoleTail, DirEast, 1600);
-    for (int s = 0; s < Streams; s++) model.lose_stage(2, s, unit_at(3));
-    inject_group = RamTxQueue;
-    inject_on = ready_at(3) + 1600 - 16;
-    inject_off = ready_at(3) + 1600 + 250;
-    run("stage_ded", ready_at(6) + 4000);
-    if (model.stage_ded_rows != Streams * ChunkRows) begin
-      $display("  %0d staging rows expected lost, not %0d", model.stage_ded_rows,
-               Streams * ChunkRows);
-      $display("TEST ring_stage_ded_reached FAIL");
-      failed_tests++;
-    end else begin
-      $display("TEST ring_stage_ded_reached PASS");
-    end
-  endtask
-
+  // Every case goes through one call of run, so that Verilator, which
+  // inlines the cycle loop and its checks at every call, builds one copy
   initial begin
+    int        first;
+    int        last;
+    longint    stop;
+    string     name;
+    ring_cases cases;
+
     // Pull the reset low before the first clock edge, so that no assertion
     // sees the random state of the flops
     rst_n = 1'b1;
@@ -1012,34 +1091,27 @@ module tb_ring;
     failed_tests = 0;
     count = 0;
     model = new();
+    cases = new();
     begin_test();
 
     // Leave reset from random flop contents and run a little, alone, so
-    // that an assertion stop here does not take the other tests with it
+    // that an assertion stop there does not take the other cases with it
+    first = 0;
+    last  = NumCases - 1;
     if ($test$plusargs("reset_only")) begin
-      set_beam(0, RoleHead, DirEast, 1600);
-      run("random_reset", LockCount + 2000);
-      $finish;
+      first = -1;
+      last  = -1;
     end
 
-    test_roles();
-    test_crc();
-    test_late_early();
-    test_mismatch();
-    test_hop_limit();
-    test_lost_units();
-    test_unit_outage();
-    test_stopped_stream();
-    test_skew_ded();
-    test_saturation();
-    test_rx_overflow();
-    test_deadline_race();
-    test_deadline_burst();
-    test_link_rate_burst();
-    test_deadline_crowd();
-    test_stage_ded();
+    for (int index = first; index <= last; index++) begin
+      if (index >= 0) begin_test();
+      stop = cases.setup(index);
+      name = index < 0 ? "random_reset" : CaseNames[index];
+      run(name, stop);
+      check_reached(index);
+    end
 
-    $display("ring unit test: %0d failed", failed_tests);
+    if (first >= 0) $display("ring unit test: %0d failed", failed_tests);
     $finish;
   end
 

@@ -4,6 +4,12 @@ UNIT_TESTS += test-ring-unit
 
 RING_UNIT_BUILD := $(BUILD)/ring_unit
 RING_UNIT_VFLAGS := $(if $(VFLAGS_SIM),$(VFLAGS_SIM),--binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style)
+
+# Compile the C++ at -O1 instead of the -Os default of Verilator. The
+# deliberate test bug runner builds each row with one job, several rows at a
+# time, and must finish within its time limit.
+RING_UNIT_OPT ?= -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+
 RING_UNIT_FILES := $(sort $(wildcard rtl/ring/*.sv))
 RING_UNIT_RTL := $(filter %_pkg.sv,$(RING_UNIT_FILES)) $(filter-out %_pkg.sv,$(RING_UNIT_FILES)) \
   rtl/rotator/ebc_sincos_rom.sv
@@ -16,7 +22,7 @@ RING_UNIT_RTL := $(filter %_pkg.sv,$(RING_UNIT_FILES)) $(filter-out %_pkg.sv,$(R
 test-ring-unit:
 	@mkdir -p $(RING_UNIT_BUILD)
 	@test -n "$(RING_UNIT_FILES)" || { echo "test-ring-unit: no RTL in rtl/ring"; echo "TEST ring_build FAIL"; exit 1; }
-	$(VERILATOR) $(RING_UNIT_VFLAGS) -f rtl/common.f $(RING_UNIT_RTL) -Idv/unit/ring \
+	$(VERILATOR) $(RING_UNIT_VFLAGS) $(RING_UNIT_OPT) -f rtl/common.f $(RING_UNIT_RTL) -Idv/unit/ring \
 	  dv/unit/ring/tb_ring.sv --top-module tb_ring -Mdir $(RING_UNIT_BUILD) -o tb_ring
 	@$(RING_UNIT_BUILD)/tb_ring +verilator+rand+reset+2 +verilator+seed+17 +reset_only \
 	  > $(RING_UNIT_BUILD)/random_reset.log 2>&1; \
