@@ -239,9 +239,11 @@ out as follows, bit 0 first.
      - flags
      - bit 0 refill, 1 fill, 2 delay, 3 overflow, 4 RAM error. A beam chunk
        carries the ring flags, which add bit 5 (a member's local contribution
-       was missing), 6 (a sum saturated) and 7 (skip unit). A spectrometer
-       dump carries the flags of the frames it left out, adds bit 4 when a
-       word is incomplete, and sets bit 5 for a short integration.
+       was missing), 6 (a sum saturated) and 7 (skip unit). Its bit 4 is also
+       set when a double-bit error in the tail's staging buffer made a payload
+       row go out as zeros. A spectrometer dump carries the flags of the
+       frames it left out, adds bit 4 when a word is incomplete, and sets bit
+       5 for a short integration.
    * - 151:144
      - contributors
      - Contributing antennas of a beam chunk, else 0
@@ -263,7 +265,8 @@ out as follows, bit 0 first.
 
 An antenna chunk or a beam chunk has 14 payload beats in 8+8 and 7 in 4+4. The
 payload layout is given in the architecture document. A beam chunk of a skip
-unit has a zero payload. A spectrometer dump (kind 2, format 0) has 56 payload
+unit is its header alone, with payload beats 0, 0 contributors and flag bit 7
+set. A spectrometer dump (kind 2, format 0) has 56 payload
 beats of 8 channels in 64 bits, or 28 at N = 256, and its fields are given in
 the spectrometer document.
 
@@ -727,6 +730,8 @@ fixed:
      - The new error is captured
    * - Double-bit errors in several RAM groups
      - The lowest group is captured
+   * - Double-bit errors in several RAMs of one group
+     - The lowest instance is captured
    * - TIME_LO read
      - TIME_HI latches T bits 63:32 from the same cycle as the TIME_LO data
 
@@ -819,6 +824,15 @@ are passed on in later cycles, so the count is exact and can lag by a few
 cycles. A RAM group holds at most 15 such events of each kind (SEC and DED),
 and events beyond that are lost. Errors that one unit merges internally (the
 taps of the polyphase front end, the FFT stages) count once per cycle.
+
+ECC_CAPTURE holds the last double-bit error that reached it, with its RAM
+group, its instance and its word address. The instance tells apart the RAMs of
+one group, as the RAM group table below gives: the stream for the per-stream
+RAMs, the link for the RAMs of the ring, and 0 for the output FIFO. A
+double-bit error in a later cycle replaces the capture, and a write clears it.
+When several RAMs of one group fail in one cycle, the errors reach ECC_CAPTURE
+in consecutive cycles, each with the address and instance of the lowest of
+them, so the lowest instance is kept.
 
 .. include:: registers.inc.rst
 

@@ -137,13 +137,28 @@ A row of 14 channels does not fill a beat, so the rows are packed into a
 register and a beat leaves at every 32 channels (8+8) or 64 channels (4+4).
 The header and the beats wait in a queue of six entries per engine. A packet
 reserves its 15 or 8 beats when its header reaches the head of that queue, and
-its beats are written as they leave the queue. A skip unit writes its header
-only, and the reader sends zeros for its payload.
+its header and beats are written as they leave the queue. A skip unit is sent
+as its header alone, with payload beats 0, and reserves one beat.
+
+The beam region has one reservation port and one write port. A data header
+takes the reservation port in one cycle and the write port in a later one,
+and a skip header takes both in the same cycle. The engines take turns, and
+in every cycle the engine whose turn it is gets the ports it asks for, while
+the other engine gets what is left. An engine on its own can therefore deliver
+a skip header in every cycle without loss, which is the rate at which a tail
+forwards a run of skip packets. When both engines use the write port, each
+gets every other cycle, so a run of skip headers next to the other engine's
+traffic fills its queue, and a skip header that finds the queue full is
+dropped. In ``make test-packetizer``, case ``beam_skip_alone``, each engine in
+turn delivers 40 skip headers back to back, and skips between back-to-back
+data units, without a drop.
 
 A beam packet is dropped whole and counted on ``beam_drop_o`` in these cases:
 
-* its header finds more than three entries in the engine's queue,
-* its reservation finds too little space in the beam region of the FIFO,
+* its header finds more than three entries in the engine's queue, or the
+  queue full for a skip header,
+* its reservation finds too little space in the beam region of the FIFO, or
+  32 beam packets already waiting there,
 * it is cut short by the next header, in which case that header is dropped too.
 
 A cut packet keeps its place in the order of its region and is skipped by the
@@ -173,6 +188,10 @@ SECDED). Beam packets use a second ``ebc_ram_1r1w`` of the same size, with its o
 write port, pointers and order, so they never hold up an antenna reservation.
 Dump packets use a third ``ebc_ram_1r1w`` of 128 x ``NumStreams`` words
 (512 in the default build), which holds two dump packets of every stream.
+The antenna and dump regions are both built by ``ebc_packetizer_region``, which
+holds a region's assembly registers, reservations, packet order, write port and
+RAM. The antenna header reaches its write port two cycles after the packet is
+offered, and a dump header in the same cycle.
 Reservations advance a write pointer, and reads advance a read pointer,
 both modulo the region size. A packet whose header has been written becomes complete, and
 packets are released to the reader in the order of their reservations, so a
@@ -287,7 +306,11 @@ flits it sends, with its own requantization.
      - TREADY low for 3,000 cycles while both engines deliver, beam drops counted
        exactly, nothing cut or interleaved
    * - ``beam_skip``
-     - Runs of skip units on both engines, zero payloads, drops counted exactly
+     - Runs of skip units on both engines, each a header with payload beats 0,
+       drops counted exactly
+   * - ``beam_skip_alone``
+     - One engine at a time with 40 skip headers back to back, then skips
+       between back-to-back data units, no drops
    * - ``beam_cut``
      - A header that cuts a packet short, exactly two drops on that engine
    * - ``spec_mixed``

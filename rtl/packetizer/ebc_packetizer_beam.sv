@@ -13,6 +13,7 @@ module ebc_packetizer_beam #(
     output logic                        entry_header_o,
     output logic                        entry_close_o,
     output logic                        entry_last_o,
+    output logic                        entry_ram_error_o,
     output ebc_pkg::out_fmt_e           entry_fmt_o,
     output logic                [  3:0] entry_beat_o,
     output logic                [511:0] entry_data_o,
@@ -34,6 +35,7 @@ module ebc_packetizer_beam #(
     logic                header;
     logic                close;
     logic                last;
+    logic                ram_error;
     out_fmt_e            fmt;
     logic [3:0]          beat;
     logic [OutWidth-1:0] data;
@@ -94,6 +96,7 @@ module ebc_packetizer_beam #(
   logic                      valid2_q;
   logic                      header2_q;
   logic                      skip2_q;
+  logic                      lost2_q;
   out_fmt_e                  fmt2_q;
   out_fmt_e                  packet_fmt_q;
   logic      [ OutWidth-1:0] word2_q;
@@ -115,6 +118,9 @@ module ebc_packetizer_beam #(
     header_word.flags = ring_header.flags;
     header_word.contributors = ring_header.contributors;
     header_word.payload_beats = fmt1_q == FmtC8 ? 8'(AntennaBeatsC8) : 8'(AntennaBeatsC4);
+    if (ring_header.kind == 8'(RingSkip)) begin
+      header_word.payload_beats = '0;
+    end
     header_word.reserved[15:0] = ring_header.stream_epoch;
   end
 
@@ -130,12 +136,14 @@ module ebc_packetizer_beam #(
       valid2_q <= 1'b0;
       header2_q <= 1'b0;
       skip2_q <= 1'b0;
+      lost2_q <= 1'b0;
       fmt2_q <= FmtC8;
       packet_fmt_q <= FmtC8;
     end else begin
       valid2_q  <= valid1_q;
       header2_q <= sop1_q;
       skip2_q   <= ring_header.kind == 8'(RingSkip);
+      lost2_q   <= valid1_q && !sop1_q && data1_q[TailRowLostBit];
       if (valid1_q && sop1_q) begin
         packet_fmt_q <= fmt1_q;
         fmt2_q <= fmt1_q;
@@ -158,6 +166,7 @@ module ebc_packetizer_beam #(
   // Stage 3: place rows into beats and queue the entries
   logic                         open_q;
   logic                         close_pending_q;
+  logic                         lost_q;
   out_fmt_e                     fmt3_q;
   logic     [              4:0] row_q;
   logic     [PositionWidth-1:0] position_q;
@@ -186,8 +195,10 @@ module ebc_packetizer_beam #(
   assign take_header = valid2_q && header2_q;
   assign take_row = valid2_q && !header2_q && open_q;
   assign cut = take_header && open_q;
-  assign refuse = take_header &&
-      (cut || close_pending_q || !enable_i || 32'(queue_level) > AdmitLevel);
+  // Admit a skip header while the queue has an entry free, because it brings
+  // no beats behind it
+  assign refuse = take_header && (cut || close_pending_q || !enable_i ||
+      (skip2_q ? !queue_ready : 32'(queue_level) > AdmitLevel));
 
   always_comb begin
     push = 1'b0;
@@ -203,6 +214,7 @@ module ebc_packetizer_beam #(
     end else if (take_row && beat_done) begin
       push = queue_ready;
       push_entry.last = row_q == 5'(ChunkRows - 1);
+      push_entry.ram_error = lost_q || lost2_q;
       push_entry.beat = beat_q;
       push_entry.data = merged[OutWidth-1:0];
     end else if (close_pending_q && queue_ready) begin
@@ -217,6 +229,7 @@ module ebc_packetizer_beam #(
     if (!rst_ni) begin
       open_q <= 1'b0;
       close_pending_q <= 1'b0;
+      lost_q <= 1'b0;
       fmt3_q <= FmtC8;
       row_q <= '0;
       position_q <= '0;
@@ -232,6 +245,7 @@ module ebc_packetizer_beam #(
           close_pending_q <= 1'b1;
         end
         open_q <= !refuse && !skip2_q;
+        lost_q <= 1'b0;
         fmt3_q <= fmt2_q;
         row_q <= '0;
         position_q <= '0;
@@ -241,6 +255,7 @@ module ebc_packetizer_beam #(
       // Place a row, and void the packet when a beat finds the queue full
       if (take_row) begin
         row_q <= row_q + 1'b1;
+        lost_q <= lost_q || lost2_q;
         position_q <= position_next[PositionWidth-1:0];
         if (beat_done) begin
           beat_q <= beat_q + 1'b1;
@@ -283,6 +298,7 @@ module ebc_packetizer_beam #(
   assign entry_header_o = head.header;
   assign entry_close_o = head.close;
   assign entry_last_o = head.last;
+  assign entry_ram_error_o = head.ram_error;
   assign entry_fmt_o = head.fmt;
   assign entry_beat_o = head.beat;
   assign entry_data_o = head.data;

@@ -3,10 +3,10 @@
 UNIT_TESTS += test-channel
 
 CHANNEL_BUILD := $(BUILD)/channel
-CHANNEL_VFLAGS := $(if $(VFLAGS_SIM),$(VFLAGS_SIM),--binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style)
+CHANNEL_VFLAGS := $(VFLAGS_SIM)
 
 test-channel:
 	@mkdir -p $(CHANNEL_BUILD)
-	$(VERILATOR) $(CHANNEL_VFLAGS) -f rtl/common.f rtl/channel/ebc_channel.sv \
+	$(VERILATOR) $(CHANNEL_VFLAGS) -f rtl/common.f -f rtl/channel.f \
 	  dv/unit/channel/tb_channel.sv --top-module tb_channel -Mdir $(CHANNEL_BUILD) -o tb_channel
 	$(CHANNEL_BUILD)/tb_channel +verilator+rand+reset+2 +verilator+seed+11

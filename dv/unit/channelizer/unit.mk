@@ -8,14 +8,10 @@ PYTHON ?= python3
 
 CHAN_BUILD := $(BUILD)/channelizer
 CHAN_DIR := dv/unit/channelizer
-CHAN_RTL := rtl/pkg/ebc_pkg.sv rtl/pkg/ebc_secded_pkg.sv \
-  rtl/common/ebc_secded_enc.sv rtl/common/ebc_secded_dec.sv \
-  rtl/common/ebc_ram_array_1p.sv rtl/common/ebc_ram_array_1r1w.sv \
-  rtl/common/ebc_ram_1p.sv rtl/common/ebc_scrub_port.sv rtl/common/ebc_ram_1r1w.sv rtl/common/ebc_count_cmp.sv \
-  rtl/pfb/ebc_chan_cfg.sv rtl/pfb/ebc_pfb_mac.sv rtl/pfb/ebc_pfb.sv \
-  rtl/fft/ebc_fft_twiddle_rom.sv rtl/fft/ebc_fft_cfg_delay.sv rtl/fft/ebc_fft_stage.sv \
-  rtl/fft/ebc_fft_twiddle.sv rtl/fft/ebc_fft_reorder.sv rtl/fft/ebc_fft.sv \
-  rtl/channel/ebc_channel.sv
+CHAN_LISTS := rtl/common.f rtl/pfb.f rtl/fft.f rtl/channel.f
+CHAN_RTL := $(addprefix -f ,$(CHAN_LISTS))
+CHAN_DEPS := $(CHAN_LISTS) $(wildcard rtl/include/*.svh rtl/pkg/*.sv rtl/common/*.sv rtl/pfb/*.sv \
+  rtl/fft/*.sv rtl/channel/*.sv)
 CHAN_FLAGS := --binary --timing --assert -j $(or $(JOBS),2) -Wall -Wno-fatal -Irtl/include -O2 \
   -CFLAGS -O1 --x-assign unique --x-initial unique
 
@@ -23,7 +19,7 @@ CHAN_CASES_10 := exact_n1024 saturate_n1024 exact_n512_max1024 exact_n256_max102
   ecc_history_n1024 resize_n1024_n512 resize_n1024_n256_n1024 resize_n512_n256_n1024
 CHAN_CASES_13 := exact_n8192 accuracy_n8192 lengths_max8192
 
-$(CHAN_BUILD)/m%/Vtb_channelizer: $(CHAN_RTL) $(CHAN_DIR)/tb_channelizer.sv
+$(CHAN_BUILD)/m%/Vtb_channelizer: $(CHAN_DEPS) $(CHAN_DIR)/tb_channelizer.sv
 	@mkdir -p $(CHAN_BUILD)/m$*
 	$(VERILATOR) $(CHAN_FLAGS) -GMaxLog2N=$* $(CHAN_RTL) $(CHAN_DIR)/tb_channelizer.sv \
 	  --top-module tb_channelizer -Mdir $(CHAN_BUILD)/m$* -o Vtb_channelizer > $(CHAN_BUILD)/m$*.log 2>&1 \

@@ -3,16 +3,10 @@
 VERILATOR ?= verilator
 BUILD ?= build
 
-COMMIT_RTL := rtl/pkg/ebc_pkg.sv \
-  rtl/common/ebc_fifo_sync.sv \
-  rtl/common/ebc_count_cmp.sv \
-  rtl/control/ebc_counters.sv \
-  rtl/control/ebc_table_port.sv \
-  rtl/control/ebc_commit.sv \
-  rtl/control/ebc_stream_bank.sv \
-  rtl/control/ebc_beam_bank.sv \
-  rtl/control/ebc_control.sv \
-  rtl/model/ebc_model_eval.sv
+COMMIT_LISTS := rtl/common.f rtl/control.f rtl/model.f
+COMMIT_RTL := $(addprefix -f ,$(COMMIT_LISTS))
+COMMIT_DEPS := $(COMMIT_LISTS) $(wildcard rtl/include/*.svh rtl/pkg/*.sv rtl/common/*.sv \
+  rtl/control/*.sv rtl/model/*.sv)
 COMMIT_TB := dv/unit/commit/tb_commit.sv dv/unit/commit/tb_commit_cases.svh
 COMMIT_DIR := $(BUILD)/commit_unit
 COMMIT_FLAGS := --binary --timing --assert -j 2 -Wall -Wno-fatal -Wno-lint -Wno-style \
@@ -21,7 +15,7 @@ COMMIT_FLAGS := --binary --timing --assert -j 2 -Wall -Wno-fatal -Wno-lint -Wno-
 COMMIT_PARAMS_default := -GConfig='"default"'
 COMMIT_PARAMS_reduced := -GNumStreams=2 -GMaxLog2N=10 -GSkewRows=256 -GBeamEnable=0 -GConfig='"reduced"'
 
-$(COMMIT_DIR)/%/Vtb_commit: $(COMMIT_RTL) $(COMMIT_TB) rtl/include/ebc_assert.svh
+$(COMMIT_DIR)/%/Vtb_commit: $(COMMIT_DEPS) $(COMMIT_TB)
 	@mkdir -p $(COMMIT_DIR)/$*
 	$(VERILATOR) $(COMMIT_FLAGS) $(COMMIT_PARAMS_$*) --Mdir $(COMMIT_DIR)/$* -o Vtb_commit \
 	  $(COMMIT_RTL) dv/unit/commit/tb_commit.sv > $(COMMIT_DIR)/$*/build.log 2>&1 || { cat $(COMMIT_DIR)/$*/build.log; exit 1; }

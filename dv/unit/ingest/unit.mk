@@ -6,8 +6,7 @@ INGEST_BUILD := $(or $(BUILD),build)/ingest
 INGEST_VERILATOR := $(or $(VERILATOR),verilator)
 INGEST_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique
-INGEST_SOURCES := -f rtl/common.f rtl/ingest/ebc_ingest_write.sv rtl/ingest/ebc_ingest_read.sv \
-  rtl/ingest/ebc_ingest.sv dv/unit/ingest/tb_ingest.sv
+INGEST_SOURCES := -f rtl/common.f -f rtl/ingest.f dv/unit/ingest/tb_ingest.sv
 INGEST_TESTS := gap late_burst latency_step early_step overflow relock playout_max playout_small \
   ingest_reset core_reset held_beat first_cycle_core first_cycle_ingest far_stale relock_gap \
   stale_drain count_fifo_full count_fifo_full_drained

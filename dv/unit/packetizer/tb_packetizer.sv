@@ -304,6 +304,8 @@ module tb_packetizer;
     if (skip) begin
       header.contributors = '0;
       header.flags = header.flags | 8'h80;
+    end else begin
+      header.flags = header.flags & 8'h7f;
     end
     packet.header = '0;
     packet.header.kind = PktBeam;
@@ -317,8 +319,13 @@ module tb_packetizer;
     packet.header.chunk = header.chunk;
     packet.header.flags = header.flags;
     packet.header.contributors = header.contributors;
-    packet.header.payload_beats = 8'(beats);
     packet.header.reserved[15:0] = header.stream_epoch;
+
+    // Expect a skip unit as its header alone
+    if (skip) begin
+      beats = 0;
+    end
+    packet.header.payload_beats = 8'(beats);
     for (int beat = 0; beat < beats; beat++) begin
       packet.payload.push_back('0);
     end
@@ -939,7 +946,7 @@ module tb_packetizer;
           beam_run(1, 30, 0, 5, 40);
         join
 
-        // Skip units spaced by more than their 15 output beats
+        // Spaced skip units on both engines
         fork
           for (int packet = 0; packet < 15; packet++) begin
             beam_packet(0, 1'b1, FmtC8, 0);
@@ -981,7 +988,7 @@ module tb_packetizer;
     end_case("beam_full", 1'b0, beam_drops[0] + beam_drops[1] > 0 && beam_seen > 0);
   endtask
 
-  // Long runs of skip units from both engines, zero payloads
+  // Long runs of skip units from both engines, each sent as its header alone
   task automatic case_beam_skip();
     begin_case("beam_skip");
     set_streams(FmtC4, FmtC8, FmtC4, FmtC8, 9, 13, 12, 8);
@@ -998,6 +1005,37 @@ module tb_packetizer;
     join
     drain();
     end_case("beam_skip", 1'b0, beam_seen > 0);
+  endtask
+
+  // One engine on its own takes a skip header in every cycle, alone and between
+  // back-to-back data units, so nothing is dropped
+  task automatic case_beam_skip_alone();
+    begin_case("beam_skip_alone");
+    set_streams(FmtC8, FmtC8, FmtC4, FmtC8, 13, 12, 10, 9);
+    ready_percent = 100;
+    fork
+      run_chunks(4);
+      begin
+        repeat (ChunkPeriodCycles) @(posedge clk);
+        $display("  engine 0: 40 skip headers back to back");
+        beam_run(0, 40, 100, 0, 0);
+        beam_idle(0, 200);
+        $display("  engine 1: 40 skip headers back to back");
+        beam_run(1, 40, 100, 0, 0);
+        beam_idle(1, 200);
+        $display("  engine 0: one data unit and two skip headers, 12 times");
+        for (int unit = 0; unit < 12; unit++) begin
+          beam_packet(0, 1'b0, out_fmt_e'(unit % 3 == 2), 0);
+          beam_packet(0, 1'b1, FmtC8, 0);
+          beam_packet(0, 1'b1, FmtC8, 0);
+        end
+        beam_idle(0, 200);
+        $display("  engine 1: 30 units back to back, half of them skips");
+        beam_run(1, 30, 50, 0, 0);
+      end
+    join
+    drain();
+    end_case("beam_skip_alone", 1'b1, beam_seen == beam_made);
   endtask
 
   // A header that arrives before the packet in progress is complete voids
@@ -1130,6 +1168,7 @@ module tb_packetizer;
     case_beam_both();
     case_beam_full();
     case_beam_skip();
+    case_beam_skip_alone();
     case_beam_cut();
     case_spec_mixed();
     case_spec_full();

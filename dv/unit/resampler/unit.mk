@@ -5,20 +5,11 @@ BUILD ?= build
 PYTHON ?= python3
 
 RESAMPLER_OUT := $(BUILD)/resampler
-RESAMPLER_SOURCES := \
-	rtl/pkg/ebc_secded_pkg.sv \
-	rtl/pkg/ebc_pkg.sv \
-	rtl/common/ebc_secded_enc.sv \
-	rtl/common/ebc_secded_dec.sv \
-	rtl/common/ebc_ram_array_1p.sv \
-	rtl/common/ebc_ram_1p.sv \
-	rtl/common/ebc_scrub_port.sv \
-	rtl/resampler/ebc_resampler_window.sv \
-	rtl/resampler/ebc_resampler_coef.sv \
-	rtl/resampler/ebc_resampler_mac.sv \
-	rtl/resampler/ebc_resampler.sv \
-	dv/unit/resampler/resampler_tb_pkg.sv \
-	dv/unit/resampler/tb_resampler.sv
+RESAMPLER_LISTS := rtl/common.f rtl/resampler.f
+RESAMPLER_TB := dv/unit/resampler/resampler_tb_pkg.sv dv/unit/resampler/tb_resampler.sv
+RESAMPLER_SOURCES := $(addprefix -f ,$(RESAMPLER_LISTS)) $(RESAMPLER_TB)
+RESAMPLER_DEPS := $(RESAMPLER_LISTS) $(RESAMPLER_TB) $(wildcard rtl/include/*.svh rtl/pkg/*.sv \
+	rtl/common/*.sv rtl/resampler/*.sv)
 
 UNIT_TESTS += test-resampler test-resampler-accuracy
 
@@ -34,7 +25,7 @@ test-resampler-accuracy: $(RESAMPLER_OUT)/Vtb_resampler dv/unit/resampler/accura
 	@$(PYTHON) dv/unit/resampler/accuracy.py --sim $(RESAMPLER_OUT)/Vtb_resampler \
 		--dir $(RESAMPLER_OUT)/accuracy --coef dv/tests/cases/resampler_coef.memh
 
-$(RESAMPLER_OUT)/Vtb_resampler: $(RESAMPLER_SOURCES) $(wildcard dv/unit/resampler/*.svh) lint/verilator.vlt \
+$(RESAMPLER_OUT)/Vtb_resampler: $(RESAMPLER_DEPS) $(wildcard dv/unit/resampler/*.svh) lint/verilator.vlt \
 		dv/unit/resampler/unit.mk
 	@echo "resampler: building the unit test"
 	@# Verilator takes class members for unused signals, so that warning is off here.

@@ -8,9 +8,7 @@ PYTHON ?= python3
 ROTATOR_BUILD := $(BUILD)/rotator
 ROTATOR_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
   -Irtl/include --top-module tb_rotator
-ROTATOR_SOURCES := rtl/pkg/ebc_pkg.sv rtl/common/ebc_count_cmp.sv rtl/rotator/ebc_sincos_rom.sv \
-  rtl/rotator/ebc_rotator.sv \
-  dv/unit/rotator/tb_rotator.sv
+ROTATOR_SOURCES := -f rtl/common.f -f rtl/rotator.f dv/unit/rotator/tb_rotator.sv
 
 .PHONY: test-rotator
 

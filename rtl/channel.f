@@ -1,0 +1,1 @@
+rtl/channel/ebc_channel.sv

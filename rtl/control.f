@@ -1,0 +1,6 @@
+rtl/control/ebc_counters.sv
+rtl/control/ebc_table_port.sv
+rtl/control/ebc_commit.sv
+rtl/control/ebc_stream_bank.sv
+rtl/control/ebc_beam_bank.sv
+rtl/control/ebc_control.sv

@@ -1,0 +1,3 @@
+rtl/ingest/ebc_ingest_write.sv
+rtl/ingest/ebc_ingest_read.sv
+rtl/ingest/ebc_ingest.sv

@@ -1,0 +1,1 @@
+rtl/model/ebc_model_eval.sv

@@ -1,0 +1,454 @@
+// Stream packets in one region of the output FIFO
+
+module ebc_packetizer_region #(
+    parameter  int unsigned NumStreams      = 4,
+    parameter  int unsigned SlotWidth       = 8,
+    parameter  int unsigned SizeWidth       = 4,
+    parameter  int unsigned WordBits        = 16,
+    parameter  bit          HalfWords       = 1'b1,
+    parameter  int unsigned DescriptorDepth = 32,
+    localparam int unsigned StreamWidth     = NumStreams > 1 ? $clog2(NumStreams) : 1,
+    localparam int unsigned OrderIndexWidth = $clog2(2 * NumStreams),
+    localparam int unsigned CountWidth      = $clog2(ebc_pkg::ChunkChannels + 1)
+) (
+    input  logic                                                         clk_i,
+    input  logic                                                         rst_ni,
+    input  logic                                                         enable_i,
+    input  logic                                                         slot_i,
+    input  logic                 [       NumStreams-1:0]                 valid_i,
+    input  logic                 [       NumStreams-1:0]                 first_i,
+    input  logic                 [       NumStreams-1:0]                 last_i,
+    input  logic                 [       NumStreams-1:0]                 half_i,
+    input  logic                 [       NumStreams-1:0]                 half_open_i,
+    input  logic                 [       NumStreams-1:0][  WordBits-1:0] word_i,
+    input  logic                 [       NumStreams-1:0][WordBits/2-1:0] half_word_i,
+    input  logic                 [       NumStreams-1:0][CountWidth-1:0] expected_i,
+    input  logic                 [       NumStreams-1:0][ SizeWidth-1:0] size_i,
+    output logic                 [       NumStreams-1:0]                 start_o,
+    output logic                 [       NumStreams-1:0]                 take_o,
+    output logic                 [       NumStreams-1:0]                 close_o,
+    output logic                 [       NumStreams-1:0]                 abort_o,
+    output logic                                                         pick_valid_o,
+    output logic                 [      StreamWidth-1:0]                 pick_stream_o,
+    output logic                                                         pick_void_o,
+    output logic                 [        SlotWidth-1:0]                 pick_addr_o,
+    output logic                 [  OrderIndexWidth-1:0]                 pick_entry_o,
+    input  logic                                                         header_valid_i,
+    input  logic                 [      StreamWidth-1:0]                 header_stream_i,
+    input  logic                                                         header_void_i,
+    input  logic                 [        SlotWidth-1:0]                 header_addr_i,
+    input  logic                 [  OrderIndexWidth-1:0]                 header_entry_i,
+    input  logic                 [ebc_pkg::OutWidth-1:0]                 header_word_i,
+    input  ebc_pkg::ecc_inject_t                                         inject_i,
+    output logic                                                         init_done_o,
+    output ebc_pkg::ecc_event_t                                          ecc_o,
+    output logic                                                         desc_valid_o,
+    input  logic                                                         desc_pop_i,
+    output logic                                                         desc_void_o,
+    output logic                 [        SizeWidth-1:0]                 desc_size_o,
+    input  logic                                                         read_en_i,
+    input  logic                 [          SizeWidth:0]                 read_free_i,
+    output logic                                                         read_valid_o,
+    output logic                 [ebc_pkg::OutWidth-1:0]                 read_data_o,
+    output logic                 [       NumStreams-1:0]                 drop_o
+);
+
+  `include "ebc_assert.svh"
+
+  import ebc_pkg::*;
+
+  localparam int unsigned Beats = 1 << SlotWidth;
+  localparam int unsigned PointerWidth = SlotWidth + 1;
+  localparam int unsigned OrderDepth = 2 * NumStreams;
+  localparam int unsigned DescriptorWidth = SizeWidth + 1;
+  localparam int unsigned WordsPerBeat = OutWidth / WordBits;
+  localparam int unsigned PositionWidth = $clog2(WordsPerBeat) + HalfWords;
+  localparam int unsigned AgeWidth = 10;
+
+  typedef logic [StreamWidth-1:0] stream_id_t;
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [PointerWidth-1:0] pointer_t;
+  typedef logic [OrderIndexWidth-1:0] order_index_t;
+  typedef logic [OrderIndexWidth:0] order_pointer_t;
+
+  // Where a closed packet's header goes
+  typedef struct packed {
+    logic         void_packet;
+    slot_t        addr;
+    order_index_t entry;
+  } closing_t;
+
+  // Open packets, one per stream
+  logic           [               NumStreams-1:0] open_q;
+  logic           [               NumStreams-1:0] alloc_req_q;
+  logic           [               NumStreams-1:0] granted_q;
+  slot_t                                          base_q           [NumStreams];
+  order_index_t                                   entry_q          [NumStreams];
+  logic           [               CountWidth-1:0] count_q          [NumStreams];
+  logic           [            PositionWidth-1:0] position_q       [NumStreams];
+  logic           [                SizeWidth-1:0] beat_q           [NumStreams];
+  logic           [                 AgeWidth-1:0] age_q            [NumStreams];
+  logic           [                 OutWidth-1:0] assembly_q       [NumStreams];
+
+  // Finished beats waiting for the write port
+  logic           [               NumStreams-1:0] hold_valid_q;
+  slot_t                                          hold_addr_q      [NumStreams];
+  logic           [                 OutWidth-1:0] hold_data_q      [NumStreams];
+
+  // Closed packets waiting for their header
+  logic           [               NumStreams-1:0] closing_valid_q;
+  closing_t                                       closing_q        [NumStreams];
+
+  logic           [               NumStreams-1:0] refused;
+  logic           [               NumStreams-1:0] void_written;
+  logic           [                          2:0] drop_owed_q      [NumStreams];
+
+  // Allocation and packet order
+  pointer_t                                       alloc_ptr_q;
+  pointer_t                                       read_ptr_q;
+  pointer_t                                       used;
+  logic                                           alloc_any;
+  stream_id_t                                     alloc_stream;
+  logic           [                SizeWidth-1:0] alloc_size;
+  logic                                           alloc_fits;
+  logic           [               NumStreams-1:0] alloc_grant;
+  logic           [                SizeWidth-1:0] order_size_q     [OrderDepth];
+  logic           [               OrderDepth-1:0] order_done_q;
+  logic           [               OrderDepth-1:0] order_void_q;
+  order_pointer_t                                 order_head_q;
+  order_pointer_t                                 order_tail_q;
+  order_index_t                                   order_head_index;
+  order_index_t                                   order_tail_index;
+  logic                                           order_full;
+  logic                                           order_pop;
+  logic                                           desc_ready;
+  logic           [          DescriptorWidth-1:0] desc_data;
+  logic           [$clog2(DescriptorDepth+1)-1:0] desc_level;
+
+  // Write port
+  stream_id_t                                     pick_stream;
+  logic                                           hold_any;
+  stream_id_t                                     hold_stream;
+  logic           [               NumStreams-1:0] hold_grant;
+  logic                                           write_valid_q;
+  slot_t                                          write_addr_q;
+  logic           [                 OutWidth-1:0] write_data_q;
+  logic                                           write_header_q;
+  logic                                           write_void_q;
+  order_index_t                                   write_entry_q;
+  stream_id_t                                     write_stream_q;
+
+  assign used = alloc_ptr_q - read_ptr_q;
+
+  for (genvar s = 0; s < NumStreams; s++) begin : g_stream
+    logic                start;
+    logic                take;
+    logic                abort;
+    logic                close;
+    logic                half;
+    logic                beat_done;
+    logic [OutWidth-1:0] shifted;
+
+    // Shift by the open packet's width, or by the new word's on a start
+    assign half = HalfWords && (open_q[s] && !abort ? half_open_i[s] : half_i[s]);
+
+    // Shift the word in from the top
+    assign shifted = half ? {half_word_i[s], assembly_q[s][OutWidth-1:WordBits/2]} :
+        {word_i[s], assembly_q[s][OutWidth-1:WordBits]};
+    assign beat_done = position_q[s] ==
+        (half ? PositionWidth'(2 * WordsPerBeat - 1) : PositionWidth'(WordsPerBeat - 1));
+
+    // Close a broken packet as void when the next one starts, when it
+    // overruns or when it outlives the age limit
+    assign abort = open_q[s] && granted_q[s] &&
+        ((valid_i[s] && (first_i[s] || count_q[s] == expected_i[s])) || (slot_i && &age_q[s]));
+    assign take = valid_i[s] && open_q[s] && !abort && !refused[s];
+    assign close = take && granted_q[s] && last_i[s];
+    assign start = valid_i[s] && first_i[s] && enable_i && init_done_o && (!open_q[s] || abort);
+
+    assign start_o[s] = start;
+    assign take_o[s] = take;
+    assign close_o[s] = close;
+    assign abort_o[s] = abort;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        open_q[s] <= 1'b0;
+        alloc_req_q[s] <= 1'b0;
+        granted_q[s] <= 1'b0;
+        base_q[s] <= '0;
+        entry_q[s] <= '0;
+        count_q[s] <= '0;
+        position_q[s] <= '0;
+        beat_q[s] <= '0;
+        age_q[s] <= '0;
+        hold_valid_q[s] <= 1'b0;
+        hold_addr_q[s] <= '0;
+        closing_valid_q[s] <= 1'b0;
+        closing_q[s] <= '0;
+      end else begin
+        // Count slots while open
+        if (open_q[s] && slot_i) begin
+          age_q[s] <= age_q[s] + 1'b1;
+        end
+
+        // Take the allocation result
+        if (alloc_grant[s]) begin
+          alloc_req_q[s] <= 1'b0;
+          if (alloc_fits) begin
+            granted_q[s] <= 1'b1;
+            base_q[s] <= alloc_ptr_q[SlotWidth-1:0];
+            entry_q[s] <= order_tail_index;
+          end else begin
+            open_q[s] <= 1'b0;
+          end
+        end
+
+        // Append a word
+        if (take) begin
+          count_q[s] <= count_q[s] + 1'b1;
+          if (beat_done) begin
+            position_q[s] <= '0;
+            beat_q[s] <= beat_q[s] + 1'b1;
+          end else begin
+            position_q[s] <= position_q[s] + 1'b1;
+          end
+        end
+
+        // Close the packet
+        if (close || abort) begin
+          open_q[s] <= 1'b0;
+          granted_q[s] <= 1'b0;
+          closing_valid_q[s] <= 1'b1;
+          closing_q[s].void_packet <= abort || count_q[s] != expected_i[s] - 1'b1;
+          closing_q[s].addr <= base_q[s];
+          closing_q[s].entry <= entry_q[s];
+        end else if (pick_valid_o && pick_stream == stream_id_t'(s)) begin
+          closing_valid_q[s] <= 1'b0;
+        end
+
+        // Open a packet and ask for space
+        if (start) begin
+          open_q[s] <= 1'b1;
+          alloc_req_q[s] <= 1'b1;
+          granted_q[s] <= 1'b0;
+          count_q[s] <= CountWidth'(1);
+          position_q[s] <= PositionWidth'(1);
+          beat_q[s] <= '0;
+          age_q[s] <= '0;
+        end
+
+        // Park a finished beat
+        if (take && beat_done) begin
+          hold_valid_q[s] <= 1'b1;
+          hold_addr_q[s]  <= base_q[s] + slot_t'(1) + slot_t'(beat_q[s]);
+        end else if (hold_grant[s]) begin
+          hold_valid_q[s] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (take || start) begin
+        assembly_q[s] <= shifted;
+      end
+      if (take && beat_done) begin
+        hold_data_q[s] <= shifted;
+      end
+    end
+
+    // Pay out drops one per cycle
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        drop_owed_q[s] <= '0;
+        drop_o[s] <= 1'b0;
+      end else begin
+        drop_owed_q[s] <= drop_owed_q[s] + 3'(refused[s]) + 3'(void_written[s]) -
+            3'(drop_owed_q[s] != '0);
+        drop_o[s] <= drop_owed_q[s] != '0;
+      end
+    end
+
+    `EBC_ASSERT_NEVER(hold_overrun_a, take && beat_done && hold_valid_q[s] && !hold_grant[s], clk_i,
+                      rst_ni)
+    `EBC_ASSERT_NEVER(beat_before_grant_a, take && beat_done && !granted_q[s], clk_i, rst_ni)
+    `EBC_ASSERT_NEVER(
+        closing_overrun_a,
+        (close || abort) && closing_valid_q[s] && !(pick_valid_o && pick_stream == stream_id_t'(s)),
+        clk_i, rst_ni)
+    `EBC_ASSERT_NEVER(drop_owed_overflow_a, drop_owed_q[s] == 3'd7, clk_i, rst_ni)
+  end
+
+  // Grant space to the first waiting stream
+  always_comb begin
+    alloc_any = 1'b0;
+    alloc_stream = '0;
+    for (int s = NumStreams - 1; s >= 0; s--) begin
+      if (alloc_req_q[s]) begin
+        alloc_any = 1'b1;
+        alloc_stream = stream_id_t'(s);
+      end
+    end
+  end
+
+  assign alloc_size = size_i[alloc_stream];
+  assign order_full = order_tail_q - order_head_q == order_pointer_t'(OrderDepth);
+  assign alloc_fits = !order_full && (pointer_t'(Beats) - used) >= pointer_t'(alloc_size);
+
+  always_comb begin
+    alloc_grant = '0;
+    refused = '0;
+    if (alloc_any) begin
+      alloc_grant[alloc_stream] = 1'b1;
+      refused[alloc_stream] = !alloc_fits;
+    end
+  end
+
+  // Keep packets in the order their space was given
+  assign order_head_index = order_head_q[OrderIndexWidth-1:0];
+  assign order_tail_index = order_tail_q[OrderIndexWidth-1:0];
+  assign order_pop = order_head_q != order_tail_q && order_done_q[order_head_index] && desc_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_ptr_q  <= '0;
+      read_ptr_q   <= '0;
+      order_head_q <= '0;
+      order_tail_q <= '0;
+      order_done_q <= '0;
+      order_void_q <= '0;
+      for (int unsigned entry = 0; entry < OrderDepth; entry++) begin
+        order_size_q[entry] <= '0;
+      end
+    end else begin
+      if (alloc_any && alloc_fits) begin
+        alloc_ptr_q <= alloc_ptr_q + pointer_t'(alloc_size);
+        order_tail_q <= order_tail_q + 1'b1;
+        order_size_q[order_tail_index] <= alloc_size;
+        order_done_q[order_tail_index] <= 1'b0;
+      end
+      if (write_valid_q && write_header_q) begin
+        order_done_q[write_entry_q] <= 1'b1;
+        order_void_q[write_entry_q] <= write_void_q;
+      end
+      if (order_pop) begin
+        order_head_q <= order_head_q + 1'b1;
+      end
+      read_ptr_q <= read_ptr_q + pointer_t'(read_free_i);
+    end
+  end
+
+  // Offer the first closed packet whose beats are all written for its header
+  always_comb begin
+    pick_valid_o = 1'b0;
+    pick_stream  = '0;
+    for (int s = NumStreams - 1; s >= 0; s--) begin
+      if (closing_valid_q[s] && !hold_valid_q[s]) begin
+        pick_valid_o = 1'b1;
+        pick_stream  = stream_id_t'(s);
+      end
+    end
+  end
+
+  assign pick_stream_o = pick_stream;
+  assign pick_void_o   = closing_q[pick_stream].void_packet;
+  assign pick_addr_o   = closing_q[pick_stream].addr;
+  assign pick_entry_o  = closing_q[pick_stream].entry;
+
+  // Headers go first, then the first parked beat
+  always_comb begin
+    hold_any = 1'b0;
+    hold_stream = '0;
+    for (int s = NumStreams - 1; s >= 0; s--) begin
+      if (hold_valid_q[s]) begin
+        hold_any = 1'b1;
+        hold_stream = stream_id_t'(s);
+      end
+    end
+    hold_grant = '0;
+    if (hold_any && !header_valid_i) begin
+      hold_grant[hold_stream] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q  <= 1'b0;
+      write_addr_q   <= '0;
+      write_header_q <= 1'b0;
+      write_void_q   <= 1'b0;
+      write_entry_q  <= '0;
+      write_stream_q <= '0;
+    end else begin
+      write_valid_q  <= header_valid_i || hold_any;
+      write_header_q <= header_valid_i;
+      write_void_q   <= header_void_i;
+      write_entry_q  <= header_entry_i;
+      write_stream_q <= header_stream_i;
+      write_addr_q   <= header_valid_i ? header_addr_i : hold_addr_q[hold_stream];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    write_data_q <= header_valid_i ? header_word_i : hold_data_q[hold_stream];
+  end
+
+  always_comb begin
+    void_written = '0;
+    if (write_valid_q && write_header_q && write_void_q) begin
+      void_written[write_stream_q] = 1'b1;
+    end
+  end
+
+  ebc_ram_1r1w #(
+      .DataWidth(OutWidth),
+      .Depth    (Beats),
+      .Group    (RamOutFifo)
+  ) u_ram (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inject_i   (inject_i),
+      .init_done_o(init_done_o),
+      .wr_en_i    (write_valid_q),
+      .wr_addr_i  (write_addr_q),
+      .wr_data_i  (write_data_q),
+      .rd_en_i    (read_en_i),
+      .rd_addr_i  (read_ptr_q[SlotWidth-1:0]),
+      .rd_valid_o (read_valid_o),
+      .rd_data_o  (read_data_o),
+      .err_o      (ecc_o)
+  );
+
+  // Finished packets in output order
+  ebc_fifo_sync #(
+      .Width(DescriptorWidth),
+      .Depth(DescriptorDepth)
+  ) u_descriptors (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (1'b0),
+      .wr_valid_i(order_pop),
+      .wr_ready_o(desc_ready),
+      .wr_data_i ({order_void_q[order_head_index], order_size_q[order_head_index]}),
+      .rd_valid_o(desc_valid_o),
+      .rd_ready_i(desc_pop_i),
+      .rd_data_o (desc_data),
+      .level_o   (desc_level)
+  );
+
+  assign desc_void_o = desc_data[SizeWidth];
+  assign desc_size_o = desc_data[SizeWidth-1:0];
+
+  logic unused_level;
+  assign unused_level = ^desc_level;
+
+  `EBC_ASSERT_INIT(order_depth_pow2_a, (1 << OrderIndexWidth) == OrderDepth)
+  `EBC_ASSERT_INIT(words_fill_beat_a, WordsPerBeat * WordBits == OutWidth)
+  `EBC_ASSERT(occupancy_bound_a, used <= pointer_t'(Beats), clk_i, rst_ni)
+  `EBC_ASSERT(read_behind_alloc_a, read_ptr_q != alloc_ptr_q || !read_en_i, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(descriptor_overflow_a,
+                    order_head_q != order_tail_q && order_done_q[order_head_index] && !desc_ready,
+                    clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(write_before_init_a, !init_done_o && write_valid_q, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/resampler/ebc_resampler_window.sv
+rtl/resampler/ebc_resampler_coef.sv
+rtl/resampler/ebc_resampler_mac.sv
+rtl/resampler/ebc_resampler.sv

@@ -1,0 +1,8 @@
+rtl/ring/ebc_ring_pkg.sv
+rtl/ring/ebc_skew_buffer.sv
+rtl/ring/ebc_beam_lanes.sv
+rtl/ring/ebc_ring_tx.sv
+rtl/ring/ebc_ring_rx.sv
+rtl/ring/ebc_ring_engine.sv
+rtl/ring/ebc_ring_rows.sv
+rtl/ring/ebc_ring.sv

@@ -1,0 +1,2 @@
+rtl/rotator/ebc_sincos_rom.sv
+rtl/rotator/ebc_rotator.sv

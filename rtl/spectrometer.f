@@ -1,0 +1,2 @@
+rtl/spectrometer/ebc_spectrometer_stream.sv
+rtl/spectrometer/ebc_spectrometer.sv
