@@ -56,8 +56,12 @@ Plan review
        default build).
      - ``test-ring`` (``ring_link_outage``: a 100 us outage of one link, with the
        catch-up flits counted against the bound, one timestamp and epoch per
-       sum on every link, and one beam packet per unit at the tail). The
-       core reset of a middle node is not tested yet.
+       sum on every link, and one beam packet per unit at the tail, and
+       ``ring_middle_reset``: a core reset of a middle node in traffic, after
+       which the next nodes catch up within the same bound and the node
+       rejoins its beams at an armed count, with no beam packet dropped at
+       the tail's output). Both pass. A skip unit leaves the tail as a header
+       alone, so the catch-up costs the output one beat per skipped unit.
    * - 4
      - A middle node that stops a stream writes no rows, so no unit is ever
        ready and a restart floods the ring from stale rows.
@@ -107,15 +111,18 @@ Plan review
        and ``commit_default.reasons``). No top-level test runs this
        sequence with beams on the ring.
    * - 9
-     - At N = 256 a ring link is loaded to 75.9 %, and six beams in one
-       direction overload it.
+     - At N = 256 a ring link is loaded to 75.9 %. Six beams in one direction
+       load it to 88 % and seven overload it.
      - serious
      - A packet always covers 512 samples. Five beams per direction is a
        configuration rule, and overload drops are counted.
      - ``test-ring`` (``ring_five_beams_256``: five beams in one direction at
-       256 points, link load read from the counters) and
-       ``make test-throughput`` (every link at 8,192 points). Overload with six
-       beams is not tested.
+       256 points, link load read from the counters; ``ring_six_beams_256``:
+       six beams, the specification's 88 %, with the load read from the
+       counters and no drop; ``ring_seven_beams_256``: seven beams, the
+       overload, with receive queue drops counted and every output exact
+       again after two beams leave) and ``make test-throughput`` (every link
+       at 8,192 points).
    * - 10
      - A FIFO sized only for the clock crossing overflows at every lock,
        because it must also hold the playout delay.

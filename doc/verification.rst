@@ -178,6 +178,40 @@ the copy in the shadow bank.
    * - ``ring_five_beams_256``
      - Five beams in one direction at 256 points, with the link load read from
        the counters and checked below 75 %.
+   * - ``ring_six_beams_256``
+     - Six beams in one direction at 256 points. Every packet is compared with
+       the model, no drop of any cause may be counted, and the load of the
+       three loaded links is read from the counters over 16 units. The
+       specification's 88 % is 24 x 33 / 896 = 88.39 % rounded to a whole
+       percent, so the test accepts 88 % plus or minus 0.5 points, plus the
+       miscount of a window whose ends fall anywhere in the 896-cycle period
+       (at most 792 x 104 / 896 = 92 flits) and 4 cycles between the two
+       counter reads. Over 16 units this is about 1.2 points.
+       ``make tb-run-ring_six_beams_256`` measured 88.32 %, 88.36 % and
+       88.32 % on the three links.
+   * - ``ring_seven_beams_256``
+     - Seven beams in one direction at 256 points, which overloads the links.
+       All seven launch together, and every node waits only 400 samples longer
+       than the one before it. For the 32 units of the overload the model does
+       not predict the packets. Instead every packet on a link, and every beam
+       packet at the tail, must follow the flow's previous unit and must equal
+       the packet that the model builds for the run it claims. On a link the
+       run starts as many hops upstream as the header gives, with a generated
+       or skip packet there, and every member after it combines its local
+       contribution, or forwards without one. A beam packet carries no hop
+       count, so the run whose contributor count matches is taken. Beams 5
+       and 6 then leave by an arm that also lengthens the deadlines of the
+       others, and every output from that count on is compared with the
+       model. The test requires
+       receive queue full drops, no CRC, early, mismatch or hop limit drop, no
+       drop or skip counted once the overload has been decided, and on every
+       node that received packets, as many arrivals as drops plus packets
+       passed on. In ``make tb-run-ring_seven_beams_256`` node 1 dropped 11
+       packets as receive queue full and 601 as late, nodes 2 and 3 dropped
+       223 and 7 as late, and all 896 claimed units of each link and of the
+       tail matched their claims. Most of the excess is therefore dropped as
+       late, because a node that falls behind generates units at their
+       deadlines and drops the upstream packets that come after.
    * - ``ring_membership``
      - Membership changes of two beams with new epochs, and one node's stream
        restarted with its own stream epoch, whose packets its neighbours drop
@@ -187,13 +221,22 @@ the copy in the shadow bank.
        that takes a middle node out of beam 0 and puts one into beam 1, both
        with new beam epochs. Every stream of every beam is compared with the
        model, and the tails must combine 256-point units after the change.
+   * - ``ring_middle_reset``
+     - The core of node 1, a middle node of three beams and outside two, is
+       reset for 4,000 cycles in traffic while its input links are down. The
+       nodes behind it generate its units at their deadlines and, when it
+       forwards again, catch up with one generated unit and skip packets per
+       flow within the bound. Node 1 reloads its tables, forwards until its
+       streams and beams land again at one armed count, and then sums with
+       four contributors per unit at the tails. The counters of every node are
+       read over APB and compared with the model, so no beam packet may be
+       dropped at a tail's output. The test passes now that a skip unit leaves
+       the tail as a header alone.
    * - ``throughput``
      - The throughput target at 8,192 points in the ``ring13`` build, outside
        CI (``make test-throughput``).
 
 ``dv/known_failures.txt`` lists the ring tests that fail and what was seen.
-Two cases of the plan review have no ring test: a core reset of a middle
-node during traffic, and a link overloaded by six beams in one direction.
 
 Deliberate test bugs
 --------------------
@@ -203,16 +246,3 @@ units, half of them in control logic. These are deliberate test bugs. Each is
 applied to a copy of the tree and run against the test named in its row, and
 ``make mutants`` fails if any survives. ``dv/mutants/survivors.rst`` records
 what happened to every survivor.
-
-Planned cases
--------------
-
-These cases have no test yet, and the second column says what is missing.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Needs
-   * - A core reset of a middle node while beams run
-     - a ring model that follows a node through its reset

@@ -268,6 +268,7 @@ class ebc_ref_ring_node;
   ebc_ref_packet chunks[4][longint unsigned];
 
   bit locked = 1'b0;
+  bit in_reset = 1'b0;
   longint unsigned lock_count;
   longint unsigned next[2][ebc_pkg::NumFlows];
   bit by_deadline[2][ebc_pkg::NumFlows][longint unsigned];
@@ -289,6 +290,14 @@ class ebc_ref_ring_node;
 
   int unsigned errors = 0;
   int unsigned ambiguous = 0;
+
+  // Units from claim_from to claim_to are checked against the contributors they
+  // claim, so the model predicts none of them. Tail predictions at or after
+  // claim_to wait while their flow is held.
+  longint unsigned claim_from = '1;
+  longint unsigned claim_to = '1;
+  bit beam_held[ebc_pkg::NumFlows];
+  ebc_ref_packet beam_waiting[ebc_pkg::NumFlows][$];
 
   function new(int unsigned node, int unsigned num_streams, int unsigned max_log2n);
     ebc_pkg::beam_cfg_t off;
@@ -323,6 +332,44 @@ class ebc_ref_ring_node;
     ambiguous++;
     errors++;
     $display("ERROR ebc_ref ring node %0d: timing too close to call, %s", node, message);
+  endfunction
+
+  // Start over as after a core reset. Predicted packets not yet on the wire are lost.
+  function void reset();
+    ebc_pkg::beam_cfg_t off;
+    in_reset = 1'b1;
+    locked = 1'b0;
+    hop_limit = ebc_pkg::HopLimitDefault;
+    off = '0;
+    off.deadline = 16'(ebc_pkg::DeadlineDefault);
+    for (int b = 0; b < ebc_pkg::NumBeams; b++) begin
+      beam_settings[b].delete();
+      set_beam(b, 0, off);
+    end
+    for (int s = 0; s < 4; s++) begin
+      stream_settings[s].delete();
+      set_stream(s, 0, 1'b0, 0, max_log2n);
+      chunks[s].delete();
+      blanks[s] = 0;
+      tag_misses[s] = 0;
+      beam_sats[s] = 0;
+    end
+    injections.delete();
+    foreach (drops[d, c]) drops[d][c] = 0;
+    for (int d = 0; d < 2; d++) begin
+      skips_sent[d] = 0;
+      generated[d] = 0;
+      flits_sent[d] = 0;
+      for (int f = 0; f < ebc_pkg::NumFlows; f++) begin
+        by_deadline[d][f].delete();
+        sent[d][f].delete();
+      end
+    end
+    for (int f = 0; f < ebc_pkg::NumFlows; f++) begin
+      beam_out[f].delete();
+      combined_log2n[f].delete();
+    end
+    data_units = 0;
   endfunction
 
   // Settings from count at on, kept in count order
@@ -581,8 +628,11 @@ class ebc_ref_ring_node;
     int unsigned flow;
     cfg = beam_at(packet.beam, packet.timestamp);
     flow = packet.beam * 4 + packet.stream;
+    if (claimed_unit(packet.timestamp)) return;
     if (member(d, cfg) && cfg.role == ebc_pkg::RoleTail) begin
-      beam_out[flow].push_back(tail_packet(packet, cfg));
+      if (beam_held[flow] && packet.timestamp >= claim_to)
+        beam_waiting[flow].push_back(tail_packet(packet, cfg));
+      else beam_out[flow].push_back(tail_packet(packet, cfg));
       return;
     end
     packet.seal();
@@ -606,18 +656,19 @@ class ebc_ref_ring_node;
     packet.chunk = unit.chunk;
     packet.flags = unit.flags;
     packet.contributors = unit.contributors;
-    packet.payload_beats = packet.fmt == 1 ? ebc_pkg::AntennaBeatsC4 : ebc_pkg::AntennaBeatsC8;
     packet.frames = 0;
+
+    // Send a skip unit as its header alone
+    if (unit.kind == 1) packet.payload_beats = 0;
+    else packet.payload_beats = packet.fmt == 1 ? ebc_pkg::AntennaBeatsC4 : ebc_pkg::AntennaBeatsC8;
     packet.beats.push_back(packet.encode_header());
     for (int b = 0; b < packet.payload_beats; b++) begin
       bit [511:0] beat;
       beat = '0;
-      if (unit.kind != 1) begin
-        if (packet.fmt == 1) begin
-          for (int i = 0; i < 64; i++) beat[8*i+:8] = requantize(unit, 64 * b + i, 4);
-        end else begin
-          for (int i = 0; i < 32; i++) beat[16*i+:16] = requantize(unit, 32 * b + i, 8);
-        end
+      if (packet.fmt == 1) begin
+        for (int i = 0; i < 64; i++) beat[8*i+:8] = requantize(unit, 64 * b + i, 4);
+      end else begin
+        for (int i = 0; i < 32; i++) beat[16*i+:16] = requantize(unit, 32 * b + i, 8);
       end
       packet.beats.push_back(beat);
     end
@@ -636,9 +687,51 @@ class ebc_ref_ring_node;
     return {8'h0, q_im[3:0], q_re[3:0]};
   endfunction
 
+  function bit claimed_unit(longint unsigned t);
+    return t >= claim_from && t < claim_to;
+  endfunction
+
+  // Hand a held flow's tail predictions to the scoreboard
+  function void release_beam(int unsigned flow);
+    beam_held[flow] = 1'b0;
+    while (beam_waiting[flow].size() > 0) beam_out[flow].push_back(beam_waiting[flow].pop_front());
+  endfunction
+
+  // Add this node's contribution to a claimed unit, without counting it
+  function bit claim_add(ebc_ref_ring_packet packet);
+    ebc_ref_packet chunk;
+    longint unsigned saved_blanks[4];
+    longint unsigned saved_sats[4];
+    chunk = local_chunk(packet.stream, packet.timestamp);
+    if (chunk == null) return 1'b0;
+    saved_blanks = blanks;
+    saved_sats = beam_sats;
+    add_local(packet, chunk, beam_at(packet.beam, packet.timestamp));
+    blanks = saved_blanks;
+    beam_sats = saved_sats;
+    packet.contributors++;
+    packet.parts.push_back(part(packet));
+    return 1'b1;
+  endfunction
+
+  // Start a claimed unit here, a skip packet or a generated one
+  function ebc_ref_ring_packet claim_start(int unsigned beam, int unsigned stream,
+                                           longint unsigned t, int unsigned kind);
+    ebc_ref_ring_packet packet;
+    packet = unit_header(beam, stream, t, kind);
+    packet.action = "claimed";
+    if (kind == 1) packet.flags = 1 << ebc_pkg::RingFlagSkip;
+    else if (!claim_add(packet)) packet.flags = 1 << ebc_pkg::RingFlagBlank;
+    return packet;
+  endfunction
+
+  function ebc_ref_packet claim_tail(ebc_ref_ring_packet unit);
+    return tail_packet(unit, beam_at(unit.beam, unit.timestamp));
+  endfunction
+
   // Decide every unit whose time has come at time-base count now
   function void advance(longint unsigned now);
-    if (!locked) return;
+    if (!locked || in_reset) return;
     for (int d = 0; d < 2; d++) begin
       for (int unsigned flow = 0; flow < ebc_pkg::NumFlows; flow++) begin
         int unsigned beam;
@@ -679,10 +772,8 @@ class ebc_ref_ring_node;
     longint unsigned n;
     bit first;
 
-    if (!locked) begin
-      fail("a packet arrived before the time base locked");
-      return;
-    end
+    // A node in reset drops what arrives and counts nothing
+    if (in_reset) return;
     advance(now);
     if (!crc_good) begin
       drops[d][ebc_pkg::DropCrc]++;
@@ -707,6 +798,12 @@ class ebc_ref_ring_node;
     end
     if (!(cfg.role inside {ebc_pkg::RoleMiddle, ebc_pkg::RoleTail}) || int'(cfg.dir) != d) begin
       drops[d][ebc_pkg::DropMismatch]++;
+      return;
+    end
+
+    // No unit is ready while the time base is unlocked
+    if (!locked) begin
+      drops[d][ebc_pkg::DropEarly]++;
       return;
     end
     if (p < next[d][flow]) begin
@@ -790,6 +887,42 @@ class ebc_ref_ring;
   // Node reached by the output of node n travelling in direction d
   function int unsigned downstream(int unsigned n, int unsigned d);
     return d == 0 ? (n + 1) % num_nodes : (n + num_nodes - 1) % num_nodes;
+  endfunction
+
+  function int unsigned upstream(int unsigned n, int unsigned d);
+    return downstream(n, 1 - d);
+  endfunction
+
+  // Unit that a sender passes on when it started the given hops upstream: the
+  // first node generated it, or made it a skip, and every member after it
+  // combined it, or forwarded it without local data. Null when the first node
+  // is not a member.
+  function ebc_ref_ring_packet claimed(int unsigned beam, int unsigned stream, longint unsigned t,
+                                       int unsigned sender, int unsigned d, int unsigned kind,
+                                       int unsigned hops);
+    int unsigned chain[$];
+    int unsigned node;
+    ebc_ref_ring_packet packet;
+
+    // Walk upstream from the sender to the first node
+    if (hops >= num_nodes) return null;
+    node = sender;
+    chain.push_front(node);
+    while (chain.size() <= hops) begin
+      node = upstream(node, d);
+      chain.push_front(node);
+    end
+    if (!nodes[chain[0]].member(d, nodes[chain[0]].beam_at(beam, t))) return null;
+
+    // Generate at the first node and combine or forward at every node after it
+    packet = nodes[chain[0]].claim_start(beam, stream, t, kind);
+    for (int i = 1; i < chain.size(); i++) begin
+      packet.hops++;
+      if (kind == 1 || !nodes[chain[i]].member(d, nodes[chain[i]].beam_at(beam, t))) continue;
+      if (!nodes[chain[i]].claim_add(packet)) packet.flags |= 1 << ebc_pkg::RingFlagBlank;
+    end
+    packet.source_node = sender;
+    return packet;
   endfunction
 
   function int unsigned error_count();

@@ -67,10 +67,20 @@ class ebc_tb_link_agent;
   int unsigned corrupted = 0;
   int unsigned cut = 0;
   int unsigned arrivals = 0;
+  int unsigned actions[string];
   longint unsigned flits_seen = 0;
   longint unsigned window_flits = 0;
   longint unsigned window_cycles = 0;
   bit window_on = 1'b0;
+
+  // Packets sent by their hop count and kind, and claimed units checked
+  int unsigned sent_forwarded = 0;
+  int unsigned sent_generated = 0;
+  int unsigned sent_skips = 0;
+  int unsigned claim_matched = 0;
+  int unsigned claim_differ = 0;
+  longint unsigned claim_last[ebc_pkg::NumFlows];
+  bit claim_any[ebc_pkg::NumFlows];
 
   function new(int unsigned node, int unsigned dir, virtual ebc_tb_link_if vif, ebc_ref_ring ring,
                ebc_tb_env envs[$]);
@@ -100,6 +110,9 @@ class ebc_tb_link_agent;
       header = vif.trace_data;
       open.length = header.kind == 8'd1 ? 1 : ebc_pkg::RingPacketFlits;
       flights.push_back(open);
+      if (header.hops != 0) sent_forwarded++;
+      else if (header.kind == 8'd1) sent_skips++;
+      else sent_generated++;
     end
     if (open == null) begin
       ebc_tb_log::error($sformatf("%s: flit outside a packet", name));
@@ -163,6 +176,10 @@ class ebc_tb_link_agent;
       flight.checked = 1'b1;
       return;
     end
+    if (ring.nodes[node].claimed_unit(header.timestamp)) begin
+      check_claim(flight);
+      return;
+    end
     while (ring.nodes[node].sent[dir][flow].size() > 0) begin
       want = ring.nodes[node].sent[dir][flow][0];
       if (want.timestamp >= header.timestamp) break;
@@ -191,8 +208,49 @@ class ebc_tb_link_agent;
       ebc_tb_log::info($sformatf("%s:   expected %s", name, want.sprint()));
     end else begin
       matched++;
+      if (!actions.exists(want.action)) actions[want.action] = 0;
+      actions[want.action]++;
     end
     check_parts(header, want);
+  endfunction
+
+  // A claimed unit follows the one before it and sums exactly the members it claims
+  local function void check_claim(ebc_tb_flight flight);
+    ebc_pkg::ring_hdr_t header;
+    ebc_ref_ring_packet want;
+    int unsigned flow;
+    longint unsigned last;
+    string why;
+    header = flight.flits[0];
+    flow = int'(header.beam) * 4 + int'(header.stream);
+    flight.checked = 1'b1;
+    last = claim_any[flow] ? claim_last[flow] : ring.nodes[node].claim_from - 512;
+    if (header.timestamp != last + 512) begin
+      claim_differ++;
+      ebc_tb_log::error($sformatf("%s: beam %0d stream %0d sent unit %0d after unit %0d", name,
+                                  header.beam, header.stream, header.timestamp, last));
+    end
+    claim_any[flow] = 1'b1;
+    claim_last[flow] = header.timestamp;
+    want = ring.claimed(header.beam, header.stream, header.timestamp, node, dir, header.kind,
+                        header.hops);
+    if (want == null) begin
+      claim_differ++;
+      ebc_tb_log::error($sformatf(
+          "%s: beam %0d stream %0d unit %0d (kind %0d, %0d contributors, %0d hops) starts at no member",
+          name, header.beam, header.stream, header.timestamp, header.kind, header.contributors,
+          header.hops));
+      return;
+    end
+    want.seal();
+    if (!want.compare(flight.flits, why)) begin
+      claim_differ++;
+      ebc_tb_log::error($sformatf("%s: beam %0d stream %0d unit %0d differs from its claim: %s",
+                                  name, header.beam, header.stream, header.timestamp, why));
+      ebc_tb_log::info($sformatf("%s:   expected %s", name, want.sprint()));
+    end else begin
+      claim_matched++;
+    end
   endfunction
 
   // A partial sum combines contributions of one timestamp and one epoch
@@ -262,6 +320,9 @@ class ebc_tb_ring;
   longint unsigned last_arm = 0;
   longint unsigned end_unit = '1;
 
+  // Compare the ring counters with the model at the end
+  bit check_counts = 1'b1;
+
   // Settings of every beam on every node once its last arm is released
   ebc_pkg::beam_cfg_t beam_cfg[4][ebc_pkg::NumBeams];
 
@@ -303,7 +364,7 @@ class ebc_tb_ring;
       cycle++;
       if (cycle % 50000 == 0) progress(cycle);
       foreach (envs[n]) begin
-        if (!envs[n].tracker.locked) continue;
+        if (ring.nodes[n].in_reset || !envs[n].tracker.locked) continue;
         if (!ring.nodes[n].locked) ring.nodes[n].lock(envs[n].tracker.lock_count);
         ring.nodes[n].advance(envs[n].tracker.time_base_estimate());
       end
@@ -315,6 +376,15 @@ class ebc_tb_ring;
     fork
       run();
     join_none
+  endfunction
+
+  // Follow a core reset of one node: its ring state and beam banks start over
+  function void reset_node(int unsigned node);
+    ring.nodes[node].reset();
+    for (int b = 0; b < ebc_pkg::NumBeams; b++) begin
+      beam_cfg[node][b] = '0;
+      beam_cfg[node][b].deadline = 16'(ebc_pkg::DeadlineDefault);
+    end
   endfunction
 
   function bit [15:0] beam_bank(int unsigned beam, bit bank);
@@ -493,7 +563,7 @@ class ebc_tb_ring;
     foreach (envs[n]) envs[n].wait_count(limit);
     repeat (2000) @(posedge envs[0].nif.clk_core);
     check_leftovers();
-    check_counters();
+    if (check_counts) check_counters();
     report();
     if (ring.error_count() > 0)
       ebc_tb_log::error($sformatf("ring: reference model reported %0d errors (%0d timing calls)",

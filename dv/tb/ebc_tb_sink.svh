@@ -62,6 +62,20 @@ class ebc_tb_sink;
         ebc_tb_log::error($sformatf("%s: antenna header gives %0d payload beats, format needs %0d",
                                     name, beats[0][159:152], payload));
     end
+
+    // Check the length of a beam packet, a skip unit being its header alone
+    if (beats.size() == 1 && beats[0][3:0] == 4'(ebc_pkg::PktBeam)) begin
+      ebc_pkg::out_hdr_t header;
+      int unsigned payload;
+      bit skip;
+      header = beats[0];
+      skip = header.flags[ebc_pkg::RingFlagSkip];
+      if (skip) payload = 0;
+      else payload = header.format == 4'd1 ? ebc_pkg::AntennaBeatsC4 : ebc_pkg::AntennaBeatsC8;
+      if (int'(header.payload_beats) != payload)
+        ebc_tb_log::error($sformatf("%s: beam header (skip %0d) gives %0d payload beats, %0d expected",
+                                    name, skip, header.payload_beats, payload));
+    end
     if (vif.tlast !== 1'b1 && beats.size() < expected_beats) return;
     if (vif.tlast !== 1'b1 || beats.size() != expected_beats) begin
       cut_packets++;

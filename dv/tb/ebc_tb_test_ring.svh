@@ -15,8 +15,8 @@ class ebc_tb_test_ring;
   int unsigned dirs[ebc_pkg::NumBeams];
   int unsigned formats[ebc_pkg::NumBeams];
   int unsigned launches[ebc_pkg::NumBeams];
-  // Deadline cap of the default skew buffer, min(15,000, 16 SkewRows - 1,384)
-  localparam int unsigned DeadlineLimit = 15000;
+  // Deadline cap of the default skew buffer, min(15,000, 16 SkewRows - 1,800)
+  localparam int unsigned DeadlineLimit = 14584;
 
   int unsigned deadline_base = 1500;
   int unsigned deadline_step = 1500;
@@ -66,6 +66,9 @@ class ebc_tb_test_ring;
       "ring_five_beams_256": test_five_beams_256();
       "ring_membership": test_membership();
       "ring_length_membership": test_length_membership();
+      "ring_six_beams_256": test_six_beams_256();
+      "ring_seven_beams_256": test_seven_beams_256();
+      "ring_middle_reset": test_middle_reset();
       "throughput": test_throughput();
       default: ebc_tb_log::error($sformatf("no ring test named %s", name));
     endcase
@@ -539,6 +542,554 @@ class ebc_tb_test_ring;
       ebc_tb_log::error("new member node 1 combined no 256-point unit of beam 1 stream 2");
     if (ring.ring.nodes[0].combined(22, 8) == 0)
       ebc_tb_log::error("tail node 0 combined no 256-point unit of beam 5 stream 2");
+  endtask
+
+  task test_middle_reset();
+    longint unsigned reset_count;
+    longint unsigned at;
+    longint unsigned value;
+    longint unsigned generated_at_reset[2];
+    int unsigned at_release[2][string];
+    int unsigned at_rejoin[2][string];
+    int unsigned slacks[4];
+    int unsigned busy;
+    bit [31:0] data;
+    bit error;
+    bring_up();
+
+    // Node 1 is a middle node of three beams and outside two, in both directions
+    add_beam(0, "HMMT", 0, 0, 150);
+    add_beam(1, "HMMT", 0, 1, 400);
+    add_beam(2, "H-MT", 0, 0, 650);
+    add_beam(5, "MMHT", 1, 0, 150);
+    add_beam(6, "M-HT", 1, 1, 400);
+
+    // The node after node 1 waits 2,000 samples past the launch, so that the first
+    // packet forwarded after the reset finds three of its units outstanding
+    deadline_base = 1000;
+    deadline_step = 1000;
+    make_plan(16'h1700);
+    start();
+    wait_units(8);
+
+    // Reset the core of node 1 between packets on its outputs, with its input links down
+    wait_ring_idle(1);
+    ring.link(0, 0).outage = 1'b1;
+    ring.link(2, 1).outage = 1'b1;
+    ring.ring.nodes[1].in_reset = 1'b1;
+    envs[1].core_reset_assert();
+    envs[1].coverage.sample_reset(1'b1);
+    reset_count = ring.now(1);
+    for (int d = 0; d < 2; d++) generated_at_reset[d] = ring.ring.nodes[2 - 2 * d].generated[d];
+    ebc_tb_log::info($sformatf("node1: core reset near count %0d, links 0E and 2W down", reset_count));
+
+    // Hold the reset for 4,000 cycles, with both ring outputs idle
+    busy = 0;
+    repeat (4000) begin
+      @(posedge envs[1].nif.clk_core);
+      if (envs[1].nif.east_valid !== 1'b0 || envs[1].nif.west_valid !== 1'b0) busy++;
+    end
+    if (busy != 0) ebc_tb_log::error($sformatf("node1: ring outputs busy in %0d cycles of its reset", busy));
+
+    // Release it and start its models over
+    ring.reset_node(1);
+    envs[1].core_reset_release(0);
+    envs[1].model.ring = ring.ring.nodes[1];
+    ring.ring.nodes[1].in_reset = 1'b0;
+    for (int d = 0; d < 2; d++) at_release[d] = ring.agent(1, d).actions;
+
+    // Read in the first cycle after the release, then check that arms and banks are back at reset
+    envs[1].cp.transfer(1'b0, RegArmPending, 32'h0, 4'h0, data, error);
+    if (error || data != 0)
+      ebc_tb_log::error($sformatf("node1: ARM_PENDING reads 0x%08h (PSLVERR %b) after a core reset",
+                                  data, error));
+    envs[1].cp.read(RegArmDraining, data);
+    if (data != 0) ebc_tb_log::error($sformatf("node1: ARM_DRAINING reads 0x%08h after a core reset", data));
+    envs[1].cp.read(RegActiveBanks, data);
+    if (data != 0) ebc_tb_log::error($sformatf("node1: ACTIVE_BANKS reads 0x%08h after a core reset", data));
+    for (int s = 0; s < num_streams; s++) envs[1].cp.check_shadow(s, "after a core reset");
+    for (int b = 0; b < ebc_pkg::NumBeams; b++) begin
+      if (!planned[b]) continue;
+      for (int bank = 0; bank < 2; bank++) begin
+        envs[1].cp.read(ring.beam_bank(b, bank[0]) + BeamCtrl, data);
+        if (data != 0)
+          ebc_tb_log::error($sformatf("node1: beam %0d bank %0d CTRL reads 0x%08h after a core reset", b,
+                                      bank, data));
+        envs[1].cp.read(ring.beam_bank(b, bank[0]) + BeamDeadline, data);
+        if (data != ebc_pkg::DeadlineDefault)
+          ebc_tb_log::error($sformatf("node1: beam %0d bank %0d DEADLINE reads %0d after a core reset", b,
+                                      bank, data));
+      end
+    end
+
+    // Bring the input links back once the RAMs are cleared
+    for (int i = 0; i <= 20000; i++) begin
+      envs[1].cp.read(RegLock, data);
+      if (data[1]) break;
+      if (i == 20000) begin
+        ebc_tb_log::error("node1: RAMs not ready 20000 reads after the core reset");
+        break;
+      end
+    end
+    ring.link(0, 0).outage = 1'b0;
+    ebc_tb_log::info($sformatf("node1: RAMs ready at count %0d, link 0E back", ring.now(0)));
+    for (int d = 0; d < 2; d++)
+      if (ring.ring.nodes[2 - 2 * d].generated[d] == generated_at_reset[d])
+        ebc_tb_log::error($sformatf("node%0d generated no unit while node 1 was down", 2 - 2 * d));
+
+    // Software brings node 1 back while its neighbours catch up, west after east
+    fork
+      begin
+        envs[1].bring_up();
+        rejoin(1, at);
+      end
+      begin
+        measure_catch_up(1, 2, 0);
+        ring.link(2, 1).outage = 1'b0;
+        ebc_tb_log::info($sformatf("node1: link 2W back at count %0d", ring.now(0)));
+        measure_catch_up(1, 0, 1);
+      end
+    join
+
+    // Until its beams land node 1 only forwards, and its counters say so
+    envs[1].wait_count(ring.ring.nodes[1].ready(at) - 512);
+    for (int link = 0; link < 2; link++) begin
+      envs[1].cp.read_counter(RegLinkCntBase + LinkCntStride * 16'(link) + LinkGenerated, value);
+      if (value != 0)
+        ebc_tb_log::error($sformatf("node1: link %0d counted %0d generated units before its beams landed",
+                                    link, value));
+      envs[1].cp.read_counter(RegLinkCntBase + LinkCntStride * 16'(link) + LinkSkipSent, value);
+      if (value != 0)
+        ebc_tb_log::error($sformatf("node1: link %0d counted %0d skip packets before its beams landed",
+                                    link, value));
+    end
+    for (int d = 0; d < 2; d++) begin
+      at_rejoin[d] = ring.agent(1, d).actions;
+      check_actions(d, at_release[d], at_rejoin[d], "forward, off");
+    end
+
+    // Node 1 sums again from its first valid frame, which every tail must show
+    envs[3].scoreboard.quality_from = at + 8 * nmax();
+    wait_all(ring.ring.nodes[0].ready(at + 8 * nmax() + 8 * 512) + 4000);
+    slacks = '{0, int'((at - reset_count) / 512) + 16, 0, 0};
+    finish_nodes(slacks);
+    for (int d = 0; d < 2; d++) begin
+      int unsigned combined;
+      combined = ring.agent(1, d).actions.exists("combine") ? ring.agent(1, d).actions["combine"] : 0;
+      if (at_rejoin[d].exists("combine")) combined -= at_rejoin[d]["combine"];
+      if (combined == 0) ebc_tb_log::error($sformatf("node1 combined no unit on link %s after it rejoined",
+                                                     d == 0 ? "E" : "W"));
+    end
+    for (int f = 0; f < ebc_pkg::NumFlows; f++) begin
+      int unsigned members;
+      if (!planned[f/4] || f % 4 >= num_streams) continue;
+      members = 0;
+      for (int n = 0; n < 4; n++) if (roles[f/4][n] != "-") members++;
+      if (envs[3].scoreboard.beam_fewest[f] != members)
+        ebc_tb_log::error($sformatf("tail node3: beam %0d stream %0d has a unit of %0d contributors after the rejoin, not %0d",
+                                    f / 4, f % 4, envs[3].scoreboard.beam_fewest[f], members));
+    end
+  endtask
+
+  // Wait until no ring output of a node is inside a packet, three time units after an edge
+  task wait_ring_idle(int unsigned node);
+    virtual ebc_tb_node_if nif;
+    bit known[2];
+    int unsigned left[2];
+    nif = envs[node].nif;
+    known = '{1'b0, 1'b0};
+    left = '{0, 0};
+    forever begin
+      bit valid[2];
+      bit sop[2];
+      bit [7:0] kind[2];
+      @(posedge nif.clk_core);
+      #3;
+      if (known[0] && known[1] && left[0] == 0 && left[1] == 0) return;
+
+      // Count the flit that the next edge takes
+      valid = '{nif.east_valid === 1'b1, nif.west_valid === 1'b1};
+      sop = '{nif.east_sop === 1'b1, nif.west_sop === 1'b1};
+      kind = '{nif.east_data[7:0], nif.west_data[7:0]};
+      for (int d = 0; d < 2; d++) begin
+        if (valid[d] && sop[d]) begin
+          known[d] = 1'b1;
+          left[d] = kind[d] == 8'd1 ? 0 : ebc_pkg::RingPacketFlits - 1;
+        end else if (valid[d]) begin
+          if (left[d] > 0) left[d]--;
+        end else begin
+          known[d] = 1'b1;
+          left[d] = 0;
+        end
+      end
+    end
+  endtask
+
+  // Arm a reset node's streams and beams of the plan together at one count
+  task rejoin(int unsigned node, output longint unsigned at);
+    ebc_pkg::beam_cfg_t node_cfg[ebc_pkg::NumBeams];
+    longint unsigned now;
+    bit accepted;
+    for (int s = 0; s < num_streams; s++) begin
+      ebc_pkg::stream_cfg_t cfg;
+      cfg = stream_cfg(node, s);
+      cfg.enable = 1'b1;
+      envs[node].cp.write_stream(s, cfg);
+    end
+    for (int b = 0; b < ebc_pkg::NumBeams; b++) begin
+      node_cfg[b] = plan[node][b];
+      if (planned[b]) ring.write_beam(node, b, plan[node][b]);
+    end
+    envs[node].cp.read_time(now);
+    at = next_multiple(now + StartLead + 2 * ArmMargin, StartGrid);
+    ring.arm_beams(node, node_cfg, planned, 4'((1 << num_streams) - 1), at, accepted);
+    ring.last_arm = at;
+    ebc_tb_log::info($sformatf("node%0d: streams and beams land again at %0d", node, at));
+  endtask
+
+  // Flits a node sends in the 2,000 cycles after the first packet from its restarted upstream arrives
+  task measure_catch_up(int unsigned upstream, int unsigned node, int unsigned dir);
+    int unsigned arrivals;
+    int unsigned flows;
+    longint unsigned skips_before;
+    longint unsigned flits_before;
+    longint unsigned skips;
+    longint unsigned burst;
+    longint unsigned bound;
+    longint unsigned longest;
+    flows = 0;
+    longest = 0;
+    for (int b = 0; b < ebc_pkg::NumBeams; b++) begin
+      if (!planned[b] || dirs[b] != dir || roles[b][node] != "M") continue;
+      flows += num_streams;
+      if (plan[node][b].deadline > longest) longest = plan[node][b].deadline;
+    end
+    arrivals = ring.agent(upstream, dir).arrivals;
+    skips_before = ring.ring.nodes[node].skips_sent[dir];
+    while (ring.agent(upstream, dir).arrivals == arrivals) @(posedge envs[0].nif.clk_core);
+    flits_before = ring.agent(node, dir).flits_seen;
+    repeat (2000) @(posedge envs[0].nif.clk_core);
+    burst = ring.agent(node, dir).flits_seen - flits_before;
+    skips = ring.ring.nodes[node].skips_sent[dir] - skips_before;
+
+    // One packet plus one flit per skipped unit of each flow, on top of the steady load
+    bound = skips + flows * 2 * 33 + 2000 * flows * 33 / 896;
+    ebc_tb_log::info($sformatf("node%0d: %0d flits in 2000 cycles after node %0d came back, bound %0d, %0d skips over %0d flows",
+                               node, burst, upstream, bound, skips, flows));
+    if (burst > bound) ebc_tb_log::error($sformatf("node%0d: the catch-up burst exceeds its bound", node));
+    if (skips == 0) ebc_tb_log::error($sformatf("node%0d sent no skip packet after node %0d came back", node, upstream));
+    if (skips > flows * (longest / 512))
+      ebc_tb_log::error($sformatf("node%0d skipped %0d units, more than its deadline spans", node, skips));
+  endtask
+
+  // The packets a node sent between two snapshots were all of one action
+  function void check_actions(int unsigned dir, int unsigned earlier[string], int unsigned later[string],
+                              string only);
+    int unsigned count;
+    count = 0;
+    foreach (later[action]) begin
+      int unsigned added;
+      added = later[action] - (earlier.exists(action) ? earlier[action] : 0);
+      if (added == 0) continue;
+      if (action == only) count += added;
+      else ebc_tb_log::error($sformatf("node1: link %s sent %0d packets (%s) before its beams landed",
+                                       dir == 0 ? "E" : "W", added, action));
+    end
+    ebc_tb_log::info($sformatf("node1: link %s forwarded %0d packets between the release and the landing",
+                               dir == 0 ? "E" : "W", count));
+    if (count == 0) ebc_tb_log::error($sformatf("node1: link %s forwarded nothing before its beams landed",
+                                               dir == 0 ? "E" : "W"));
+  endfunction
+
+  // Check the ring, then each node's own books with its own minimum of chunks
+  task finish_nodes(int unsigned slacks[4]);
+    int unsigned min_chunks[4];
+    int unsigned spreads[4];
+    ring.finish();
+    foreach (min_chunks[i])
+      min_chunks[i] = chunks_until(ring.end_unit) > slacks[i] ? chunks_until(ring.end_unit) - slacks[i] : 0;
+
+    // The output reader alternates whole antenna and beam packets, so at a tail
+    // each antenna packet can also wait for one 8+8 beam packet per stream
+    foreach (spreads[n]) begin
+      spreads[n] = 8;
+      for (int b = 0; b < ebc_pkg::NumBeams; b++)
+        if (planned[b] && roles[b][n] == "T") spreads[n] = 8 + 4 * (ebc_pkg::AntennaBeatsC8 + 1);
+    end
+    fork
+      begin
+        foreach (envs[i]) begin
+          automatic int index = i;
+          fork
+            envs[index].finish(min_chunks[index], spreads[index]);
+          join_none
+        end
+        wait fork;
+      end
+    join
+  endtask
+
+  // Load of the loaded east links over a window of units, from their counters
+  task measure_east_loads(int unsigned links, int unsigned from_unit, int unsigned to_unit,
+                          output real loads[$], output longint unsigned windows[$]);
+    longint unsigned flits[$], cycles[$];
+    wait_units(from_unit);
+    for (int n = 0; n < links; n++) begin
+      ring.clear_load(n, 0);
+      ring.agent(n, 0).start_window();
+    end
+    wait_units(to_unit);
+    loads.delete();
+    windows.delete();
+    for (int n = 0; n < links; n++) begin
+      longint unsigned link_flits, link_cycles;
+      real counted, seen;
+      ring.read_load(n, 0, link_flits, link_cycles);
+      counted = link_cycles == 0 ? 0.0 : 100.0 * real'(link_flits) / real'(link_cycles);
+      seen = 100.0 * ring.agent(n, 0).load();
+      ebc_tb_log::info($sformatf("link %0dE: %0d flits in %0d cycles, load %0.2f %% (%0.2f %% on the wire)",
+                                 n, link_flits, link_cycles, counted, seen));
+      if (counted - seen > 1.0 || seen - counted > 1.0)
+        ebc_tb_log::error($sformatf("link %0dE counters disagree with the wire", n));
+      loads.push_back(counted);
+      windows.push_back(link_cycles);
+    end
+  endtask
+
+  task test_six_beams_256();
+    real loads[$];
+    longint unsigned windows[$];
+    longint unsigned values[$];
+    bring_up();
+    log2n = 8;
+    for (int b = 0; b < 6; b++) add_beam(b, "HMMT", 0, b % 2, 150 + 100 * b);
+    make_plan(16'h1800);
+    start();
+    measure_east_loads(3, 4, 20, loads, windows);
+
+    // The figure of 88 % is 24 flows of 33 flits per 896 cycles (88.39 %) rounded to
+    // a whole percent. A window whose ends fall anywhere in the period can miscount
+    // by up to 792 x 104 / 896 flits of the pattern, plus the cycles between the
+    // two counter reads.
+    foreach (loads[n]) begin
+      real tolerance;
+      tolerance = 0.5 + 100.0 * (792.0 * 104.0 / 896.0 + 4.0) / real'(windows[n]);
+      ebc_tb_log::info($sformatf("link %0dE: six beams load %0.2f %%, specified 88 %% +- %0.2f", n,
+                                 loads[n], tolerance));
+      if (windows[n] == 0 || loads[n] >= 100.0 || loads[n] > 88.0 + tolerance ||
+          loads[n] < 88.0 - tolerance)
+        ebc_tb_log::error($sformatf("link %0dE load %0.2f %% is not within %0.2f of 88 %%", n,
+                                    loads[n], tolerance));
+    end
+    finish(0);
+
+    // Nothing is dropped at 88 %, whatever the model predicts
+    foreach (envs[n]) begin
+      read_faults(n, values);
+      for (int i = 0; i < 2 * (ebc_pkg::NumDropCauses + 2); i++)
+        if (values[i] != 0)
+          ebc_tb_log::error($sformatf("node%0d: %s counted %0d at six beams", n, fault_name(i),
+                                      values[i]));
+    end
+  endtask
+
+  // Tail outputs of claimed units, by what the tail did
+  bit draining = 1'b0;
+  int unsigned tail_combined = 0;
+  int unsigned tail_generated = 0;
+  int unsigned tail_skips = 0;
+  int unsigned tail_blank = 0;
+  int unsigned tail_claim_matched = 0;
+  int unsigned tail_claim_differ = 0;
+
+  // A claimed beam packet must be the tail's unit as started some hops upstream.
+  // Beam packets carry no hop count, so the run whose contributor count matches is
+  // compared.
+  function void check_tail_claim(int unsigned node, ebc_ref_packet got);
+    ebc_ref_ring_packet unit;
+    ebc_ref_packet want;
+    ebc_pkg::beam_cfg_t cfg;
+    bit skip;
+    string why;
+    skip = got.flags[ebc_pkg::RingFlagSkip];
+    cfg = ring.ring.nodes[node].beam_at(got.beam, got.timestamp);
+    unit = null;
+    for (int hops = 0; hops < num_nodes; hops++) begin
+      ebc_ref_ring_packet run;
+      run = ring.ring.claimed(got.beam, got.stream, got.timestamp, node, int'(cfg.dir),
+                              skip ? 1 : 0, hops);
+      if (run != null && (unit == null || run.contributors == got.contributors)) unit = run;
+      if (unit != null && unit.contributors == got.contributors) break;
+    end
+    if (skip) tail_skips++;
+    else if (got.contributors == 1) tail_generated++;
+    else if (got.contributors > 1) tail_combined++;
+    else tail_blank++;
+    if (unit == null) begin
+      tail_claim_differ++;
+      ebc_tb_log::error($sformatf("node%0d: tail packet %s starts at no member", node,
+                                  got.sprint()));
+      return;
+    end
+    want = ring.ring.nodes[node].claim_tail(unit);
+    if (!want.compare(got, why)) begin
+      tail_claim_differ++;
+      ebc_tb_log::error($sformatf("node%0d: tail packet of beam %0d stream %0d unit %0d differs from its claim: %s",
+                                  node, got.beam, got.stream, got.timestamp, why));
+      ebc_tb_log::info($sformatf("node%0d:   expected %s", node, want.sprint()));
+      ebc_tb_log::info($sformatf("node%0d:   seen     %s", node, got.sprint()));
+    end else begin
+      tail_claim_matched++;
+    end
+  endfunction
+
+  // Take claimed beam packets from the scoreboards, then let each flow's model
+  // predictions through once its last claimed unit has left the tail
+  task drain_claims();
+    while (draining) begin
+      @(posedge envs[0].nif.clk_core);
+      foreach (envs[n]) begin
+        ebc_tb_scoreboard board;
+        ebc_ref_ring_node model;
+        board = envs[n].scoreboard;
+        model = ring.ring.nodes[n];
+        for (int f = 0; f < ebc_pkg::NumFlows; f++) begin
+          while (board.beam_seen[f].size() > 0 &&
+                 model.claimed_unit(board.beam_seen[f][0].packet.timestamp)) begin
+            check_tail_claim(n, board.beam_seen[f][0].packet);
+            void'(board.beam_seen[f].pop_front());
+          end
+          if (model.beam_held[f] && model.claim_to != '1 && board.beam_any[f] &&
+              board.beam_last[f] + 512 >= model.claim_to)
+            model.release_beam(f);
+        end
+      end
+    end
+  endtask
+
+  task test_seven_beams_256();
+    ebc_pkg::beam_cfg_t change[4][ebc_pkg::NumBeams];
+    longint unsigned leave_at;
+    longint unsigned settled[4][$], ended[4][$];
+    longint unsigned generated[4];
+    longint unsigned overflows;
+    int unsigned rx_base;
+    bring_up();
+    log2n = 8;
+
+    // Seven beams east launch together, and every node waits 400 samples longer
+    // than the one before it
+    for (int b = 0; b < 7; b++) add_beam(b, "HMMT", 0, b % 2, 150);
+    deadline_base = 400;
+    deadline_step = 400;
+    make_plan(16'h1900);
+    start();
+
+    // Check every unit of the overload against the contributors it claims
+    foreach (ring.ring.nodes[n]) begin
+      ring.ring.nodes[n].claim_from = beams_at;
+      for (int f = 0; f < ebc_pkg::NumFlows; f++) ring.ring.nodes[n].beam_held[f] = 1'b1;
+    end
+    draining = 1'b1;
+    fork
+      drain_claims();
+    join_none
+
+    // Beams 5 and 6 leave after 32 units. The other five then wait 2,800 samples past
+    // the launch at node 1 and 1,000 more at each node after it, so that the backlog
+    // left by the overload drains before their deadlines.
+    change = plan;
+    foreach (envs[n]) begin
+      change[n][5].role = ebc_pkg::RoleOff;
+      change[n][6].role = ebc_pkg::RoleOff;
+      for (int b = 0; b < 5; b++)
+        if (n > 0) change[n][b].deadline = 16'(change[n][b].launch_delay + 1800 + 1000 * n);
+    end
+    ring.land_beams(change, 10'h07F, beams_at + StartGrid, leave_at);
+    foreach (ring.ring.nodes[n]) ring.ring.nodes[n].claim_to = leave_at;
+    ebc_tb_log::info($sformatf("overload from unit %0d, beams 5 and 6 leave at unit %0d", beams_at,
+                               leave_at));
+
+    // Take the counters once every unit of the overload is decided on every node
+    wait_all(ring.ring.nodes[0].ready(leave_at + 8 * 512) + 6000);
+    foreach (envs[n]) read_faults(n, settled[n]);
+    ring.check_counts = 1'b0;
+    finish(0);
+    draining = 1'b0;
+
+    // Drops and skips stop once two beams have left
+    overflows = 0;
+    foreach (envs[n]) begin
+      read_faults(n, ended[n]);
+      envs[n].cp.read_counter(RegLinkCntBase + LinkGenerated, generated[n]);
+      for (int i = 0; i < 2 * (ebc_pkg::NumDropCauses + 2); i++) begin
+        int cause;
+        cause = i % (ebc_pkg::NumDropCauses + 2);
+        ebc_tb_log::info($sformatf("node%0d: %s %0d by the settled count, %0d at the end", n,
+                                   fault_name(i), settled[n][i], ended[n][i]));
+        if (ended[n][i] != settled[n][i])
+          ebc_tb_log::error($sformatf("node%0d: %s still rose after beams 5 and 6 left", n,
+                                      fault_name(i)));
+        if (cause == int'(ebc_pkg::DropOverflow)) overflows += ended[n][i];
+        else if (cause != int'(ebc_pkg::DropLate) && cause != ebc_pkg::NumDropCauses &&
+                 ended[n][i] != 0)
+          ebc_tb_log::error($sformatf("node%0d: overload gave %0d of %s", n, ended[n][i],
+                                      fault_name(i)));
+      end
+      for (int s = 0; s < num_streams; s++)
+        for (int k = 0; k < 2; k++)
+          if (ended[n][16+3*s+k] != 0)
+            ebc_tb_log::error($sformatf("node%0d: %s counted %0d", n, fault_name(16 + 3 * s + k),
+                                        ended[n][16+3*s+k]));
+    end
+    if (overflows == 0) ebc_tb_log::error("the overload filled no receive queue");
+
+    // Every packet that reached a node was either counted as a drop or passed on
+    rx_base = ebc_pkg::NumDropCauses + 2;
+    for (int n = 1; n < 4; n++) begin
+      longint unsigned dropped;
+      longint unsigned passed;
+      dropped = 0;
+      for (int c = 0; c < ebc_pkg::NumDropCauses; c++) dropped += ended[n][rx_base+c];
+      if (n < 3) begin
+        passed = ring.agent(n, 0).sent_forwarded;
+      end else begin
+        // Every claimed unit leaves the tail once, passed on unless generated or
+        // skipped there, and the units after the overload are combined
+        passed = tail_claim_matched + tail_claim_differ - generated[n] -
+                 ended[n][ebc_pkg::NumDropCauses] + ring.ring.nodes[n].data_units;
+      end
+      ebc_tb_log::info($sformatf("node%0d: %0d packets arrived, %0d dropped, %0d passed on", n,
+                                 ring.agent(n - 1, 0).arrivals, dropped, passed));
+      if (ring.agent(n - 1, 0).arrivals != dropped + passed)
+        ebc_tb_log::error($sformatf("node%0d: %0d packets arrived, but %0d were dropped and %0d passed on",
+                                    n, ring.agent(n - 1, 0).arrivals, dropped, passed));
+    end
+
+    // Generated and skip counters agree with the packets on the wire
+    for (int n = 0; n < 3; n++) begin
+      if (generated[n] != ring.agent(n, 0).sent_generated ||
+          ended[n][ebc_pkg::NumDropCauses] != ring.agent(n, 0).sent_skips)
+        ebc_tb_log::error($sformatf(
+            "node%0d: link 0 counted %0d generated and %0d skips, the wire carried %0d and %0d", n,
+            generated[n], ended[n][ebc_pkg::NumDropCauses], ring.agent(n, 0).sent_generated,
+            ring.agent(n, 0).sent_skips));
+    end
+
+    // Every claimed unit was checked, and every held prediction was compared
+    for (int n = 0; n < 3; n++)
+      ebc_tb_log::info($sformatf("link %0dE: %0d claimed units match, %0d differ", n,
+                                 ring.agent(n, 0).claim_matched, ring.agent(n, 0).claim_differ));
+    ebc_tb_log::info($sformatf(
+        "node3: %0d claimed beam packets match (%0d combined, %0d generated, %0d skips, %0d empty), %0d differ",
+        tail_claim_matched, tail_combined, tail_generated, tail_skips, tail_blank, tail_claim_differ));
+    if (tail_claim_matched + tail_claim_differ == 0)
+      ebc_tb_log::error("node3 sent no beam packet of the overload");
+    foreach (ring.ring.nodes[n])
+      for (int f = 0; f < ebc_pkg::NumFlows; f++)
+        if (ring.ring.nodes[n].beam_waiting[f].size() > 0)
+          ebc_tb_log::error($sformatf("node%0d: %0d predictions of beam %0d stream %0d were never compared",
+                                      n, ring.ring.nodes[n].beam_waiting[f].size(), f / 4, f % 4));
   endtask
 
   task test_throughput();
