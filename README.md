@@ -136,11 +136,15 @@ does not install:
 | Reconfiguration: a change of stream 1 from 1,024 to 256 points and from 8+8 to 4+4 lands at its armed count, the other streams stay identical to a run without the change (every chunk compared, 40 per stream), first valid new-mode frame | within nine frames | lands at the armed count, other streams identical, the eighth frame | `make test-top` (`top_reconfig`) |
 | Ingest beat to output header, constant per stream | fixed | 2,802 to 2,828 samples by stream at 1,024 points, 17,153 samples at 8,192 points, each constant over the run | `make test-top` |
 | Output against the reference model, single node | bit-exact | every packet equal in every passing single-node test, including arms, the interpolator crossing an integer inside a frame, random settings and spectrometer dumps | `make test-top` |
+| Throughput: four streams at 8,192 points, ten beams, four nodes, 204,800 samples per stream counted from the first valid frame | no blanked or flagged sample, every link under 75 % | no flagged antenna or beam packet, no fault counted, every packet equal to the model; link load 73.63 % to 73.68 % on the two most loaded links, 44.18 % to 58.94 % on the others | `make test-throughput` (outside CI, 3,383 s of simulation) |
 | Ring link load from the link counters, five beams in one direction at 256 points on the four-node harness | under 75 % (the throughput target's figure) | 73.61 % to 73.72 % on the three loaded links | `make test-ring` (`ring_five_beams_256`) |
+| Ring link load, six beams in one direction at 256 points | 88 % in the ring specification (Ring load), no drop | 88.32 % to 88.36 % on the three loaded links, no drop, every packet equal to the model | `make test-ring` (`ring_six_beams_256`) |
 | Four-node ring against the reference model | bit-exact | every ring, beam and antenna packet equal in every passing four-node test | `make test-ring` |
 
-The figures above were measured on the RTL that CI runs. The throughput run
-at 8,192 points has not been measured (see the known issues).
+The throughput figures were measured on the RTL before the last changes to
+the packetizer's beam path (header-only skip packets, the tail's RAM error
+flag), which do not touch the ring links. The other figures were measured on
+the RTL that CI runs.
 
 ## Known issues
 
@@ -151,13 +155,10 @@ Features not built yet:
 
 Targets not met or not measured:
 
-- Throughput (four streams at 8,192 points, ten beams, four nodes, 200,000
-  samples per stream, link load under 75 %): `make test-throughput` exists,
-  but its four-node 8,192-point build did not finish on the shared machine,
-  so it has never run and nothing is measured.
 - `make synth` has not finished on any build, so there is no cell count, macro
-  count or slack. The reduced build was stopped by lack of memory in
-  technology mapping after 65 minutes. The default build, with the hierarchy
+  count or slack. The reduced build was stopped twice by lack of memory, once in
+  technology mapping after 65 minutes and once in its coarse steps while
+  other builds ran. The default build, with the hierarchy
   kept through the coarse steps, was stopped after 2 hours 26 minutes in its
   second coarse pass at 7.8 GB, with no netlist. The RAM tiling it uses is
   simulated in `make test-common`.
@@ -179,37 +180,38 @@ Deliberate test bugs that survive (listed in `dv/known_failures.txt`):
 
 - M05 and M08 are waived. Each reads one element past a packed port, which
   gives X in four-state simulation and 0 in the two-state testbench.
-- M26, M31 and M40 are open. Each looks equivalent by reading (an elaboration
-  check on constants, a reset loop one past its array, a register that feeds
-  only an assertion), and no eqy proof of them has been run to completion.
-- M21 and M27 are proved equivalent by eqy, and M16 only on the cycles where
-  the reorder output is valid. The proofs run in `make mutants-eqy`, outside
-  CI (see `dv/mutants/survivors.rst`).
-- M46 does not build, which is not a kill. The lines of M09 and M33 are gone
-  from the RTL, so the runner cannot apply them.
-- M50 and M52 (counters) look equivalent by reading (a clear loop one past its
-  array, an elaboration check on constants), with no eqy proof. The line of
-  M50 has since moved to a place the runner cannot tell apart. M54 (the
-  scrubber's enable reset to 1) survives because `make test-scrub` does not
-  check the time of the first scrub step after reset.
-- The ring's rows M47 to M49 are not run in CI. In the last `.ci/run` each hit
-  the 1,800 s wall-clock limit of the mutant runner while building the ring
-  unit test, which is not a kill.
-- In that run the channelizer and resampler unit builds lacked the scrub port
-  file, so their rows (M10 to M18, M44 to M46) did not build. With the file
-  list fixed, M10 to M15, M17, M18 and M44 were killed in a rerun of those
-  rows alone, and M16 survived as before.
+- M21, M26, M27, M40 and M52 are proved equivalent by eqy, M31 only at the
+  reduced build's sizes (the default sizes ran out of memory), and M16 only
+  on the cycles where the reorder output is valid. For M26, M40 and M52 the
+  changed line is an elaboration check or feeds only an assertion, which
+  synthesis leaves out. The proofs run in `make mutants-eqy`, outside CI (see
+  `dv/mutants/survivors.rst`).
+- M46 does not build, which is not a kill. The lines of M09, M33, M41 and M50
+  are gone from the RTL, so the runner cannot apply them. M22, M23, M24 and
+  M43 moved to the packetizer's shared region file, where each was killed
+  when applied by hand on a copy, and rows M56 to M59 were drawn for that
+  file.
 Weaknesses found and not fixed:
 
-- Ring: a row lost to a double-bit error in the engine's staging buffer goes
-  out as zeros. On a link the RAM error flag is set, but on the tail output it
-  cannot be, because the beam packet header has already been sent.
+- Packetizer: the tail's RAM error flag for a row lost in the staging buffer
+  is checked by the ring unit test on the tail output, but no packetizer or
+  top-level test checks it in the beam packet header. When both engines write
+  the beam region, each gets every other cycle, so runs of skip units on both
+  engines at once can still fill an engine's queue (counted drops, case
+  `beam_skip` of `make test-packetizer`).
+- ECC_CAPTURE gives the link for the ring's RAM groups 8 and 9, but the
+  receive queue, staging buffer and transmit queue of one engine share group
+  9 and overlapping addresses.
 - Ring: received packets are taken ahead of the deadline scan, so a long
   catch-up can hold a due unit back until its skew rows are overwritten. The
   tag check then blanks and counts the rows, so no wrong data is summed.
-- Ring: no test resets the core of a middle node, and no test loads one link
-  with six beams in one direction.
-- Scrubber: ECC_CAPTURE does not name the stream. A double-bit error in one
+- Ring: in `ring_seven_beams_256` the model cannot predict packets during the
+  overload, so each is checked against the run of members it claims, and the
+  end-of-test counter comparison is replaced by checks against zero and the
+  wire. `ring_middle_reset` places the reset between packets and brings the
+  links back only after the RAMs are clear, so a packet cut by the reset and
+  flits during the clear are not tested.
+- Scrubber: a double-bit error in one
   prototype tap hides a single-bit error in a lower tap of the same branch
   until the next pass.
 - Counters: saturation is reached only by forcing the count in the unit test.
