@@ -163,10 +163,10 @@ Targets not met or not measured:
   second coarse pass at 7.8 GB, with no netlist. The RAM tiling it uses is
   simulated in `make test-common`.
 - CI aims at about ten minutes for `make lint test elab`, and it is not met.
-  In the last run of `.ci/run`, alone on the 8-core machine, `make lint elab`
-  took 92 s, `make test` 2,419 s and `make mutants` 2,321 s (4,832 s in all). The
-  Verilator build of the four-node harness took 706 s on every core, and the
-  four-node tests run after it.
+  In the last run of `.ci/run`, on a clean clone on the 8-core machine,
+  `make lint elab` took 118 s, `make test` 2,646 s and `make mutants` 1,381 s
+  (4,145 s in all). The four-node tests run after the Verilator build of the
+  four-node harness.
 
 Tests that fail and stay in (listed in `dv/known_failures.txt` with their
 cases):
@@ -179,7 +179,8 @@ cases):
 Deliberate test bugs that survive (listed in `dv/known_failures.txt`):
 
 - M05 and M08 are waived. Each reads one element past a packed port, which
-  gives X in four-state simulation and 0 in the two-state testbench.
+  gives X in four-state simulation and 0 in the two-state testbench. The
+  text of M08 now stands four times in its file, so the runner cannot place it.
 - M21, M26, M27, M40 and M52 are proved equivalent by eqy, M31 only at the
   reduced build's sizes (the default sizes ran out of memory), and M16 only
   on the cycles where the reorder output is valid. For M26, M40 and M52 the
