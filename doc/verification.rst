@@ -244,5 +244,8 @@ Deliberate test bugs
 ``dv/mutants/table.tsv`` holds one-line faults drawn with ``shuf`` across the
 units, half of them in control logic. These are deliberate test bugs. Each is
 applied to a copy of the tree and run against the test named in its row, and
-``make mutants`` fails if any survives. ``dv/mutants/survivors.rst`` records
+``make mutants`` fails if any survives. The runner keeps each row's log as
+``build/mutants/<row>.log`` and deletes the row's copy after its run, so that
+the copies do not fill the disk; an error of the runner itself fails the row.
+``dv/mutants/survivors.rst`` records
 what happened to every survivor.

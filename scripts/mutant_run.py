@@ -43,8 +43,20 @@ def copy_tree(target):
 
 
 def run_row(row):
-    ident, unit, kind, path, number, old, new, test = row
+    """Run one row on its own copy, keep its log beside the copies and delete the copy."""
+    ident = row[0]
     target = os.path.join(ROOT, ident)
+    try:
+        return apply_and_run(row, target)
+    except Exception as error:  # a runner error is a failure, never a kill
+        return ident, "FAIL", f"runner error, which is not a kill: {error}"
+    finally:
+        # The copy's build takes hundreds of megabytes; only the log is kept
+        shutil.rmtree(target, ignore_errors=True)
+
+
+def apply_and_run(row, target):
+    ident, unit, kind, path, number, old, new, test = row
     shutil.rmtree(target, ignore_errors=True)
     copy_tree(target)
 
@@ -70,7 +82,7 @@ def run_row(row):
         output = result.stdout + result.stderr
     except subprocess.TimeoutExpired:
         return ident, "FAIL", f"wall-clock limit of {TIME_LIMIT} s, which is not a kill"
-    with open(os.path.join(target, "mutant.log"), "w") as handle:
+    with open(os.path.join(ROOT, f"{ident}.log"), "w") as handle:
         handle.write(output)
     failed_tests = [line for line in output.splitlines()
                     if line.startswith("TEST ") and len(line.split()) > 2
