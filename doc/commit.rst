@@ -129,6 +129,11 @@ settings, and the testbench checks its delay against the segments.
    * - ``reset_pending``
      - A core reset with a stream arm draining and a beam arm pending, and the
        first access after it
+   * - ``landing_counts``
+     - Length arms through every N from 256 to the build's largest, and two
+       arms released on and landing on a 2^32 boundary. With T held, the arm
+       state is checked at C - 1, C, C + 8 Nmax - 1 and C + 8 Nmax, and the
+       new length and epoch after each release.
 
 The reduced build runs the cases that need no third stream and no beams, and
 adds the stream and beam target checks. ``make test-control`` keeps the

@@ -406,19 +406,24 @@ and the taken slots, must predict every ``loss_of_lock`` pulse to the cycle.
        of T that is taken only if the stale beats drain at one per core cycle
      - pass
    * - ``count_fifo_full``
-     - 90 one-beat packets three counts apart from T + 24 at P = 48, sent
-       while gateway beats up to about T + 50 are still queued
-     - fail (known issue, see below)
-   * - ``count_fifo_full_drained``
-     - The same packets after the FIFO has drained. Every beat is taken or
-       dropped as out of window, none is stale and TREADY stays high.
+     - A 12-beat packet 60 ahead of T holds the head while 36 one-beat
+       packets three counts apart (one stale, one 500 ahead) and a two-beat
+       packet fill the count FIFO. The testbench predicts the fate of every
+       beat from the write-side rules (32 entries, a start entry only below
+       16) and the head rule: 42 taken, 1 stale, 1 out of window and 6
+       dropped by the write side.
      - pass
-
-``count_fifo_full`` expects no stale drop, but its first nine packets repeat
-counts that are still queued and are stale by the head rule, and packets 9 and
-10 reach the head behind those nine drops after T has passed them. Every
-written beat is still taken, stale or out of window, so the test, not the
-unit, is at fault.
+   * - ``count_fifo_full_drained``
+     - 90 one-beat packets three counts apart from T + 24 after the FIFO has
+       drained. Every beat is taken or dropped as out of window, none is stale
+       and TREADY stays high.
+     - pass
+   * - ``count_fifo_full_queued``
+     - The same 90 packets at P = 48 while gateway beats up to about T + 50
+       are still queued, so the first of them repeat queued counts and go
+       stale at the head. Every written beat is taken, stale or out of window,
+       every untaken count has a drop, and TREADY stays high.
+     - pass
 
 The checks that relock is refused while streams run belong to the control
 block and are not made here. The exact limits (-2,048 and 2,047) of the

@@ -10,6 +10,7 @@ module tb_commit #(
 
   import ebc_pkg::*;
 
+  localparam string UnitName = "commit";
   localparam int unsigned WatchdogCycles = 3_000_000;
   localparam int unsigned NumTargets = MaxStreams + NumBeams;
   localparam longint unsigned Drain = 64'(8) << MaxLog2N;
@@ -314,68 +315,23 @@ module tb_commit #(
     end
   end
 
-  // Drive one APB transfer from a falling edge, and give its commit cycle
-  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
-                     output logic [31:0] rdata, output bit err, output longint unsigned commit);
-    int waits;
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = addr;
-    pwdata = write ? data : '0;
-    pstrb = write ? 4'hf : 4'h0;
-    @(negedge clk);
-    penable = 1'b1;
-    waits   = 0;
-    while (!pready) begin
-      @(negedge clk);
-      waits++;
-      if (waits > 100_000) begin
-        $display("TEST commit_%s.%s FAIL (transfer to %h never completed)", Config, current_test,
-                 addr);
-        $fatal(1, "transfer time-out");
+  `include "tb_apb.svh"
+
+  // Keep the mirror of every shadow CTRL written
+  function automatic void register_written(logic [15:0] addr, logic [31:0] data);
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int s = 0; s < NumStreams; s++) begin
+        if (addr == stream_reg(s, bank, 0)) ctrl_mirror[s][bank] = data & 32'h1ff;
+      end
+      if (BeamEnable) begin
+        for (int n = 0; n < NumBeams; n++) begin
+          if (addr == beam_reg(n, bank, 0)) ctrl_mirror[MaxStreams+n][bank] = data & 32'hf;
+        end
       end
     end
-    commit = cycle - 1;
-    rdata  = prdata;
-    err    = pslverr;
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
-  endtask
+  endfunction
 
-  task automatic wr(input logic [15:0] addr, input logic [31:0] data, input bit expect_err = 1'b0);
-    logic [31:0] rdata;
-    bit err;
-    longint unsigned commit;
-    apb(1'b1, addr, data, rdata, err, commit);
-    if (err != expect_err) begin
-      fail($sformatf("write %h to %h: PSLVERR %0d, expected %0d", data, addr, err, expect_err));
-    end
-  endtask
-
-  task automatic rd(input logic [15:0] addr, output logic [31:0] data);
-    bit err;
-    longint unsigned commit;
-    apb(1'b0, addr, '0, data, err, commit);
-    if (err) begin
-      fail($sformatf("read %h: PSLVERR", addr));
-    end
-  endtask
-
-  task automatic check(input logic [15:0] addr, input logic [31:0] expected, input string what);
-    logic [31:0] data;
-    rd(addr, data);
-    if (data !== expected) begin
-      fail($sformatf("%s (%h): read %h, expected %h", what, addr, data, expected));
-    end
-  endtask
-
-  task automatic idle(input longint unsigned cycles);
-    repeat (cycles) @(negedge clk);
-  endtask
-
-  // Write a shadow CTRL and keep the mirror
+  // Write the shadow CTRL of a target
   task automatic write_ctrl(input int t, input logic [31:0] value, input bit expect_err = 1'b0);
     int bank;
     bank = !model[t].active;
@@ -383,9 +339,6 @@ module tb_commit #(
       wr(stream_reg(t, bank, 0), value, expect_err);
     end else begin
       wr(beam_reg(t - MaxStreams, bank, 0), value, expect_err);
-    end
-    if (!expect_err) begin
-      ctrl_mirror[t][bank] = (t < MaxStreams) ? value & 32'h1ff : value & 32'hf;
     end
   endtask
 
@@ -438,6 +391,7 @@ module tb_commit #(
     logic [31:0] rdata;
     logic [31:0] status;
     bit err;
+    int waits;
     int want;
     if (!cancel) begin
       wr(RegArmTargets, target_word(targets));
@@ -445,7 +399,7 @@ module tb_commit #(
     wr(RegArmCountLo, count[31:0]);
     wr(RegArmCountHi, count[63:32]);
     wr(RegStatus, StatusReject);
-    apb(1'b1, RegArmCmd, cancel ? 32'h2 : 32'h1, rdata, err, commit);
+    apb(1'b1, RegArmCmd, cancel ? 32'h2 : 32'h1, 4'hf, rdata, err, waits, commit);
     if (err) begin
       fail("ARM_CMD returned PSLVERR");
     end

@@ -200,6 +200,7 @@ task automatic test_lock();
   longint unsigned release_cycle;
   logic [31:0] rdata;
   bit err;
+  int waits;
   longint unsigned commit;
   begin_test("lock");
   write_ctrl(2, stream_ctrl(1, MaxLog2N, 1, 1));
@@ -225,7 +226,7 @@ task automatic test_lock();
   wr(stream_reg(2, !model[2].active, 4), 32'h56, 1'b1);
   release_cycle = cycle + (c_arm + Drain - time_base.count) + 4;
   while (cycle + 2 < release_cycle) @(negedge clk);
-  apb(1'b1, stream_reg(2, !model[2].active, 4), 32'h57, rdata, err, commit);
+  apb(1'b1, stream_reg(2, !model[2].active, 4), 32'h57, 4'hf, rdata, err, waits, commit);
   if (commit != release_cycle - 1) begin
     fail($sformatf("test timing: the write committed in cycle %0d, the copy is made in %0d", commit,
                    release_cycle - 1));
@@ -244,15 +245,16 @@ task automatic arm_then_write(input logic [NumTargets-1:0] targets, input longin
   longint unsigned write_commit;
   logic [31:0] rdata;
   bit err;
+  int waits;
   wr(RegArmTargets, target_word(targets));
   wr(RegArmCountLo, count[31:0]);
   wr(RegArmCountHi, count[63:32]);
-  apb(1'b1, RegArmCmd, 32'h1, rdata, err, arm_commit);
+  apb(1'b1, RegArmCmd, 32'h1, 4'hf, rdata, err, waits, arm_commit);
   if (expected_reason(1'b0, targets, count, t_at(arm_commit)) != ReasonOk) begin
     fail("test setup: the arm under check would be refused");
   end
   scheduled.push_back('{cycle: arm_commit + 5, kind: KindArm, targets: targets, count: count});
-  apb(1'b1, addr, data, rdata, err, write_commit);
+  apb(1'b1, addr, data, 4'hf, rdata, err, waits, write_commit);
   if (write_commit > arm_commit + 4) fail("test timing: the write missed the check");
   if (err != expect_err) begin
     fail($sformatf("write to %h %0d cycles into a check: PSLVERR %0d, expected %0d", addr,
@@ -345,6 +347,7 @@ task automatic test_relock();
   longint unsigned c_arm;
   logic [31:0] rdata;
   bit err;
+  int waits;
   longint unsigned commit;
   logic [NumTargets-1:0] running;
   int last;
@@ -385,7 +388,7 @@ task automatic test_relock();
     arm(beam_target(7), c_arm + 8192, ReasonOk);
   end
   wr(RegStatus, StatusReject);
-  apb(1'b1, RegRelock, 32'h1, rdata, err, commit);
+  apb(1'b1, RegRelock, 32'h1, 4'hf, rdata, err, waits, commit);
   if (err) fail("a relock with only idle arms was refused");
   scheduled.push_back('{cycle: commit + 2, kind: KindRelock, targets: '0, count: 0});
   idle(4);
@@ -407,6 +410,7 @@ task automatic test_table();
   logic [31:0] rdata;
   logic [31:0] status;
   bit err;
+  int waits;
   longint unsigned commit;
   begin_test("table");
   wr(RegTblSel, 32'h0 | (32'h1 << 4));
@@ -441,7 +445,7 @@ task automatic test_table();
   wr(RegTblIndex, 32'd5);
   wr(RegTblData, 32'h22);
   started = cycle;
-  apb(1'b0, RegTblData, '0, rdata, err, commit);
+  apb(1'b0, RegTblData, '0, 4'h0, rdata, err, waits, commit);
   if (!err) fail("an unanswered table read did not return PSLVERR");
   if (cycle - started < 2 * 64 || cycle - started > 2 * 64 + 16) begin
     fail($sformatf("an unanswered write and read took %0d cycles", cycle - started));
@@ -481,6 +485,93 @@ task automatic test_reset_pending();
   end_test("reset_pending");
 endtask
 
+// Expected switch state of stream 0 once the held time base has passed every compare stage
+task automatic expect_switch(input string what, input int phase, input int active);
+  logic [31:0] word;
+  logic [31:0] banks;
+  word = target_word(stream_target(0));
+  idle(8);
+  check(RegArmPending, phase == 1 ? word : 32'h0, {what, " ARM_PENDING"});
+  check(RegArmDraining, phase == 2 ? word : 32'h0, {what, " ARM_DRAINING"});
+  rd(RegActiveBanks, banks);
+  if (banks[0] != active[0])
+    fail($sformatf("%s: stream 0 active bank %0d, expected %0d", what, banks[0], active));
+  check(stream_status(0), (32'(active) << 3) | (32'(phase) << 4), {what, " STREAM_STATUS"});
+  check_registers(what);
+endtask
+
+// A length arm at every N lands exactly at its count C and is released exactly at C + 8 Nmax
+task automatic test_landing_counts();
+  int lengths[$];
+  int carry_release;
+  int carry_landing;
+  longint unsigned base;
+  longint unsigned align;
+  longint unsigned c_arm;
+  logic [31:0] status;
+  int active;
+  begin_test("landing_counts");
+
+  // Go to 256 points, stay there, double up to the largest length, and stay there twice more
+  lengths.push_back(8);
+  for (int log2n = 8; log2n <= int'(MaxLog2N); log2n++) lengths.push_back(log2n);
+  carry_release = lengths.size();
+  lengths.push_back(MaxLog2N);
+  carry_landing = lengths.size();
+  lengths.push_back(MaxLog2N);
+  run_time = 1'b0;
+  foreach (lengths[step]) begin
+    int old_log2n;
+    active = model[0].active;
+    old_log2n = int'(ctrl_mirror[0][active][4:1]);
+    align = 512;
+    if ((64'(1) << old_log2n) > align) align = 64'(1) << old_log2n;
+    if ((64'(1) << lengths[step]) > align) align = 64'(1) << lengths[step];
+
+    // Land on an odd multiple of the frame, and in the last two arms release or land on a
+    // 2^32 boundary, where the two halves of the compares carry
+    base  = time_base.count + 4 * Guard;
+    c_arm = (base / align + 1) * align;
+    if ((c_arm / align) % 2 == 0) c_arm += align;
+    if (step == carry_release) c_arm = ((((base + Drain) >> 32) + 1) << 32) - Drain;
+    if (step == carry_landing) c_arm = ((base >> 32) + 1) << 32;
+    $display("  %0d to %0d points, C %0h", 1 << old_log2n, 1 << lengths[step], c_arm);
+
+    // Arm from 2,048 samples before C
+    time_base.count = c_arm - 2 * Guard;
+    idle(8);
+    write_ctrl(0, stream_ctrl(0, lengths[step], 0, 0));
+    wr(stream_reg(0, !active, 4), 32'h100 + 32'(step));
+    arm(stream_target(0), c_arm, ReasonOk);
+
+    // Landing: pending at C - 1, draining at C
+    time_base.count = c_arm - 1;
+    expect_switch("one count before C", 1, active);
+    time_base.count = c_arm;
+    expect_switch("at C", 2, active);
+
+    // Release: draining at C + 8 Nmax - 1, released with STATUS.arm_landed at C + 8 Nmax
+    wr(RegStatus, StatusLanded);
+    time_base.count = c_arm + Drain - 1;
+    expect_switch("one count before the release", 2, active);
+    rd(RegStatus, status);
+    if ((status & StatusLanded) != 0) fail("STATUS.arm_landed set before the release");
+    time_base.count = c_arm + Drain;
+    expect_switch("at the release", 0, !active);
+    rd(RegStatus, status);
+    if ((status & StatusLanded) == 0) fail("STATUS.arm_landed clear after the release");
+    if (stream_sw[0].cur.log2n != 4'(lengths[step])) begin
+      fail(
+          $sformatf(
+          "active length %0d after the release, expected %0d", stream_sw[0].cur.log2n, lengths[step]
+          ));
+    end
+    check(stream_reg(0, !active, 4), 32'h100 + 32'(step), "EPOCH of the new active bank");
+  end
+  run_time = 1'b1;
+  end_test("landing_counts");
+endtask
+
 task automatic run_cases();
   test_bank_rules();
   test_reasons();
@@ -496,4 +587,5 @@ task automatic run_cases();
   if (NumStreams >= 4) begin
     test_reset_pending();
   end
+  test_landing_counts();
 endtask

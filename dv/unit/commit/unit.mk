@@ -7,10 +7,10 @@ COMMIT_LISTS := rtl/common.f rtl/control.f rtl/model.f
 COMMIT_RTL := $(addprefix -f ,$(COMMIT_LISTS))
 COMMIT_DEPS := $(COMMIT_LISTS) $(wildcard rtl/include/*.svh rtl/pkg/*.sv rtl/common/*.sv \
   rtl/control/*.sv rtl/model/*.sv)
-COMMIT_TB := dv/unit/commit/tb_commit.sv dv/unit/commit/tb_commit_cases.svh
+COMMIT_TB := dv/unit/commit/tb_commit.sv dv/unit/commit/tb_commit_cases.svh dv/unit/common/tb_apb.svh
 COMMIT_DIR := $(BUILD)/commit_unit
 COMMIT_FLAGS := --binary --timing --assert -j 2 -Wall -Wno-fatal -Wno-lint -Wno-style \
-  -Irtl/include -Idv/unit/commit --top-module tb_commit -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+  -Irtl/include -Idv/unit/commit -Idv/unit/common --top-module tb_commit -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 
 COMMIT_PARAMS_default := -GConfig='"default"'
 COMMIT_PARAMS_reduced := -GNumStreams=2 -GMaxLog2N=10 -GSkewRows=256 -GBeamEnable=0 -GConfig='"reduced"'

@@ -153,72 +153,17 @@ module tb_control #(
     end
   endfunction
 
-  // Drive one APB transfer from a falling edge
-  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
-                     input logic [3:0] strb, output logic [31:0] rdata, output bit err,
-                     output int waits);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = addr;
-    pwdata = write ? data : $urandom();
-    pstrb = write ? strb : 4'h0;
-    @(negedge clk);
-    penable = 1'b1;
-    waits   = 0;
-    while (!pready) begin
-      @(negedge clk);
-      waits++;
-      if (waits > 100_000) begin
-        $display("TEST control_%s.%s FAIL (transfer to %h never completed)", Config, current_test,
-                 addr);
-        $fatal(1, "transfer time-out");
-      end
-    end
-    rdata = prdata;
-    err   = pslverr;
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
-  endtask
+  `include "tb_apb.svh"
 
-  task automatic wr(input logic [15:0] addr, input logic [31:0] data, input bit expect_err = 1'b0);
-    logic [31:0] rdata;
-    bit          err;
-    int          waits;
-    apb(1'b1, addr, data, 4'hf, rdata, err, waits);
-    if (err != expect_err) begin
-      fail($sformatf("write %h to %h: PSLVERR %0d, expected %0d", data, addr, err, expect_err));
-    end
-    if (!err && by_addr.exists(32'(addr)) && regs[by_addr[32'(addr)]].access == "RW") begin
+  // Keep the mirror of every RW register written
+  function automatic void register_written(logic [15:0] addr, logic [31:0] data);
+    if (by_addr.exists(32'(addr)) && regs[by_addr[32'(addr)]].access == "RW") begin
       mirror[32'(addr)] = data & regs[by_addr[32'(addr)]].mask;
     end
-  endtask
-
-  task automatic rd(input logic [15:0] addr, output logic [31:0] data, input bit expect_err = 1'b0);
-    bit err;
-    int waits;
-    apb(1'b0, addr, '0, 4'h0, data, err, waits);
-    if (err != expect_err) begin
-      fail($sformatf("read %h: PSLVERR %0d, expected %0d", addr, err, expect_err));
-    end
-  endtask
-
-  task automatic check(input logic [15:0] addr, input logic [31:0] expected,
-                       input string what = "");
-    logic [31:0] data;
-    rd(addr, data);
-    if (data !== expected) begin
-      fail($sformatf("read %h %s: %h, expected %h", addr, what, data, expected));
-    end
-  endtask
+  endfunction
 
   task automatic check_mirror(input int unsigned addr);
     check(16'(addr), mirror[addr], regs[by_addr[addr]].name);
-  endtask
-
-  task automatic idle(input int cycles);
-    repeat (cycles) @(negedge clk);
   endtask
 
   // Answer table requests after a random delay
@@ -392,21 +337,22 @@ module tb_control #(
 
   // First access after reset
   task automatic test_first_access();
-    logic [31:0] rdata;
-    bit          err;
-    int          waits;
+    logic            [31:0] rdata;
+    bit                     err;
+    int                     waits;
+    longint unsigned        commit;
     begin_test("first_access");
     rst_n = 1'b0;
     idle(3);
     rst_n = 1'b1;
-    apb(1'b0, 16'h0000, '0, 4'h0, rdata, err, waits);
+    apb(1'b0, 16'h0000, '0, 4'h0, rdata, err, waits, commit);
     if (rdata !== 32'hebc0_0100 || err || waits != 1) begin
       fail($sformatf("first read after reset: data %h err %0d wait cycles %0d", rdata, err, waits));
     end
     rst_n = 1'b0;
     idle(2);
     rst_n = 1'b1;
-    apb(1'b1, 16'(addr_of("NODE_ID")), 32'h0000_5a5a, 4'hf, rdata, err, waits);
+    apb(1'b1, 16'(addr_of("NODE_ID")), 32'h0000_5a5a, 4'hf, rdata, err, waits, commit);
     if (err || waits != 1) begin
       fail($sformatf("first write after reset: err %0d wait cycles %0d", err, waits));
     end
@@ -522,15 +468,16 @@ module tb_control #(
     begin_test("strobe");
     start = transactions;
     foreach (regs[k]) begin
-      logic [31:0] rdata;
-      bit          err;
-      int          waits;
-      logic [ 3:0] strb;
+      logic            [31:0] rdata;
+      bit                     err;
+      int                     waits;
+      longint unsigned        commit;
+      logic            [ 3:0] strb;
       if ($urandom_range(0, 3) != 0 && regs[k].access != "TBL") begin
         continue;
       end
       strb = 4'($urandom_range(0, 14));
-      apb(1'b1, 16'(regs[k].addr), $urandom(), strb, rdata, err, waits);
+      apb(1'b1, 16'(regs[k].addr), $urandom(), strb, rdata, err, waits, commit);
       if (!err) begin
         fail($sformatf("write with strobe %b to %s accepted", strb, regs[k].name));
       end
@@ -556,20 +503,21 @@ module tb_control #(
       end
     end
     for (int n = 0; n < 400; n++) begin
-      int unsigned        addr;
-      logic        [31:0] rdata;
-      bit                 err;
-      int                 waits;
+      int unsigned            addr;
+      logic            [31:0] rdata;
+      bit                     err;
+      int                     waits;
+      longint unsigned        commit;
       addr = plain[$urandom_range(0, plain.size()-1)];
       if ($urandom_range(0, 1)) begin
         logic [31:0] value;
         value = $urandom();
-        apb(1'b1, 16'(addr), value, 4'hf, rdata, err, waits);
+        apb(1'b1, 16'(addr), value, 4'hf, rdata, err, waits, commit);
         if (!err) begin
           mirror[addr] = value & regs[by_addr[addr]].mask;
         end
       end else begin
-        apb(1'b0, 16'(addr), '0, 4'h0, rdata, err, waits);
+        apb(1'b0, 16'(addr), '0, 4'h0, rdata, err, waits, commit);
         if (rdata !== mirror[addr]) begin
           fail($sformatf("back-to-back read %h: %h, expected %h", addr, rdata, mirror[addr]));
         end
@@ -990,16 +938,17 @@ module tb_control #(
 
   // Accesses while the RAMs clear
   task automatic test_ram_wait();
-    logic [31:0] rdata;
-    bit          err;
-    int          waits;
-    int          start;
+    logic            [31:0] rdata;
+    bit                     err;
+    int                     waits;
+    longint unsigned        commit;
+    int                     start;
     begin_test("ram_wait");
     ram_ready = 1'b0;
     check(16'(addr_of("LOCK")), '0, "LOCK while clearing");
     start = transactions;
     fork
-      apb(1'b0, 16'(addr_of("TBL_DATA")), '0, 4'h0, rdata, err, waits);
+      apb(1'b0, 16'(addr_of("TBL_DATA")), '0, 4'h0, rdata, err, waits, commit);
       begin
         idle(40);
         if (transactions != start) begin
@@ -1015,7 +964,7 @@ module tb_control #(
     ram_ready = 1'b0;
     wr(16'(addr_of("ARM_TARGETS")), '0);
     fork
-      apb(1'b1, 16'(addr_of("ARM_CMD")), 32'h1, 4'hf, rdata, err, waits);
+      apb(1'b1, 16'(addr_of("ARM_CMD")), 32'h1, 4'hf, rdata, err, waits, commit);
       begin
         idle(25);
         ram_ready = 1'b1;
@@ -1027,15 +976,15 @@ module tb_control #(
     check(16'(addr_of("ARM_RESULT")), time_base.locked ? 32'h2 : 32'h1, "empty arm after the wait");
     wr(16'(addr_of("STATUS")), 32'hfff);
     ram_ready = 1'b0;
-    apb(1'b0, 16'(addr_of("STREAM_CTRL[0][1]")), '0, 4'h0, rdata, err, waits);
+    apb(1'b0, 16'(addr_of("STREAM_CTRL[0][1]")), '0, 4'h0, rdata, err, waits, commit);
     if (waits != 1 || err) begin
       fail("CTRL read waited for the RAMs");
     end
-    apb(1'b1, 16'(addr_of("STREAM_EPOCH[0][1]")), '0, 4'hf, rdata, err, waits);
+    apb(1'b1, 16'(addr_of("STREAM_EPOCH[0][1]")), '0, 4'hf, rdata, err, waits, commit);
     if (waits != 1 || err) begin
       fail("EPOCH write waited for the RAMs");
     end
-    apb(1'b1, 16'(addr_of("TBL_DATA")), '0, 4'h3, rdata, err, waits);
+    apb(1'b1, 16'(addr_of("TBL_DATA")), '0, 4'h3, rdata, err, waits, commit);
     if (waits != 1 || !err) begin
       fail("TBL_DATA write with a strobe low waited for the RAMs");
     end
@@ -1445,9 +1394,10 @@ module tb_control #(
 
   // Reset in the middle of a table transfer
   task automatic test_reset_mid_transfer();
-    logic [31:0] rdata;
-    bit          err;
-    int          waits;
+    logic            [31:0] rdata;
+    bit                     err;
+    int                     waits;
+    longint unsigned        commit;
     begin_test("reset_mid_transfer");
     ram_ready = 1'b1;
     time_base.locked = 1'b1;
@@ -1478,7 +1428,7 @@ module tb_control #(
     responder_hold = 1'b0;
     idle(2);
     rst_n = 1'b1;
-    apb(1'b0, 16'(addr_of("NODE_ID")), '0, 4'h0, rdata, err, waits);
+    apb(1'b0, 16'(addr_of("NODE_ID")), '0, 4'h0, rdata, err, waits, commit);
     if (rdata !== '0 || err || waits != 1) begin
       fail("first read after a reset in mid-transfer");
     end

@@ -15,7 +15,8 @@ CONTROL_RTL := rtl/pkg/ebc_pkg.sv \
   rtl/control/ebc_beam_bank.sv \
   rtl/control/ebc_control.sv
 CONTROL_TB := dv/unit/control/tb_control.sv
-CONTROL_INCLUDES := rtl/include/ebc_assert.svh dv/unit/common/tb_register_table.svh
+CONTROL_INCLUDES := rtl/include/ebc_assert.svh dv/unit/common/tb_register_table.svh \
+  dv/unit/common/tb_apb.svh
 CONTROL_DIR := $(BUILD)/control
 CONTROL_FLAGS := --binary --timing --assert -j 2 -Wall -Wno-fatal -Wno-lint -Wno-style \
   -Irtl/include -Idv/unit/common --top-module tb_control -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0

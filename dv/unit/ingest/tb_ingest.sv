@@ -393,6 +393,28 @@ module tb_ingest;
   longint          fill_run = 0;
   bit              relock_seen = 1'b0;
 
+  // Sizes of the ingest specification and of the count-FIFO case
+  localparam int CountEntries = 32;
+  localparam int StartEntries = 16;
+  localparam int LockWindow = 64;
+  localparam int BlockBeats = 12;
+  localparam int FillPackets = 36;
+  localparam int StalePacket = 10;
+  localparam int EarlyPacket = 20;
+
+  typedef enum int {
+    FateTaken,
+    FateStale,
+    FateOutOfWindow,
+    FateWriteDrop
+  } fate_t;
+
+  // Beats of the count-FIFO case in the order presented, and their predicted fates
+  longint unsigned case_counts                 [$];
+  bit              case_firsts                 [$];
+  fate_t           case_fates                  [$];
+  bit              write_drop_counts           [longint unsigned];
+
   // Write-side drops of the count-FIFO case leave written beats untaken
   bit              write_drops_expected = 1'b0;
   longint          fills_written = 0;
@@ -509,7 +531,7 @@ module tb_ingest;
           if (measuring) fills_seen++;
           if (!written_time.exists(count)) begin
             if (measuring) fills_unwritten++;
-          end else if (write_drops_expected) begin
+          end else if (write_drop_counts.exists(count) || write_drops_expected) begin
             if (measuring) fills_written++;
           end else if (must_take(runs[runs.size()-1], count, written_time[count], $time)) begin
             fail($sformatf(
@@ -1070,49 +1092,155 @@ module tb_ingest;
              stale_pulses - stale_before);
   endtask
 
-  // One-beat packets with gaps fill the count FIFO, and its discontinuous beats are dropped
+  function automatic void add_packet(longint unsigned first, int beats);
+    for (int i = 0; i < beats; i++) begin
+      case_counts.push_back(first + ucount_t'(i));
+      case_firsts.push_back(i == 0);
+    end
+  endfunction
+
+  // Predict every beat from the write-side and head rules of the ingest specification.
+  // The blocking packet's first beat waits at the head, and the beats behind it are more than the
+  // skid buffer holds, so only the blocking packet's entry leaves the count FIFO while the later
+  // beats are written.
+  function automatic void predict_fates(longint unsigned head_count);
+    int              level;
+    longint unsigned next_count;
+    longint unsigned time_model;
+    level = 0;
+    next_count = case_counts[0] + ucount_t'(BlockBeats);
+    case_fates.delete();
+    foreach (case_counts[i]) begin
+      case_fates.push_back(FateTaken);
+      if (i < BlockBeats) continue;
+      if (case_counts[i] != next_count) begin
+        if (level == CountEntries) begin
+          case_fates[i] = FateWriteDrop;
+          continue;
+        end
+        level++;
+      end else if (case_firsts[i] && level < StartEntries) begin
+        level++;
+      end
+      next_count = case_counts[i] + 1;
+    end
+
+    // Judge each written beat against T when it reaches the head
+    time_model = head_count;
+    foreach (case_counts[i]) begin
+      if (case_fates[i] == FateWriteDrop) continue;
+      if (case_counts[i] < time_model) begin
+        case_fates[i] = FateStale;
+      end else if (case_counts[i] - time_model > LockWindow) begin
+        case_fates[i] = FateOutOfWindow;
+      end else begin
+        time_model = case_counts[i] + 1;
+      end
+    end
+  endfunction
+
+  // A waiting head holds back one-beat packets with gaps until the count FIFO is full, and the
+  // write side drops every further discontinuous beat
   task automatic test_count_fifo_full();
     longint unsigned now;
+    longint unsigned head_count;
+    longint unsigned time_at_last;
     longint window_before;
     longint stale_before;
-    int taken_here;
-    int missing;
+    int expected[fate_t];
+    int seen_taken;
+    int wrong;
     start_up(48, 1000, 64);
     wait_samples(1500);
     hand_over();
+
+    // Let T pass the last gateway count
+    wait_samples(100);
     now = time_base.count;
+    if (now < gw_next) fail($sformatf("T %0h has not passed the gateway count %0h", now, gw_next));
     window_before = window_pulses;
     stale_before = stale_pulses;
-    write_drops_expected = 1'b1;
-    $display("[%0t] 90 one-beat packets three counts apart from T %0h + 24", $time, now);
-    for (int i = 0; i < 90; i++) manual_packet(now + 24 + 3 * ucount_t'(i), 1, i == 89);
+
+    // Build the beats: a blocking packet 60 ahead of T, gapped one-beat packets with one stale and
+    // one far early, and a two-beat packet
+    head_count = now + 60;
+    add_packet(head_count, BlockBeats);
+    for (int i = 0; i < FillPackets; i++) begin
+      if (i == StalePacket) add_packet(head_count - 200, 1);
+      else if (i == EarlyPacket) add_packet(head_count + 500, 1);
+      else add_packet(head_count + ucount_t'(BlockBeats + 3 * i), 1);
+    end
+    add_packet(head_count + ucount_t'(BlockBeats + 3 * FillPackets), 2);
+    predict_fates(head_count);
+    expected[FateTaken] = 0;
+    expected[FateStale] = 0;
+    expected[FateOutOfWindow] = 0;
+    expected[FateWriteDrop] = 0;
+    foreach (case_fates[i]) begin
+      expected[case_fates[i]]++;
+      if (case_fates[i] == FateWriteDrop) write_drop_counts[case_counts[i]] = 1'b1;
+    end
+    $display("[%0t] %0d beats from T %0h, expecting %0d taken, %0d stale, %0d out of window",
+             $time, case_counts.size(), now, expected[FateTaken], expected[FateStale],
+             expected[FateOutOfWindow]);
+    $display("%0d beats expected to be dropped by the write side", expected[FateWriteDrop]);
+
+    // Present the packets back to back
+    for (int i = 0; i < case_counts.size(); i++) begin
+      int beats;
+      if (!case_firsts[i]) continue;
+      beats = 1;
+      while (i + beats < case_counts.size() && !case_firsts[i+beats]) beats++;
+      manual_packet(case_counts[i], beats, i + beats == case_counts.size());
+    end
+    time_at_last = time_base.count;
+    $display("[%0t] last beat written %0d samples before the head's slot", $time,
+             longint'(head_count - time_at_last));
+    if (time_at_last >= head_count) begin
+      fail($sformatf(
+           "stimulus: the head was taken before the count FIFO filled (T %0h)", time_at_last));
+    end
     wait_samples(400);
     manual = 1'b0;
     stop_gateway();
-    allowed_unaccounted = window_pulses - window_before;
     report(1'b1);
 
-    // Every beat is taken or dropped as out of window, none can be stale
-    taken_here = 0;
-    missing = 0;
-    for (int i = 0; i < 90; i++) begin
-      if (taken.exists(now + 24 + 3 * ucount_t'(i))) taken_here++;
-      else if (missing++ < 12) $display("beat %0d (count %0h) not taken", i, now + 24 + 3 * i);
+    // Check the fate of every beat and the drops by cause
+    seen_taken = 0;
+    wrong = 0;
+    foreach (case_counts[i]) begin
+      bit now_taken;
+      if (case_fates[i] == FateStale) continue;
+      now_taken = taken.exists(case_counts[i]);
+      if (now_taken) seen_taken++;
+      if (now_taken != (case_fates[i] == FateTaken) && wrong++ < 12) begin
+        fail($sformatf(
+             "beat %0d (count %0h) %s, expected %s",
+             i,
+             case_counts[i],
+             now_taken ? "taken" : "not taken",
+             case_fates[i].name()
+             ));
+      end
     end
-    if (window_pulses == window_before) fail("no beat was dropped with the count FIFO full");
-    expect_range("stale drops", stale_pulses - stale_before, 0, 0);
-    expect_range("beats taken or dropped as out of window",
-                 taken_here + window_pulses - window_before, 90, 90);
+    expect_range("beats taken", seen_taken, expected[FateTaken], expected[FateTaken]);
+    expect_range("stale drops", stale_pulses - stale_before, expected[FateStale],
+                 expected[FateStale]);
+    expect_range("out-of-window drops, read and write side", window_pulses - window_before,
+                 expected[FateOutOfWindow] + expected[FateWriteDrop],
+                 expected[FateOutOfWindow] + expected[FateWriteDrop]);
+    expect_range("fills of beats dropped by the write side", fills_written, expected[FateWriteDrop],
+                 expected[FateWriteDrop]);
     expect_range("TREADY low cycles", tready_low_cycles, 0, 0);
-    expect_range("fills of written beats", fills_written, window_pulses - window_before,
-                 window_pulses - window_before);
-    $display("%0d taken, %0d out of window, %0d stale", taken_here, window_pulses - window_before,
-             stale_pulses - stale_before);
+    expect_range("overflow", overflow_pulses, 0, 0);
+    expect_range("loss of lock", lol_pulses, 0, 0);
+    $display("%0d taken, %0d stale, %0d out of window on both sides", seen_taken,
+             stale_pulses - stale_before, window_pulses - window_before);
   endtask
 
-  // Same packets once the gateway beats have left the FIFO, so no count repeats a queued one.
-  // A discontinuous beat that finds the count FIFO full is dropped as out of window, TREADY stays
-  // high, and every other beat is taken.
+  // 90 one-beat packets three counts apart from T + 24, sent once the gateway beats have left the
+  // FIFO. A discontinuous beat that finds the count FIFO full is dropped as out of window, TREADY
+  // stays high, and every other beat is taken.
   task automatic test_count_fifo_full_drained();
     longint unsigned now;
     longint window_before;
@@ -1154,6 +1282,44 @@ module tb_ingest;
              stale_pulses - stale_before);
   endtask
 
+  // The one-beat packets of count_fifo_full_drained sent while gateway beats up to about T + 50
+  // are still queued, so the first of them repeat queued counts and go stale at the head. Their
+  // number depends on when each beat reaches the head, so the case checks that every written beat
+  // is taken, stale or out of window, and that each untaken count has a drop.
+  task automatic test_count_fifo_full_queued();
+    longint unsigned now;
+    longint window_before;
+    longint stale_before;
+    int taken_here;
+    start_up(48, 1000, 64);
+    wait_samples(1500);
+    hand_over();
+    now = time_base.count;
+    window_before = window_pulses;
+    stale_before = stale_pulses;
+    write_drops_expected = 1'b1;
+    $display("[%0t] 90 one-beat packets three counts apart from T %0h + 24, gateway beats queued",
+             $time, now);
+    for (int i = 0; i < 90; i++) manual_packet(now + 24 + 3 * ucount_t'(i), 1, i == 89);
+    wait_samples(400);
+    manual = 1'b0;
+    stop_gateway();
+    allowed_unaccounted = window_pulses - window_before;
+    report(1'b1);
+
+    // Check each untaken count has a drop and the FIFO did fill
+    taken_here = 0;
+    for (int i = 0; i < 90; i++) begin
+      if (taken.exists(now + 24 + 3 * ucount_t'(i))) taken_here++;
+    end
+    if (window_pulses == window_before) fail("no beat was dropped with the count FIFO full");
+    expect_range("untaken beats, against stale and out-of-window drops", 90 - taken_here, 0,
+                 stale_pulses - stale_before + window_pulses - window_before);
+    expect_range("TREADY low cycles", tready_low_cycles, 0, 0);
+    $display("%0d taken, %0d out of window, %0d stale", taken_here, window_pulses - window_before,
+             stale_pulses - stale_before);
+  endtask
+
   initial begin
     errors = 0;
     occupancy_check = 1'b0;
@@ -1183,6 +1349,7 @@ module tb_ingest;
           "stale_drain": test_stale_drain();
           "count_fifo_full": test_count_fifo_full();
           "count_fifo_full_drained": test_count_fifo_full_drained();
+          "count_fifo_full_queued": test_count_fifo_full_queued();
           default: fail({"unknown test ", test_name});
         endcase
       end

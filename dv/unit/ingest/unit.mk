@@ -9,7 +9,7 @@ INGEST_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style
 INGEST_SOURCES := -f rtl/common.f -f rtl/ingest.f dv/unit/ingest/tb_ingest.sv
 INGEST_TESTS := gap late_burst latency_step early_step overflow relock playout_max playout_small \
   ingest_reset core_reset held_beat first_cycle_core first_cycle_ingest far_stale relock_gap \
-  stale_drain count_fifo_full count_fifo_full_drained
+  stale_drain count_fifo_full count_fifo_full_drained count_fifo_full_queued
 
 # Cases run again with the ingest clock shifted by 9 time units against the core clock
 INGEST_PHASE_TESTS := relock ingest_reset core_reset held_beat first_cycle_core first_cycle_ingest

@@ -168,13 +168,8 @@ Targets not met or not measured:
   (4,145 s in all). The four-node tests run after the Verilator build of the
   four-node harness.
 
-Tests that fail and stay in (listed in `dv/known_failures.txt` with their
-cases):
-
-- `ingest_count_fifo_full`: the case's own stimulus repeats counts that the
-  gateway still has queued, so the stale drops it sees follow the ingest
-  specification. The case `count_fifo_full_drained` sends the same packets
-  from a drained FIFO and passes.
+No test case is listed as a known failure. Cases that fail and stay in are
+listed in `dv/known_failures.txt` with their cause.
 
 Deliberate test bugs that survive (listed in `dv/known_failures.txt`):
 
