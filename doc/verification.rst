@@ -77,7 +77,9 @@ Test targets
    * - ``test-packetizer``
      - Packet layout, both formats, random and long backpressure with whole
        packets dropped and counted exactly, reset in traffic. Beam packets
-       from both tail inputs at once, skip units, a cut packet and a full FIFO.
+       from both tail inputs at once, skip units back to back on both inputs
+       while antenna packets are read, a lost row flagged in the header, a
+       cut packet and a full FIFO.
        Spectrometer dump packets mixed with both, and a full dump region.
    * - ``test-spectrometer``
      - Spectrometer and output packetizer against a model of the
@@ -212,6 +214,25 @@ the copy in the shadow bank.
        tail matched their claims. Most of the excess is therefore dropped as
        late, because a node that falls behind generates units at their
        deadlines and drops the upstream packets that come after.
+
+       The split of the drops into late and receive queue full depends on
+       when the engine decides each queued packet, which the ring document
+       bounds only from below, so the counters of the overload are bounded
+       from both sides instead of predicted. From the headers on the wire the
+       test counts, per node and for the claimed units, the packets that
+       arrived, the units passed on (hops above 0), and the units made there
+       (hops 0, generated or skip). Every unit is handled once, so the
+       arrivals must equal the units handled, and the late and queue full
+       drops must add up to the units made there. A skip unit's packet and
+       that of the unit before the first skip of a catch-up were dropped
+       before the catch-up started, which is only possible as queue full, so
+       queue full is at least that count and at most the units made there. At
+       the tail the skip units it makes and the ones it forwards look alike,
+       so its skip counter must lie between the skip beam packets less the
+       skip packets that arrived and the skip beam packets, and queue full is
+       at least that counter. No sum can saturate, because four weighted
+       8-bit channels stay below 4 x 5,793 in each part, so every saturation
+       counter must read 0.
    * - ``ring_membership``
      - Membership changes of two beams with new epochs, and one node's stream
        restarted with its own stream epoch, whose packets its neighbours drop
@@ -232,6 +253,58 @@ the copy in the shadow bank.
        read over APB and compared with the model, so no beam packet may be
        dropped at a tail's output. The test passes now that a skip unit leaves
        the tail as a header alone.
+   * - ``ring_middle_reset_midpacket``
+     - As ``ring_middle_reset``, but the core reset of node 1 is asserted in a
+       cycle in which node 1 sends inside a data packet and receives inside
+       one, and every link keeps running through the reset and the RAM clear.
+       The flits of the cut packet must match the model's packet as far as
+       they go, and the next node must drop it as a CRC failure when the next
+       header from node 1 arrives. Flits that reach node 1 during the clear
+       are ignored, so the test times the clear at power-on and releases the
+       reset so that the clear ends at least 48 cycles from every header of
+       the inputs' 896-cycle pattern. A header within 2 cycles of the end of
+       the clear, as LOCK.ram_ready is polled, fails the test, because its
+       outcome cannot be called. Every counter of every node, the
+       neighbours' drops by cause and skip packets included, is compared with
+       the model.
+   * - ``ring_tail_ram_error``
+     - Beam 0 runs from node 0 to its tail, node 3, while two other beams
+       run on nodes 0 to 2 only. Double-bit errors are injected into RAM
+       group 9 of node 3 for 300 cycles, from four cycles after the last
+       packet of one unit of beam 0 has reached node 3. No flit may cross a
+       link of node 3 in that window, so only the staging buffer of its east
+       engine is written, which the test checks on the wire. In each of that
+       unit's four beam packets every row must be either the model's value
+       or zero, the zero rows must be one run, and the packet must equal the
+       model's unit with those rows zeroed and, when a row is lost, the RAM
+       error flag set. CNT_DED of group 9 must equal the lost rows, every
+       other RAM error counter of every node must read 0, and ECC_CAPTURE
+       must give group 9, instance 0 and the staging-buffer address of the
+       last lost row (bank from the count of data jobs since the reset, and
+       row). Every other beam and antenna packet, and every ring counter, is
+       compared with the model.
+   * - ``ring_random_a`` to ``ring_random_c``
+     - Constrained-random runs on seeds 51 to 53. Each seed draws ten beams,
+       five per direction, each with a random head, one to three hops to its
+       tail, and nodes between them that are middle nodes or pass the beam on,
+       so that every node is a head, middle node, tail, passing node or
+       outside node of some beam. Launch delays, the other nodes' deadlines
+       and launch delays, phase steps, phases, epochs, both output formats,
+       the FFT length of each stream (256 to 1,024 points) and the antenna
+       format of every stream are drawn as well. A middle node or tail waits
+       a whole number of units past the expected arrival of its upstream
+       packet, one unit longer than the member before it, so that a packet
+       delayed by the queues stays clear of the deadline. During the run the
+       seed changes the layout of one or two beams with new epochs at an
+       armed count, changes the length of one stream at the same count or one
+       arm earlier, corrupts every packet on random links in two to four
+       windows shorter than a unit period, takes one link down for 1,500 to
+       6,000 cycles, and stops and restarts a stream at a head or middle node.
+       Every packet is compared with the model as in the other ring tests,
+       and every counter at the end. The test prints the roles, directions,
+       formats, lengths and events it hit, and fails when a role, a
+       direction, a length or an event left no trace on the links, at the
+       tails or in the counters.
    * - ``throughput``
      - The throughput target at 8,192 points in the ``ring13`` build, outside
        CI (``make test-throughput``).
@@ -247,5 +320,7 @@ applied to a copy of the tree and run against the test named in its row, and
 ``make mutants`` fails if any survives. The runner keeps each row's log as
 ``build/mutants/<row>.log`` and deletes the row's copy after its run, so that
 the copies do not fill the disk; an error of the runner itself fails the row.
+A case listed in ``dv/known_failures.txt`` fails without any fault, so its
+failure is not taken as a kill.
 ``dv/mutants/survivors.rst`` records
 what happened to every survivor.

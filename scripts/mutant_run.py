@@ -9,6 +9,7 @@ import sys
 
 TABLE = "dv/mutants/table.tsv"
 UNITS = "dv/mutants/units.txt"
+KNOWN = "dv/known_failures.txt"
 ROOT = "build/mutants"
 TIME_LIMIT = 1800
 
@@ -29,6 +30,16 @@ def load_rows():
             if unit in enabled:
                 rows.append((ident, unit, kind, path, int(number), old, new, test))
     return rows
+
+
+def load_known():
+    """Names of tests that fail on the unchanged tree; their failure is no kill."""
+    names = set()
+    with open(KNOWN) as handle:
+        for line in handle:
+            if line.strip() and not line.startswith("#"):
+                names.add(line.split()[0])
+    return names
 
 
 def copy_tree(target):
@@ -84,9 +95,10 @@ def apply_and_run(row, target):
         return ident, "FAIL", f"wall-clock limit of {TIME_LIMIT} s, which is not a kill"
     with open(os.path.join(ROOT, f"{ident}.log"), "w") as handle:
         handle.write(output)
+    known = load_known()
     failed_tests = [line for line in output.splitlines()
                     if line.startswith("TEST ") and len(line.split()) > 2
-                    and line.split()[2] == "FAIL"]
+                    and line.split()[2] == "FAIL" and line.split()[1] not in known]
     if failed_tests:
         return ident, "PASS", f"killed by {failed_tests[0].split()[1]}"
     stops = [line for line in output.splitlines()
