@@ -135,33 +135,41 @@ and placed in kept-channel order, as in an antenna packet:
 
 A row of 14 channels does not fill a beat, so the rows are packed into a
 register and a beat leaves at every 32 channels (8+8) or 64 channels (4+4).
-The header and the beats wait in a queue of six entries per engine. A packet
-reserves its 15 or 8 beats when its header reaches the head of that queue, and
-its header and beats are written as they leave the queue. A skip unit is sent
-as its header alone, with payload beats 0, and reserves one beat.
+The header and the beats pass through a queue of six entries per engine.
 
-The beam region has one reservation port and one write port. A data header
-takes the reservation port in one cycle and the write port in a later one,
-and a skip header takes both in the same cycle. The engines take turns, and
-in every cycle the engine whose turn it is gets the ports it asks for, while
-the other engine gets what is left. An engine on its own can therefore deliver
-a skip header in every cycle without loss, which is the rate at which a tail
-forwards a run of skip packets. When both engines use the write port, each
-gets every other cycle, so a run of skip headers next to the other engine's
-traffic fills its queue, and a skip header that finds the queue full is
-dropped. In ``make test-packetizer``, case ``beam_skip_alone``, each engine in
-turn delivers 40 skip headers back to back, and skips between back-to-back
-data units, without a drop.
+Each engine owns one bank of the beam region, with its own reservation and
+its own write port, so an entry leaves the queue in the cycle it reaches the
+head and neither engine ever waits for the other. A header reserves 15 beats
+(8+8) or 8 beats (4+4) and is written to the first of them in the same cycle,
+and the payload beats follow into the rest. A skip unit is sent as its header
+alone, with payload beats 0, and reserves one beat. Both engines can
+therefore deliver a skip header in every cycle at the same time, and a data
+unit at the rate of the ring's row path (one per 33 cycles per engine).
+
+A row with the lost mark (bit 504 of the flit, ``TailRowLostBit``) arrives as
+zeros and is placed as zeros. The header of its packet is already in the
+bank by then, so the packet keeps one RAM error bit beside its size, and flag
+bit 4 is set in the header as the reader takes it out of the RAM.
+
+A bank holds 128 beats and at most 32 packets that wait for the reader.
+Packets of one engine leave in the order in which that engine delivered them.
+When both banks have a finished packet, the reader takes the engines in turn,
+and the order between the engines is otherwise free. The output drains one
+beat per cycle, so a run of skip headers on both engines at once fills the
+banks by about one header per cycle, and faster while antenna packets are
+being read. Such a run is absorbed up to the 32-packet limit of each bank
+(see the table under Output FIFO).
 
 A beam packet is dropped whole and counted on ``beam_drop_o`` in these cases:
 
 * its header finds more than three entries in the engine's queue, or the
-  queue full for a skip header,
-* its reservation finds too little space in the beam region of the FIFO, or
-  32 beam packets already waiting there,
+  queue full for a skip header, which cannot happen while the bank takes an
+  entry in every cycle,
+* its reservation finds too little space in its engine's bank, or 32 packets
+  of that engine already waiting there,
 * it is cut short by the next header, in which case that header is dropped too.
 
-A cut packet keeps its place in the order of its region and is skipped by the
+A cut packet keeps its place in the order of its bank and is skipped by the
 reader like a void antenna packet.
 
 Dump packets
@@ -184,20 +192,23 @@ Output FIFO
 -----------
 
 The FIFO is an ``ebc_ram_1r1w`` of 256 words of 512 bits (523 stored bits with
-SECDED). Beam packets use a second ``ebc_ram_1r1w`` of the same size, with its own
-write port, pointers and order, so they never hold up an antenna reservation.
+SECDED). Beam packets use two more ``ebc_ram_1r1w`` of 128 words, one bank
+per engine, each with its own write port and pointers, so they never hold up
+an antenna reservation.
 Dump packets use a third ``ebc_ram_1r1w`` of 128 x ``NumStreams`` words
 (512 in the default build), which holds two dump packets of every stream.
 The antenna and dump regions are both built by ``ebc_packetizer_region``, which
 holds a region's assembly registers, reservations, packet order, write port and
 RAM. The antenna header reaches its write port two cycles after the packet is
-offered, and a dump header in the same cycle.
+offered, and a dump header in the same cycle. The pointers and the space check
+of every region and bank are kept by ``ebc_packetizer_space``.
 Reservations advance a write pointer, and reads advance a read pointer,
 both modulo the region size. A packet whose header has been written becomes complete, and
 packets are released to the reader in the order of their reservations, so a
 complete packet waits behind an older packet that is still filling. When the antenna
 and beam regions both have a complete packet, the reader takes them in turn,
-a whole packet at a time, and issues one read per cycle. A complete dump
+a whole packet at a time, and issues one read per cycle. A beam turn goes to
+the engines in turn as well. A complete dump
 packet takes every other turn while other packets wait, and the antenna and
 beam regions keep their own turns among the rest, so without dumps the order
 is the same as in a build without the dump region. A stage of six beats in flops covers the two-cycle
@@ -223,6 +234,10 @@ TREADY low. With TREADY high, packets leave back to back at one beat per cycle.
        TREADY high
      - no drops
      - ``make test-packetizer``, case ``beam_both``
+   * - Skip headers back to back on both engines at once, started while the
+       antenna packets of a chunk boundary are read, TREADY high
+     - 32 per engine, three times, no drops
+     - ``make test-packetizer``, case ``beam_skip_both``
 
 The TREADY-low figure follows from the reservation. Once TREADY falls, the
 FIFO still takes the reservations of three chunk boundaries (180 beats) on top
@@ -249,9 +264,10 @@ Errors
 
 A single-bit error in a FIFO word is corrected. A double-bit error is reported
 on ``ecc_o`` with its address, and the word is sent as read. Addresses 256 to
-511 belong to the beam RAM and addresses from 512 up to the dump RAM. When
-several RAMs report in one cycle, the antenna RAM's address is given first,
-then the beam RAM's. The packet has already started, so it cannot be flagged.
+383 belong to the bank of engine 0, 384 to 511 to the bank of engine 1, and
+addresses from 512 up to the dump RAM. When several RAMs report in one cycle,
+the antenna RAM's address is given first, then the beam banks' in engine
+order. The packet has already started, so it cannot be flagged.
 
 Reset
 -----
@@ -272,7 +288,9 @@ the next expected packet of its stream. An expected packet that never appears
 must be matched by exactly one ``drop_o`` pulse of its stream. The testbench
 does not predict which packets a full FIFO drops. Beam packets are checked in
 the same way per engine against packets that the testbench builds from the
-flits it sends, with its own requantization.
+flits it sends, with its own requantization. In the beam cases that allow no
+drop, every packet must also be the next one of its engine's expected list,
+and the number received must equal the number sent.
 
 .. list-table::
    :header-rows: 1
@@ -307,7 +325,15 @@ flits it sends, with its own requantization.
        exactly, nothing cut or interleaved
    * - ``beam_skip``
      - Runs of skip units on both engines, each a header with payload beats 0,
-       drops counted exactly
+       no drops, every packet in order
+   * - ``beam_skip_both``
+     - Both engines with 32 skip headers back to back in the same cycles,
+       started while the antenna packets of a chunk boundary are read, three
+       times, no drops, every packet in order
+   * - ``beam_lost_row``
+     - Data units with a lost row (rows 0, 5, 18 and 31, 8+8 and 4+4) between
+       unmarked units and skips, RAM error flag set in exactly the marked
+       packets, lost rows zero
    * - ``beam_skip_alone``
      - One engine at a time with 40 skip headers back to back, then skips
        between back-to-back data units, no drops

@@ -20,3 +20,4 @@ rtl/common/ebc_sync_bit.sv
 rtl/common/ebc_sync_reset.sv
 rtl/common/ebc_fifo_async.sv
 rtl/common/ebc_fifo_sync.sv
+rtl/common/ebc_first_set.sv

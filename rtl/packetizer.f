@@ -1,3 +1,4 @@
+rtl/packetizer/ebc_packetizer_space.sv
 rtl/packetizer/ebc_packetizer_region.sv
 rtl/packetizer/ebc_packetizer_beam.sv
 rtl/packetizer/ebc_packetizer_beams.sv

@@ -142,7 +142,7 @@ module ebc_packetizer #(
 
   // Beam region
   logic                                                beam_init_done;
-  ecc_event_t                                          beam_ecc;
+  ecc_event_t   [       NumLinks-1:0]                  beam_ecc;
   ecc_event_t                                          antenna_ecc;
   logic                                                beam_read_valid;
   logic         [       OutWidth-1:0]                  beam_read_data;
@@ -151,7 +151,6 @@ module ebc_packetizer #(
   logic                                                beam_desc_pop;
   logic                                                beam_desc_void;
   logic         [      SizeWidth-1:0]                  beam_desc_size;
-  logic         [        SizeWidth:0]                  beam_free;
   logic                                                read_beam_q;
   logic         [       OutWidth-1:0]                  stage_data;
   logic                                                last_beam_q;
@@ -167,7 +166,7 @@ module ebc_packetizer #(
   logic         [                1:0]                  tag_spec_q;
   logic                                                spec_init_done;
   ecc_event_t                                          spec_ecc;
-  ecc_event_t   [                2:0]                  region_ecc;
+  ecc_event_t   [                3:0]                  region_ecc;
   ecc_event_t                                          merged_ecc;
   logic                                                spec_desc_valid;
   logic                                                spec_desc_pop;
@@ -354,7 +353,6 @@ module ebc_packetizer #(
       .desc_void_o (beam_desc_void),
       .desc_size_o (beam_desc_size),
       .read_en_i   (read_issue && read_beam_q),
-      .read_free_i (beam_free),
       .read_valid_o(beam_read_valid),
       .read_data_o (beam_read_data),
       .drop_o      (beam_drop_o)
@@ -401,17 +399,20 @@ module ebc_packetizer #(
     assign unused_spec = ^{spec_valid_i, spec_i, spec_desc_pop, spec_free};
   end
 
-  // Place the regions' addresses one above the other
+  // Place the regions' addresses one above the other, the beam banks half a
+  // region each
   always_comb begin
     region_ecc[0] = antenna_ecc;
-    region_ecc[1] = beam_ecc;
-    region_ecc[1].addr = beam_ecc.addr + 20'(OutFifoBeats);
-    region_ecc[2] = spec_ecc;
-    region_ecc[2].addr = spec_ecc.addr + 20'(2 * OutFifoBeats);
+    region_ecc[1] = beam_ecc[0];
+    region_ecc[1].addr = beam_ecc[0].addr + 20'(OutFifoBeats);
+    region_ecc[2] = beam_ecc[1];
+    region_ecc[2].addr = beam_ecc[1].addr + 20'(OutFifoBeats + OutFifoBeats / NumLinks);
+    region_ecc[3] = spec_ecc;
+    region_ecc[3].addr = spec_ecc.addr + 20'(2 * OutFifoBeats);
   end
 
   ebc_ecc_merge #(
-      .NumSources(3)
+      .NumSources(4)
   ) u_ecc_merge (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -452,10 +453,6 @@ module ebc_packetizer #(
     end
   end
   assign skip_size = descriptor_pop && descriptor_void ? descriptor_size : '0;
-  // Widen the freed count, because a void skip can come with the last read
-  // of the packet before it
-  assign beam_free = (SizeWidth + 1)'(beam_desc_pop && beam_desc_void ? beam_desc_size : '0) +
-      (SizeWidth + 1)'(read_issue && read_beam_q);
   assign antenna_free = (SizeWidth + 1)'(read_issue && !read_beam_q && !read_spec_q) +
       (SizeWidth + 1)'(skip_size);
   assign spec_free = (ReadSizeWidth + 1)'(spec_desc_pop && spec_desc_void ? spec_desc_size : '0) +

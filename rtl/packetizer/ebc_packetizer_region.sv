@@ -57,8 +57,6 @@ module ebc_packetizer_region #(
 
   import ebc_pkg::*;
 
-  localparam int unsigned Beats = 1 << SlotWidth;
-  localparam int unsigned PointerWidth = SlotWidth + 1;
   localparam int unsigned OrderDepth = 2 * NumStreams;
   localparam int unsigned DescriptorWidth = SizeWidth + 1;
   localparam int unsigned WordsPerBeat = OutWidth / WordBits;
@@ -67,7 +65,6 @@ module ebc_packetizer_region #(
 
   typedef logic [StreamWidth-1:0] stream_id_t;
   typedef logic [SlotWidth-1:0] slot_t;
-  typedef logic [PointerWidth-1:0] pointer_t;
   typedef logic [OrderIndexWidth-1:0] order_index_t;
   typedef logic [OrderIndexWidth:0] order_pointer_t;
 
@@ -104,9 +101,9 @@ module ebc_packetizer_region #(
   logic           [                          2:0] drop_owed_q      [NumStreams];
 
   // Allocation and packet order
-  pointer_t                                       alloc_ptr_q;
-  pointer_t                                       read_ptr_q;
-  pointer_t                                       used;
+  slot_t                                          alloc_addr;
+  slot_t                                          read_addr;
+  logic                                           space_empty;
   logic                                           alloc_any;
   stream_id_t                                     alloc_stream;
   logic           [                SizeWidth-1:0] alloc_size;
@@ -137,8 +134,6 @@ module ebc_packetizer_region #(
   logic                                           write_void_q;
   order_index_t                                   write_entry_q;
   stream_id_t                                     write_stream_q;
-
-  assign used = alloc_ptr_q - read_ptr_q;
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_stream
     logic                start;
@@ -197,7 +192,7 @@ module ebc_packetizer_region #(
           alloc_req_q[s] <= 1'b0;
           if (alloc_fits) begin
             granted_q[s] <= 1'b1;
-            base_q[s] <= alloc_ptr_q[SlotWidth-1:0];
+            base_q[s] <= alloc_addr;
             entry_q[s] <= order_tail_index;
           end else begin
             open_q[s] <= 1'b0;
@@ -280,20 +275,32 @@ module ebc_packetizer_region #(
   end
 
   // Grant space to the first waiting stream
-  always_comb begin
-    alloc_any = 1'b0;
-    alloc_stream = '0;
-    for (int s = NumStreams - 1; s >= 0; s--) begin
-      if (alloc_req_q[s]) begin
-        alloc_any = 1'b1;
-        alloc_stream = stream_id_t'(s);
-      end
-    end
-  end
+  ebc_first_set #(
+      .Width(NumStreams)
+  ) u_alloc_first (
+      .bits_i (alloc_req_q),
+      .any_o  (alloc_any),
+      .index_o(alloc_stream)
+  );
 
   assign alloc_size = size_i[alloc_stream];
   assign order_full = order_tail_q - order_head_q == order_pointer_t'(OrderDepth);
-  assign alloc_fits = !order_full && (pointer_t'(Beats) - used) >= pointer_t'(alloc_size);
+
+  ebc_packetizer_space #(
+      .SlotWidth(SlotWidth),
+      .SizeWidth(SizeWidth)
+  ) u_space (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .size_i      (alloc_size),
+      .full_i      (order_full),
+      .alloc_i     (alloc_any && alloc_fits),
+      .free_i      (read_free_i),
+      .fits_o      (alloc_fits),
+      .alloc_addr_o(alloc_addr),
+      .read_addr_o (read_addr),
+      .empty_o     (space_empty)
+  );
 
   always_comb begin
     alloc_grant = '0;
@@ -311,8 +318,6 @@ module ebc_packetizer_region #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alloc_ptr_q  <= '0;
-      read_ptr_q   <= '0;
       order_head_q <= '0;
       order_tail_q <= '0;
       order_done_q <= '0;
@@ -322,7 +327,6 @@ module ebc_packetizer_region #(
       end
     end else begin
       if (alloc_any && alloc_fits) begin
-        alloc_ptr_q <= alloc_ptr_q + pointer_t'(alloc_size);
         order_tail_q <= order_tail_q + 1'b1;
         order_size_q[order_tail_index] <= alloc_size;
         order_done_q[order_tail_index] <= 1'b0;
@@ -334,21 +338,17 @@ module ebc_packetizer_region #(
       if (order_pop) begin
         order_head_q <= order_head_q + 1'b1;
       end
-      read_ptr_q <= read_ptr_q + pointer_t'(read_free_i);
     end
   end
 
   // Offer the first closed packet whose beats are all written for its header
-  always_comb begin
-    pick_valid_o = 1'b0;
-    pick_stream  = '0;
-    for (int s = NumStreams - 1; s >= 0; s--) begin
-      if (closing_valid_q[s] && !hold_valid_q[s]) begin
-        pick_valid_o = 1'b1;
-        pick_stream  = stream_id_t'(s);
-      end
-    end
-  end
+  ebc_first_set #(
+      .Width(NumStreams)
+  ) u_pick_first (
+      .bits_i (closing_valid_q & ~hold_valid_q),
+      .any_o  (pick_valid_o),
+      .index_o(pick_stream)
+  );
 
   assign pick_stream_o = pick_stream;
   assign pick_void_o   = closing_q[pick_stream].void_packet;
@@ -356,15 +356,15 @@ module ebc_packetizer_region #(
   assign pick_entry_o  = closing_q[pick_stream].entry;
 
   // Headers go first, then the first parked beat
+  ebc_first_set #(
+      .Width(NumStreams)
+  ) u_hold_first (
+      .bits_i (hold_valid_q),
+      .any_o  (hold_any),
+      .index_o(hold_stream)
+  );
+
   always_comb begin
-    hold_any = 1'b0;
-    hold_stream = '0;
-    for (int s = NumStreams - 1; s >= 0; s--) begin
-      if (hold_valid_q[s]) begin
-        hold_any = 1'b1;
-        hold_stream = stream_id_t'(s);
-      end
-    end
     hold_grant = '0;
     if (hold_any && !header_valid_i) begin
       hold_grant[hold_stream] = 1'b1;
@@ -402,7 +402,7 @@ module ebc_packetizer_region #(
 
   ebc_ram_1r1w #(
       .DataWidth(OutWidth),
-      .Depth    (Beats),
+      .Depth    (1 << SlotWidth),
       .Group    (RamOutFifo)
   ) u_ram (
       .clk_i      (clk_i),
@@ -413,7 +413,7 @@ module ebc_packetizer_region #(
       .wr_addr_i  (write_addr_q),
       .wr_data_i  (write_data_q),
       .rd_en_i    (read_en_i),
-      .rd_addr_i  (read_ptr_q[SlotWidth-1:0]),
+      .rd_addr_i  (read_addr),
       .rd_valid_o (read_valid_o),
       .rd_data_o  (read_data_o),
       .err_o      (ecc_o)
@@ -444,8 +444,7 @@ module ebc_packetizer_region #(
 
   `EBC_ASSERT_INIT(order_depth_pow2_a, (1 << OrderIndexWidth) == OrderDepth)
   `EBC_ASSERT_INIT(words_fill_beat_a, WordsPerBeat * WordBits == OutWidth)
-  `EBC_ASSERT(occupancy_bound_a, used <= pointer_t'(Beats), clk_i, rst_ni)
-  `EBC_ASSERT(read_behind_alloc_a, read_ptr_q != alloc_ptr_q || !read_en_i, clk_i, rst_ni)
+  `EBC_ASSERT(read_behind_alloc_a, !space_empty || !read_en_i, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(descriptor_overflow_a,
                     order_head_q != order_tail_q && order_done_q[order_head_index] && !desc_ready,
                     clk_i, rst_ni)

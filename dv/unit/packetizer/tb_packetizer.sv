@@ -277,6 +277,9 @@ module tb_packetizer;
   int      beam_seen;
   int      beam_made;
   longint  beam_stamp;
+  bit      beam_in_order;
+  bit      beam_clear_ram_flag;
+  int      antenna_headers;
 
   // Round half up and saturate a partial sum to width bits
   function automatic logic [7:0] beam_requant(logic signed [17:0] value, int shift, int width);
@@ -289,9 +292,11 @@ module tb_packetizer;
     return 8'(rounded);
   endfunction
 
-  // Send one unit on a tail input and queue the packet it must become
+  // Send one unit on a tail input and queue the packet it must become. Row
+  // lost_row arrives as a zero row with the lost mark, as after a staging
+  // buffer error at the tail.
   task automatic beam_packet(int engine, bit skip, out_fmt_e beam_fmt, int gap_percent,
-                             int rows = ChunkRows);
+                             int rows = ChunkRows, int lost_row = -1);
     ring_hdr_t    header;
     packet_t      packet;
     logic [511:0] flit;
@@ -307,6 +312,9 @@ module tb_packetizer;
     end else begin
       header.flags = header.flags & 8'h7f;
     end
+    if (beam_clear_ram_flag) begin
+      header.flags[RingFlagRamError] = 1'b0;
+    end
     packet.header = '0;
     packet.header.kind = PktBeam;
     packet.header.format = beam_fmt == FmtC8 ? 4'd0 : 4'd1;
@@ -320,6 +328,9 @@ module tb_packetizer;
     packet.header.flags = header.flags;
     packet.header.contributors = header.contributors;
     packet.header.reserved[15:0] = header.stream_epoch;
+    if (!skip && lost_row >= 0 && lost_row < rows) begin
+      packet.header.flags[RingFlagRamError] = 1'b1;
+    end
 
     // Expect a skip unit as its header alone
     if (skip) begin
@@ -341,6 +352,9 @@ module tb_packetizer;
           if ($urandom_range(7, 0) == 0) begin
             value.re = $urandom_range(1, 0) ? 18'sd131071 : -18'sd131071;
           end
+          if (row == lost_row) begin
+            continue;
+          end
           flit[36*lane+:36] = value;
           position = RowChannels * row + lane;
           if (beam_fmt == FmtC8) begin
@@ -353,6 +367,9 @@ module tb_packetizer;
               4'(beam_requant(value.re, BeamOutShift4, 4))
             };
           end
+        end
+        if (row == lost_row) begin
+          flit[TailRowLostBit] = 1'b1;
         end
         while ($urandom_range(99, 0) < gap_percent) begin
           @(posedge clk);
@@ -502,6 +519,11 @@ module tb_packetizer;
         found = 1'b1;
       end else begin
         beam_missing[engine]++;
+        if (beam_in_order) begin
+          $display("  engine %0d: beam packet at %h skipped, %h came next", engine,
+                   want.header.timestamp, packet.header.timestamp);
+          case_errors++;
+        end
       end
     end
     if (!found) begin
@@ -620,6 +642,7 @@ module tb_packetizer;
       if (tvalid && tready) begin
         if (!in_packet) begin
           received.header = out_hdr_t'(tdata);
+          antenna_headers += int'(received.header.kind == PktAntenna);
           received.payload.delete();
           beats_left = int'(received.header.payload_beats);
           in_packet  = 1'b1;
@@ -672,6 +695,8 @@ module tb_packetizer;
     end
     beam_seen = 0;
     beam_made = 0;
+    beam_in_order = 1'b0;
+    beam_clear_ram_flag = 1'b0;
     for (int s = 0; s < NumStreams; s++) begin
       spec_expected[s].delete();
       spec_missing[s] = 0;
@@ -932,6 +957,7 @@ module tb_packetizer;
     begin_case("beam_both");
     set_streams(FmtC8, FmtC8, FmtC8, FmtC8, 13, 12, 11, 10);
     ready_percent = 100;
+    beam_in_order = 1'b1;
     fork
       run_chunks(6);
       begin
@@ -993,6 +1019,7 @@ module tb_packetizer;
     begin_case("beam_skip");
     set_streams(FmtC4, FmtC8, FmtC4, FmtC8, 9, 13, 12, 8);
     ready_percent = 100;
+    beam_in_order = 1'b1;
     fork
       run_chunks(4);
       begin
@@ -1004,7 +1031,84 @@ module tb_packetizer;
       end
     join
     drain();
-    end_case("beam_skip", 1'b0, beam_seen > 0);
+    end_case("beam_skip", 1'b1, beam_seen == beam_made && beam_made == 80);
+  endtask
+
+  // Both engines deliver skip headers back to back in the same cycles while
+  // the antenna packets of a chunk boundary are on the output
+  task automatic case_beam_skip_both();
+    int run;
+    int rounds;
+    int antenna_before;
+    int antenna_during;
+    bit busy;
+    begin_case("beam_skip_both");
+    set_streams(FmtC8, FmtC8, FmtC8, FmtC8, 13, 12, 11, 10);
+    ready_percent = 100;
+    beam_in_order = 1'b1;
+    run = 32;
+    void'($value$plusargs("skip_run=%d", run));
+    rounds = 3;
+    busy = 1'b1;
+    fork
+      run_chunks(5);
+      begin
+        for (int round = 0; round < rounds; round++) begin
+          wait (chan_valid[0] && chan[0].chunk_first);
+          wait (chan_valid[0] && chan[0].chunk_last);
+          repeat (12 + 4 * round) @(posedge clk);
+          antenna_before = antenna_headers;
+          $display("  round %0d: %0d skip headers on each engine", round, run);
+          fork
+            beam_run(0, run, 100, 0, 0);
+            beam_run(1, run, 100, 0, 0);
+          join
+          antenna_during = antenna_headers - antenna_before;
+          $display("    %0d antenna packets left during the run", antenna_during);
+          busy &= antenna_during > 0;
+        end
+      end
+    join
+    drain();
+    end_case("beam_skip_both", 1'b1,
+             beam_seen == beam_made && beam_made == 2 * rounds * run && busy);
+  endtask
+
+  // A lost row in a tail unit sets the RAM error flag of its beam packet and
+  // arrives as zeros, the units around it keep their flags
+  task automatic case_beam_lost_row();
+    begin_case("beam_lost_row");
+    set_streams(FmtC8, FmtC4, FmtC8, FmtC8, 13, 12, 10, 9);
+    ready_percent = 80;
+    beam_in_order = 1'b1;
+    beam_clear_ram_flag = 1'b1;
+    fork
+      run_chunks(3);
+      begin
+        repeat (ChunkPeriodCycles) @(posedge clk);
+        $display("  engine 0: rows 5 and 31 lost in two of five units");
+        $display("  engine 1: rows 0 and 18 lost in two of four units");
+        fork
+          begin
+            beam_packet(0, 1'b0, FmtC8, 0, ChunkRows, 5);
+            beam_packet(0, 1'b0, FmtC8, 0);
+            beam_packet(0, 1'b1, FmtC8, 0);
+            beam_packet(0, 1'b0, FmtC4, 10, ChunkRows, ChunkRows - 1);
+            beam_packet(0, 1'b0, FmtC4, 0);
+            beam_idle(0, 1);
+          end
+          begin
+            beam_packet(1, 1'b0, FmtC4, 0, ChunkRows, 0);
+            beam_packet(1, 1'b1, FmtC8, 0);
+            beam_packet(1, 1'b0, FmtC8, 5);
+            beam_packet(1, 1'b0, FmtC8, 0, ChunkRows, 18);
+            beam_idle(1, 1);
+          end
+        join
+      end
+    join
+    drain();
+    end_case("beam_lost_row", 1'b1, beam_seen == beam_made && beam_made == 9);
   endtask
 
   // One engine on its own takes a skip header in every cycle, alone and between
@@ -1013,6 +1117,7 @@ module tb_packetizer;
     begin_case("beam_skip_alone");
     set_streams(FmtC8, FmtC8, FmtC4, FmtC8, 13, 12, 10, 9);
     ready_percent = 100;
+    beam_in_order = 1'b1;
     fork
       run_chunks(4);
       begin
@@ -1070,6 +1175,7 @@ module tb_packetizer;
     begin_case("spec_mixed");
     set_streams(FmtC8, FmtC4, FmtC8, FmtC8, 13, 12, 10, 8);
     ready_percent = 100;
+    beam_in_order = 1'b1;
     fork
       run_chunks(10);
       begin
@@ -1143,6 +1249,7 @@ module tb_packetizer;
     spec_stamp = 64'h0000_0456_7800_0000;
     inject = '0;
     node_id = 16'hbeef;
+    antenna_headers = 0;
     in_packet = 1'b0;
     last_stalled = 1'b0;
     cycle = 0;
@@ -1168,7 +1275,9 @@ module tb_packetizer;
     case_beam_both();
     case_beam_full();
     case_beam_skip();
+    case_beam_skip_both();
     case_beam_skip_alone();
+    case_beam_lost_row();
     case_beam_cut();
     case_spec_mixed();
     case_spec_full();
