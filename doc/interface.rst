@@ -828,7 +828,10 @@ taps of the polyphase front end, the FFT stages) count once per cycle.
 ECC_CAPTURE holds the last double-bit error that reached it, with its RAM
 group, its instance and its word address. The instance tells apart the RAMs of
 one group, as the RAM group table below gives: the stream for the per-stream
-RAMs, the link for the RAMs of the ring, and 0 for the output FIFO. A
+RAMs, the link for the RAMs of the ring, and 0 for the output FIFO. The three
+RAMs of one ring engine in group 9 share an instance, so the address names the
+RAM in bits 19:16 (0 receive queue, 1 staging buffer, 2 transmit queue) and
+gives the word in bits 15:0, as the ring document details. A
 double-bit error in a later cycle replaces the capture, and a write clears it.
 When several RAMs of one group fail in one cycle, the errors reach ECC_CAPTURE
 in consecutive cycles, each with the address and instance of the lowest of

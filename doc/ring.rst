@@ -104,7 +104,7 @@ Receive
 A packet is a header flit and 32 payload flits, or a header flit alone for a
 skip packet (kind 1). The link format and the CRC are given in the interface
 specification. Every link input is received store-and-forward into a queue of
-eight data packets and 16 headers. A skip packet takes a header entry only, so
+16 data packets and 32 headers. A skip packet takes a header entry only, so
 a run of skip packets can arrive at the link rate while the data slots are in
 use. A packet is only acted on once its last flit has arrived and its CRC has
 been checked. A packet that finds no free header entry at its header flit, or a
@@ -117,10 +117,12 @@ fails the check, or is cut, never reaches the queue. A header entry and, for a
 data packet, a data slot are reserved at the header flit. The header entry is
 freed when the engine decides the packet, and the data slot once the engine has
 decided the packet and read its last payload row. A valid flit without the
-start-of-packet bit outside a packet is ignored and not counted, and so is
-every flit that arrives while the RAMs are being cleared after a reset. Payload
-rows are stored without their 8 reserved bits, so a forwarded packet carries
-zeros there and in the reserved bits of its header.
+start-of-packet bit outside a packet is ignored and not counted. After a reset,
+every flit is ignored and not counted until every RAM of the node has been
+cleared, which is when LOCK.ram_ready becomes 1. A flit that arrives in the
+first cycle in which the node's RAMs are all clear is taken. Payload rows are
+stored without their 8 reserved bits, so a forwarded packet carries zeros
+there and in the reserved bits of its header.
 
 A complete packet of flow (b, s) with timestamp p is checked in this order.
 The first check that fails decides.
@@ -473,24 +475,92 @@ interface specification gives for a RAM group. The event carries the output
 link of the engine whose RAM reported it, which the error capture gives as the
 instance.
 
+The three RAMs of an engine share group 9 and its instance, so the address of
+a group 9 error names the RAM in bits 19:16 and gives the word in bits 15:0.
+
+.. list-table:: RAM group 9 addresses
+   :header-rows: 1
+
+   * - RAM
+     - Bits 19:16
+     - Word
+   * - Receive queue
+     - 0
+     - 32 x data slot + row. Free data slots are taken lowest first, so a
+       packet that finds the queue empty is written to slot 0.
+   * - Staging buffer
+     - 1
+     - 32 x bank + row. The row path takes the three banks in turn, starting
+       with bank 0 after a reset.
+   * - Transmit queue
+     - 2
+     - Position of the flit in the queue, which is the number of flits sent on
+       the link since the reset, modulo 128.
+
+An error in the receive queue at slot 2, row 5, of the west engine is
+therefore captured with instance 1 and address 0x00045.
+
 Limits
 ~~~~~~
 
-Received packets are decided at up to one per cycle, so a run of skip packets
-arriving back to back is taken at the link rate. Their jobs wait in the job
-queue behind any data job ahead of them, whose header leaves about 50 cycles
-after its decision. A long run of skip packets right behind a data packet
-therefore fills the job queue and then the 16 header entries, and the packets
-that find no entry are dropped and counted as receive queue full.
+Without faults, and with at most five beams in each direction as the ring
+load section requires, no receive queue drops a packet. The tail sends every
+unit of its beams once, because a decision waits in the job queue until the
+row path takes it and nothing after the job queue can drop it. The output
+packetizer can still drop a beam packet when its FIFO is full under
+backpressure, and counts it in CNT_LINK_BEAM_OUT_DROP.
 
-A catch-up spends 6 cycles per lost unit while its packet holds the head of
-the queue. Data packets that arrive meanwhile wait in the eight data slots, and
-a ninth is dropped and counted. The same happens when the heads of a node
-launch many units at one count while upstream packets keep arriving, because
-the row path sends one data packet per 33 cycles. In the rx_overflow case of
-``make test-ring-unit``, eight slots absorb a launch of eight units (two head
-beams) against upstream packets 61 cycles apart. You can stagger the launch
-delays of head beams to stay clear of this.
+The receive queue needs the most room at a node that heads some beams of a
+direction while the upstream node sends the other beams of that direction
+back to back at the link rate. The row path sends one data packet per 33
+cycles, the rate of the link, so every head unit that it sends while packets
+arrive leaves one more packet waiting in a data slot. With two or three head
+beams launching at one count this reaches about ten packets, which is why
+the queue has 16 data slots. The ``head_launch`` cases of
+``make test-ring-unit`` check it. One to four head beams with equal launch
+delays launch against the other beams of five arriving back to back, at
+phases from 40 samples before the launch to 40 samples after it, and no
+packet may be dropped.
+
+.. list-table:: Receive data slots in use, ``make test-ring-unit``
+   :header-rows: 1
+
+   * - Case
+     - Head beams
+     - Arriving beams
+     - Most slots in use
+   * - ``head_launch_one``
+     - 1
+     - 4
+     - 7
+   * - ``head_launch_two``
+     - 2
+     - 3
+     - 10
+   * - ``head_launch_three``
+     - 3
+     - 2
+     - 8
+   * - ``head_launch_four``
+     - 4
+     - 1
+     - 4
+
+After a fault the receive queue can overflow. A packet lost upstream to a CRC
+error, an outage or a reset makes the next node catch up, and the catch-up
+adds a generated packet to the row path and spends 6 cycles per lost unit
+while its packet holds the head of the queue. Skip packets can also arrive as
+a run at the link rate, when they waited behind a data packet at the node
+before. A run of skip packets right behind a data packet fills the job queue
+and then the 32 header entries. A packet that finds no free header entry, or
+a data packet that finds no free data slot, is dropped and counted as receive
+queue full. The unit of a dropped packet is not lost. The next packet of its
+flow starts a catch-up that generates it from local data, or its deadline
+does, so the tail still sends it once, with the contributor count of what
+reached it. The ``rx_overflow`` case loses one unit of every flow of five
+beams and then sends two units of every flow back to back, which overflows
+the queue, and checks that every dropped unit is generated by the next
+catch-up.
 
 A staging bank is held for about 80 cycles, from its first row to its last
 read, so the three banks let the row path start a data job every 33 cycles,
@@ -502,10 +572,21 @@ The deadline limit leaves 776 samples, plus the channel stage's latency beyond
 wait for the row path is bounded by the jobs ahead of the unit. When every flow
 of five beams in one direction comes due at one count behind a full job queue,
 the last of the 20 jobs starts about 924 cycles (528 samples) after the
-deadline. Received packets are picked before the scan, so a long run of
-catch-ups on other flows can hold a due unit back for longer. If its rows are
-overwritten by then, the tag check finds it, and the rows are blanked and
-counted as tag misses, so no newer data is summed.
+deadline. Received packets are picked before the scan, so after a fault a long
+run of catch-ups on other flows can hold a due unit back for longer. If its
+rows are overwritten by then, the tag check finds it, and the rows are blanked
+and counted as tag misses, so no newer data is summed.
+
+The engine reads the beam and stream settings of unit t until
+``ready(t) + deadline``, which for the last unit before an arm's count C is
+``C + 2 Nmax + 512 + deadline``. The old bank of an arm is kept until
+C + 8 Nmax (see the interface specification), so this holds while the deadline
+is below 6 Nmax - 512. The default build (48,640 against a deadline limit of
+14,584) and the reduced build (5,632 against 2,296) keep to it. A build with a
+small Nmax and a large skew buffer does not: the four-node test build, with
+Nmax 1,024 and 1,024 skew rows, allows deadlines up to 14,584, and a unit
+decided after the release there takes the new settings (``ring_random_b`` in
+the known failures).
 
 The pipeline model (``ring_pipe``) keeps one received packet in the pipeline
 at a time and does not cover the guessed ``next`` and the replay of this
@@ -581,8 +662,8 @@ one of its flow is in flight, one received packet in the pipeline at a time
 and picked before the scan, a catch-up of one lost unit per pass, a job queue
 that holds candidates back when it is full, a row path that reads one skew row
 per payload flit, and a link that sends a packet once it is complete. The
-receive queue holds two packets and the job queue four, half the sizes of the
-RTL.
+receive queue holds two packets and the job queue four, where the RTL has 16
+data slots and eight jobs.
 
 The unit period is scaled so that the link load matches the default build: a
 packet is a header and two payload rows, and units are 8 cycles apart, so two

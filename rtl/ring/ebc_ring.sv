@@ -16,6 +16,7 @@ module ebc_ring #(
     input  ebc_pkg::chan_t        [       NumStreams-1:0] chan_i,
     input  ebc_pkg::ecc_inject_t                          inject_i,
     output logic                                          init_done_o,
+    input  logic                                          node_ready_i,
     output ebc_pkg::ecc_event_t                           ecc_skew_o,
     output ebc_pkg::ecc_event_t                           ecc_queue_o,
     input  ebc_pkg::ring_flit_t   [ebc_pkg::NumLinks-1:0] link_i,
@@ -33,7 +34,7 @@ module ebc_ring #(
 
   localparam int unsigned JobDepth = 8;
   localparam int unsigned SpaceWidth = $clog2(JobDepth + 1);
-  localparam int unsigned QueueRams = 3 * NumLinks;
+  localparam int unsigned EngineRams = QueueRams * NumLinks;
   localparam int unsigned PendingWidth = 8;
   localparam int unsigned EventKinds = 3;
 
@@ -48,7 +49,9 @@ module ebc_ring #(
   logic           [  NumLinks-1:0]                                      rows_ready;
   logic           [  NumLinks-1:0]                                      tx_ready;
   logic           [  NumLinks-1:0]                                      tx_flit;
-  ecc_event_t     [ QueueRams-1:0]                                      queue_err;
+  ecc_event_t     [EngineRams-1:0]                                      queue_err;
+  ecc_event_t     [EngineRams-1:0]                                      queue_named;
+  logic                                                                 queue_addr_wide;
   ecc_event_t     [  NumLinks-1:0]                                      engine_err;
   logic           [  NumLinks-1:0]                                      rx_drop_crc;
   logic           [  NumLinks-1:0]                                      rx_drop_full;
@@ -88,36 +91,37 @@ module ebc_ring #(
     localparam int unsigned Input = NumLinks - 1 - engine;
     localparam ring_dir_e EngineDir = engine == 0 ? DirEast : DirWest;
 
-    logic                          head_valid;
-    ring_fields_t                  head;
-    slot_t                         head_slot;
-    unit_t                         head_unit_next;
-    entry_t                        head_entry;
-    entry_t                        oldest_entry;
-    logic                          pick;
-    logic                          rewind;
-    logic                          pop;
-    logic                          release_head;
-    slot_t                         release_slot;
-    logic                          rows_release;
-    slot_t                         rows_release_slot;
-    logic                          rx_rd_en;
-    slot_t                         rx_rd_slot;
-    row_t                          rx_rd_row;
-    logic                          rx_rd_valid;
-    beam_row_t                     rx_rd_data;
-    logic                          rx_rd_ded;
-    logic         [SpaceWidth-1:0] job_space;
-    logic                          job_valid;
-    ring_job_t                     job;
-    ring_flit_t                    tx_write;
-    logic                          tx_ram_error;
+    logic                        head_valid;
+    ring_hdr_t                   head;
+    slot_t                       head_slot;
+    unit_t                       head_unit_next;
+    entry_t                      head_entry;
+    entry_t                      oldest_entry;
+    logic                        pick;
+    logic                        rewind;
+    logic                        pop;
+    logic                        release_head;
+    slot_t                       release_slot;
+    logic                        rows_release;
+    slot_t                       rows_release_slot;
+    logic                        rx_rd_en;
+    slot_t                       rx_rd_slot;
+    row_t                        rx_rd_row;
+    logic                        rx_rd_valid;
+    beam_row_t                   rx_rd_data;
+    logic                        rx_rd_ded;
+    logic       [SpaceWidth-1:0] job_space;
+    logic                        job_valid;
+    ring_job_t                   job;
+    ring_flit_t                  tx_write;
+    logic                        tx_ram_error;
 
     ebc_ring_rx u_rx (
         .clk_i              (clk_i),
         .rst_ni             (rst_ni),
         .inject_i           (inject_i),
         .init_done_o        (rx_ready[engine]),
+        .node_ready_i       (node_ready_i),
         .link_i             (link_i[Input]),
         .head_valid_o       (head_valid),
         .head_o             (head),
@@ -140,7 +144,7 @@ module ebc_ring #(
         .rd_ded_o           (rx_rd_ded),
         .drop_crc_o         (rx_drop_crc[Input]),
         .drop_full_o        (rx_drop_full[Input]),
-        .ecc_o              (queue_err[3*engine])
+        .ecc_o              (queue_err[QueueRams*engine+QueueReceive])
     );
 
     ebc_ring_engine #(
@@ -186,7 +190,7 @@ module ebc_ring #(
         .rst_ni             (rst_ni),
         .inject_i           (inject_i),
         .init_done_o        (rows_ready[engine]),
-        .ecc_o              (queue_err[3*engine+1]),
+        .ecc_o              (queue_err[QueueRams*engine+QueueStaging]),
         .job_valid_i        (job_valid),
         .job_i              (job),
         .job_space_o        (job_space),
@@ -217,21 +221,33 @@ module ebc_ring #(
         .wr_ram_error_i(tx_ram_error),
         .link_o        (link_o[engine]),
         .tx_flit_o     (tx_flit[engine]),
-        .ecc_o         (queue_err[3*engine+2])
+        .ecc_o         (queue_err[QueueRams*engine+QueueTransmit])
     );
   end
 
   assign init_done_o = skew_ready && (&rx_ready) && (&rows_ready) && (&tx_ready);
 
+  // Name the RAM in the upper address bits
+  always_comb begin
+    queue_addr_wide = 1'b0;
+    for (int ram = 0; ram < EngineRams; ram++) begin
+      queue_named[ram] = queue_err[ram];
+      queue_named[ram].addr = {
+        (20 - QueueWordBits)'(ram % QueueRams), queue_err[ram].addr[QueueWordBits-1:0]
+      };
+      queue_addr_wide = queue_addr_wide || queue_err[ram].addr[19:QueueWordBits] != '0;
+    end
+  end
+
   // Merge the queue RAM errors of each engine, then tag them with the engine's
   // output link
   for (genvar engine = 0; engine < NumLinks; engine++) begin : g_queue_merge
     ebc_ecc_merge #(
-        .NumSources(3)
+        .NumSources(QueueRams)
     ) u_ecc_merge (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .events_i(queue_err[3*engine+:3]),
+        .events_i(queue_named[QueueRams*engine+:QueueRams]),
         .event_o (engine_err[engine])
     );
   end
@@ -299,6 +315,7 @@ module ebc_ring #(
 
   `EBC_ASSERT_INIT(two_links_a, NumLinks == 2)
   `EBC_ASSERT_NEVER(event_backlog_a, backlog_full, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(queue_addr_wide_a, queue_addr_wide, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(link_valid_known_a, {link_o[0].valid, link_o[1].valid}, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(tail_valid_known_a, {tail_o[0].valid, tail_o[1].valid}, clk_i, rst_ni)
 

@@ -6,33 +6,33 @@ module ebc_ring_engine #(
     parameter ebc_pkg::ring_dir_e Dir        = ebc_pkg::DirEast,
     parameter int unsigned        JobDepth   = 8
 ) (
-    input  logic                                                    clk_i,
-    input  logic                                                    rst_ni,
-    input  ebc_pkg::timebase_t                                      time_i,
-    input  logic                                                    relock_i,
-    input  ebc_pkg::stream_sw_t        [            NumStreams-1:0] stream_sw_i,
-    input  ebc_pkg::beam_sw_t          [     ebc_pkg::NumBeams-1:0] beam_sw_i,
-    input  ebc_pkg::ring_cfg_t                                      cfg_i,
-    input  logic                                                    head_valid_i,
-    input  ebc_ring_pkg::ring_fields_t                              head_i,
-    input  ebc_ring_pkg::slot_t                                     head_slot_i,
-    input  ebc_ring_pkg::unit_t                                     head_unit_next_i,
-    input  ebc_ring_pkg::entry_t                                    head_entry_i,
-    input  ebc_ring_pkg::entry_t                                    oldest_entry_i,
-    output logic                                                    pick_o,
-    output logic                                                    rewind_o,
-    output logic                                                    pop_o,
-    output logic                                                    release_o,
-    output ebc_ring_pkg::slot_t                                     release_slot_o,
-    output ebc_pkg::skew_stat_req_t                                 stat_req_o,
-    output logic                                                    stat_valid_o,
-    input  ebc_pkg::skew_stat_rsp_t                                 stat_rsp_i,
-    input  logic                       [    $clog2(JobDepth+1)-1:0] job_space_i,
-    output logic                                                    job_valid_o,
-    output ebc_ring_pkg::ring_job_t                                 job_o,
-    output logic                       [ebc_pkg::NumDropCauses-1:0] drop_o,
-    output logic                                                    generated_o,
-    output logic                                                    skip_o
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  ebc_pkg::timebase_t                                   time_i,
+    input  logic                                                 relock_i,
+    input  ebc_pkg::stream_sw_t     [            NumStreams-1:0] stream_sw_i,
+    input  ebc_pkg::beam_sw_t       [     ebc_pkg::NumBeams-1:0] beam_sw_i,
+    input  ebc_pkg::ring_cfg_t                                   cfg_i,
+    input  logic                                                 head_valid_i,
+    input  ebc_pkg::ring_hdr_t                                   head_i,
+    input  ebc_ring_pkg::slot_t                                  head_slot_i,
+    input  ebc_ring_pkg::unit_t                                  head_unit_next_i,
+    input  ebc_ring_pkg::entry_t                                 head_entry_i,
+    input  ebc_ring_pkg::entry_t                                 oldest_entry_i,
+    output logic                                                 pick_o,
+    output logic                                                 rewind_o,
+    output logic                                                 pop_o,
+    output logic                                                 release_o,
+    output ebc_ring_pkg::slot_t                                  release_slot_o,
+    output ebc_pkg::skew_stat_req_t                              stat_req_o,
+    output logic                                                 stat_valid_o,
+    input  ebc_pkg::skew_stat_rsp_t                              stat_rsp_i,
+    input  logic                    [    $clog2(JobDepth+1)-1:0] job_space_i,
+    output logic                                                 job_valid_o,
+    output ebc_ring_pkg::ring_job_t                              job_o,
+    output logic                    [ebc_pkg::NumDropCauses-1:0] drop_o,
+    output logic                                                 generated_o,
+    output logic                                                 skip_o
 );
 
   `include "ebc_assert.svh"
@@ -66,7 +66,7 @@ module ebc_ring_engine #(
     stream_index_t        stream;
     logic [SlotWidth-1:0] slot;
     entry_t               entry;
-    ring_fields_t         fields;
+    ring_hdr_t            fields;
     unit_t                next;
     unit_t                unit;
     unit_t                unit_next;
@@ -187,7 +187,7 @@ module ebc_ring_engine #(
   logic                             commit;
   logic                             replay;
   logic                             catch_generate;
-  ring_fields_t                     local_fields;
+  ring_hdr_t                        local_fields;
 
   // Track the lock and restart the flows
   assign pipe_empty = valid_q == '0;

@@ -76,67 +76,67 @@ module ebc_ring_rows #(
     logic [StreamIdWidth-1:0] stream;
   } sum_meta_t;
 
-  ring_job_t                        jobs_q         [ JobDepth];
-  bank_t                            job_bank_q     [ JobDepth];
-  ptr_t                             wr_q;
-  ptr_t                             issue_q;
-  ptr_t                             out_q;
-  ring_job_t                        issue_job;
-  ring_job_t                        out_job;
+  ring_job_t                      jobs_q         [ JobDepth];
+  bank_t                          job_bank_q     [ JobDepth];
+  ptr_t                           wr_q;
+  ptr_t                           issue_q;
+  ptr_t                           out_q;
+  ring_job_t                      issue_job;
+  ring_job_t                      out_job;
 
   // Row issue
-  logic                             issuing_q;
-  ring_job_t                        cur_q;
-  bank_t                            cur_bank_q;
-  row_t                             row_q;
-  bank_t                            bank_sel_q;
-  logic         [        Banks-1:0] bank_busy_q;
-  logic         [        Banks-1:0] bank_done_q;
-  logic         [        Banks-1:0] bank_ecc_q;
-  logic         [        Banks-1:0] bank_sat_q;
-  logic                             start_rows;
-  logic                             pass_header;
-  row_meta_t                        issue_meta;
-  row_meta_t    [              4:1] meta_q;
-  lane_in_t                         lane_in_q;
-  logic                             lane_valid_q;
-  logic                             lane_first_q;
-  sum_meta_t                        lane_meta_q;
-  sum_meta_t    [BeamLaneLatency:1] sum_meta_q;
-  logic                             sum_valid;
-  beam_row_t                        sum_row;
-  logic                             sum_sat;
-  logic                             row_blank;
-  logic                             row_ecc;
+  logic                           issuing_q;
+  ring_job_t                      cur_q;
+  bank_t                          cur_bank_q;
+  row_t                           row_q;
+  bank_t                          bank_sel_q;
+  logic       [        Banks-1:0] bank_busy_q;
+  logic       [        Banks-1:0] bank_done_q;
+  logic       [        Banks-1:0] bank_ecc_q;
+  logic       [        Banks-1:0] bank_sat_q;
+  logic                           start_rows;
+  logic                           pass_header;
+  row_meta_t                      issue_meta;
+  row_meta_t  [              4:1] meta_q;
+  lane_in_t                       lane_in_q;
+  logic                           lane_valid_q;
+  logic                           lane_first_q;
+  sum_meta_t                      lane_meta_q;
+  sum_meta_t  [BeamLaneLatency:1] sum_meta_q;
+  logic                           sum_valid;
+  beam_row_t                      sum_row;
+  logic                           sum_sat;
+  logic                           row_blank;
+  logic                           row_ecc;
 
   // Output
-  logic                             out_busy_q;
-  bank_t                            out_bank_q;
-  logic                             out_tail_q;
-  out_fmt_e                         out_fmt_q;
-  row_t                             out_row_q;
-  logic                             out_ready;
-  logic                             start_out;
-  logic                             read_stage;
-  logic         [      ReadDelay:1] hdr_valid_q;
-  logic         [    FlitWidth-1:0] hdr_data_q     [ReadDelay];
-  logic         [      ReadDelay:1] hdr_tail_q;
-  out_fmt_e     [      ReadDelay:1] hdr_fmt_q;
-  logic         [      ReadDelay:1] read_valid_q;
-  logic         [      ReadDelay:1] read_tail_q;
-  out_fmt_e     [      ReadDelay:1] read_fmt_q;
-  ring_fields_t                     out_fields;
-  logic                             stage_rd_valid;
-  logic         [      RowBits-1:0] stage_rd_data;
-  logic                             stage_ready;
-  ecc_event_t                       stage_err;
-  logic                             emit_valid;
-  logic                             emit_sop;
-  logic                             emit_tail;
-  logic                             emit_ram_error;
-  out_fmt_e                         emit_fmt;
-  logic         [    FlitWidth-1:0] emit_data;
-  logic         [    FlitWidth-1:0] tail_data;
+  logic                           out_busy_q;
+  bank_t                          out_bank_q;
+  logic                           out_tail_q;
+  out_fmt_e                       out_fmt_q;
+  row_t                           out_row_q;
+  logic                           out_ready;
+  logic                           start_out;
+  logic                           read_stage;
+  logic       [      ReadDelay:1] hdr_valid_q;
+  logic       [    FlitWidth-1:0] hdr_data_q     [ReadDelay];
+  logic       [      ReadDelay:1] hdr_tail_q;
+  out_fmt_e   [      ReadDelay:1] hdr_fmt_q;
+  logic       [      ReadDelay:1] read_valid_q;
+  logic       [      ReadDelay:1] read_tail_q;
+  out_fmt_e   [      ReadDelay:1] read_fmt_q;
+  ring_hdr_t                      out_fields;
+  logic                           stage_rd_valid;
+  logic       [      RowBits-1:0] stage_rd_data;
+  logic                           stage_ready;
+  ecc_event_t                     stage_err;
+  logic                           emit_valid;
+  logic                           emit_sop;
+  logic                           emit_tail;
+  logic                           emit_ram_error;
+  out_fmt_e                       emit_fmt;
+  logic       [    FlitWidth-1:0] emit_data;
+  logic       [    FlitWidth-1:0] tail_data;
 
   // Queue the decisions
   always_ff @(posedge clk_i) begin
@@ -408,7 +408,7 @@ module ebc_ring_rows #(
   end
 
   always_ff @(posedge clk_i) begin
-    hdr_data_q[0] <= header_flit(out_fields);
+    hdr_data_q[0] <= header_fields(out_fields);
     hdr_data_q[1] <= hdr_data_q[0];
   end
 

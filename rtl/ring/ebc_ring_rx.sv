@@ -1,33 +1,34 @@
 // Ring link receive queue
 
 module ebc_ring_rx (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  ebc_pkg::ecc_inject_t       inject_i,
-    output logic                       init_done_o,
-    input  ebc_pkg::ring_flit_t        link_i,
-    output logic                       head_valid_o,
-    output ebc_ring_pkg::ring_fields_t head_o,
-    output ebc_ring_pkg::slot_t        head_slot_o,
-    output ebc_ring_pkg::unit_t        head_unit_next_o,
-    output ebc_ring_pkg::entry_t       head_entry_o,
-    output ebc_ring_pkg::entry_t       oldest_entry_o,
-    input  logic                       pick_i,
-    input  logic                       rewind_i,
-    input  logic                       pop_i,
-    input  logic                       release_i,
-    input  ebc_ring_pkg::slot_t        release_slot_i,
-    input  logic                       rows_release_i,
-    input  ebc_ring_pkg::slot_t        rows_release_slot_i,
-    input  logic                       rd_en_i,
-    input  ebc_ring_pkg::slot_t        rd_slot_i,
-    input  ebc_ring_pkg::row_t         rd_row_i,
-    output logic                       rd_valid_o,
-    output ebc_pkg::beam_row_t         rd_row_o,
-    output logic                       rd_ded_o,
-    output logic                       drop_crc_o,
-    output logic                       drop_full_o,
-    output ebc_pkg::ecc_event_t        ecc_o
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  ebc_pkg::ecc_inject_t inject_i,
+    output logic                 init_done_o,
+    input  logic                 node_ready_i,
+    input  ebc_pkg::ring_flit_t  link_i,
+    output logic                 head_valid_o,
+    output ebc_pkg::ring_hdr_t   head_o,
+    output ebc_ring_pkg::slot_t  head_slot_o,
+    output ebc_ring_pkg::unit_t  head_unit_next_o,
+    output ebc_ring_pkg::entry_t head_entry_o,
+    output ebc_ring_pkg::entry_t oldest_entry_o,
+    input  logic                 pick_i,
+    input  logic                 rewind_i,
+    input  logic                 pop_i,
+    input  logic                 release_i,
+    input  ebc_ring_pkg::slot_t  release_slot_i,
+    input  logic                 rows_release_i,
+    input  ebc_ring_pkg::slot_t  rows_release_slot_i,
+    input  logic                 rd_en_i,
+    input  ebc_ring_pkg::slot_t  rd_slot_i,
+    input  ebc_ring_pkg::row_t   rd_row_i,
+    output logic                 rd_valid_o,
+    output ebc_pkg::beam_row_t   rd_row_o,
+    output logic                 rd_ded_o,
+    output logic                 drop_crc_o,
+    output logic                 drop_full_o,
+    output ebc_pkg::ecc_event_t  ecc_o
 );
 
   `include "ebc_assert.svh"
@@ -37,7 +38,6 @@ module ebc_ring_rx (
 
   localparam int unsigned RowWidth = $bits(row_t);
   localparam int unsigned RowBits = $bits(beam_row_t);
-  localparam int unsigned FieldBits = $bits(ring_fields_t);
   localparam int unsigned UnitShift = $clog2(ChunkSamples);
   localparam int unsigned UnitWidth = $bits(unit_t);
   localparam int unsigned LowUnitBits = 28;
@@ -58,71 +58,72 @@ module ebc_ring_rx (
 
   // One checked packet waiting for its decision
   typedef struct packed {
-    ring_fields_t fields;
-    slot_t        slot;
-    unit_t        unit_next;
+    ring_hdr_t fields;
+    slot_t     slot;
+    unit_t     unit_next;
   } entry_data_t;
 
-  ring_flit_t                   flit_q;
-  logic                         ram_ready;
+  ring_flit_t                  flit_q;
+  logic                        ram_ready;
 
   // Packet in progress
-  logic                         busy_q;
-  slot_t                        slot_q;
-  logic         [ RowWidth-1:0] row_q;
-  logic         [         31:0] crc_q;
-  logic         [         31:0] crc_expect_q;
-  logic         [         31:0] crc_next;
-  ring_fields_t                 fields_q;
-  logic         [LowUnitBits:0] low_next_q;
+  logic                        busy_q;
+  slot_t                       slot_q;
+  logic        [ RowWidth-1:0] row_q;
+  logic        [         31:0] crc_q;
+  logic        [         31:0] crc_expect_q;
+  logic        [         31:0] crc_next;
+  ring_hdr_t                   fields_q;
+  logic        [LowUnitBits:0] low_next_q;
 
   // Check stage
-  logic                         check_q;
-  logic                         check_data_q;
-  slot_t                        check_slot_q;
-  logic         [         31:0] check_crc_q;
-  logic         [         31:0] check_expect_q;
-  ring_fields_t                 check_fields_q;
-  logic         [LowUnitBits:0] check_low_q;
-  logic                         check_good;
-  logic                         check_bad;
+  logic                        check_q;
+  logic                        check_data_q;
+  slot_t                       check_slot_q;
+  logic        [         31:0] check_crc_q;
+  logic        [         31:0] check_expect_q;
+  ring_hdr_t                   check_fields_q;
+  logic        [LowUnitBits:0] check_low_q;
+  logic                        check_good;
+  logic                        check_bad;
 
   // Data slots and header entries
-  logic         [    Slots-1:0] used_q;
-  logic         [    Slots-1:0] used_d;
-  logic         [    Slots-1:0] avail;
-  logic                         free_any;
-  slot_t                        free_slot;
-  fill_t                        fill_q;
-  logic                         entry_room;
-  entry_data_t                  entries_q      [Entries];
-  entry_data_t                  head_entry;
-  pointer_t                     wr_q;
-  pointer_t                     rd_q;
-  pointer_t                     peek_q;
+  logic        [    Slots-1:0] used_q;
+  logic        [    Slots-1:0] used_d;
+  logic        [    Slots-1:0] avail;
+  logic                        free_any;
+  slot_t                       free_slot;
+  fill_t                       fill_q;
+  logic                        entry_room;
+  entry_data_t                 entries_q      [Entries];
+  entry_data_t                 head_entry;
+  pointer_t                    wr_q;
+  pointer_t                    rd_q;
+  pointer_t                    peek_q;
 
   // Flit classes
-  logic                         is_header;
-  logic                         is_skip;
-  logic                         is_row;
-  logic                         is_last;
-  logic                         cut;
-  logic                         take;
-  ring_fields_t                 in_fields;
-  logic         [LowUnitBits:0] in_low_next;
+  logic                        is_header;
+  logic                        is_skip;
+  logic                        is_row;
+  logic                        is_last;
+  logic                        cut;
+  logic                        take;
+  ring_hdr_t                   in_fields;
+  logic        [LowUnitBits:0] in_low_next;
 
-  logic                         ram_wr;
-  logic         [AddrWidth-1:0] ram_wr_addr;
-  logic         [AddrWidth-1:0] ram_rd_addr;
-  logic         [  RowBits-1:0] ram_rd_data;
-  ecc_event_t                   ram_err;
+  logic                        ram_wr;
+  logic        [AddrWidth-1:0] ram_wr_addr;
+  logic        [AddrWidth-1:0] ram_rd_addr;
+  logic        [  RowBits-1:0] ram_rd_data;
+  ecc_event_t                  ram_err;
 
-  // Register the link
+  // Register the link. Flits are ignored until every RAM of the node has been
+  // cleared, so that the first flit taken is the one after LOCK.ram_ready.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flit_q <= '0;
     end else begin
-      flit_q.valid <= link_i.valid && ram_ready;
+      flit_q.valid <= link_i.valid && ram_ready && node_ready_i;
       flit_q.sop   <= link_i.sop;
       flit_q.data  <= link_i.data;
     end
@@ -134,15 +135,15 @@ module ebc_ring_rx (
     if (busy_q) begin
       avail[slot_q] = 1'b1;
     end
-    free_any  = 1'b0;
-    free_slot = '0;
-    for (int slot = Slots - 1; slot >= 0; slot--) begin
-      if (avail[slot]) begin
-        free_any  = 1'b1;
-        free_slot = slot_t'(slot);
-      end
-    end
   end
+
+  ebc_first_set #(
+      .Width(Slots)
+  ) u_free_pick (
+      .bits_i (avail),
+      .any_o  (free_any),
+      .index_o(free_slot)
+  );
 
   // Count the entries that a cut or a failed check gives back this cycle
   always_comb begin
@@ -152,7 +153,7 @@ module ebc_ring_rx (
   end
 
   // Classify the flit
-  assign in_fields = flit_q.data[FieldBits-1:0];
+  assign in_fields = header_fields(ring_hdr_t'(flit_q.data));
   assign in_low_next = {1'b0, in_fields.timestamp[UnitShift+:LowUnitBits]} + 1'b1;
   assign is_header = flit_q.valid && flit_q.sop;
   assign is_skip = in_fields.kind == 8'(RingSkip);

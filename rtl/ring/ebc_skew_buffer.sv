@@ -209,15 +209,15 @@ module ebc_skew_buffer #(
   addr_t                   write_addr_q;
   word_t                   write_word_q;
 
+  ebc_first_set #(
+      .Width(NumStreams)
+  ) u_write_pick (
+      .bits_i (hold_valid_q),
+      .any_o  (write_any),
+      .index_o(write_stream)
+  );
+
   always_comb begin
-    write_any = 1'b0;
-    write_stream = '0;
-    for (int s = NumStreams - 1; s >= 0; s--) begin
-      if (hold_valid_q[s]) begin
-        write_any = 1'b1;
-        write_stream = StreamWidth'(s);
-      end
-    end
     hold_grant = '0;
     if (write_any) begin
       hold_grant[write_stream] = 1'b1;

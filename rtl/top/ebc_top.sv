@@ -367,6 +367,7 @@ module ebc_top #(
         .chan_i       (chan),
         .inject_i     (inject),
         .init_done_o  (ring_init_done),
+        .node_ready_i (ram_ready),
         .ecc_skew_o   (ecc_skew),
         .ecc_queue_o  (ecc_queue),
         .link_i       (link_in),

@@ -246,6 +246,7 @@
   class expectation;
     ring_packet main;
     ring_packet alt;
+    action_e    alt_action;
     action_e    action;
     longint     earliest;
   endclass
@@ -287,6 +288,8 @@
     int           ded_reads;
     int           stage_ded_rows;
     bit           stage_lost     [longint];
+    bit           receive_lost   [longint];
+    bit           transmit_lost  [longint];
     int           overflow_taken [2];
     bit           counting;
 
@@ -474,6 +477,7 @@
       ring_packet p = up.clone();
       p.hops = up.hops + 1;
       if (up.kind == 1) return p;
+      if (received_lost(up)) p.flags |= 1 << RingFlagRamError;
       if (local_present(up.stream, up.ts)) begin
         p.contributors = up.contributors + 1;
         add_local(up.beam, up.stream, up.ts, p);
@@ -481,6 +485,22 @@
         p.flags |= 1 << RingFlagBlank;
       end
       return p;
+    endfunction
+
+    // Mark the received rows of one packet as read with a double-bit error in
+    // the check bits alone, so that the payload is intact
+    function void lose_receive(int beam, int stream, longint t);
+      receive_lost[(t*NumBeams+beam)*8+stream] = 1;
+    endfunction
+
+    // Mark the header flit of one packet as read from the transmit queue with
+    // a double-bit error in the check bits alone
+    function void lose_transmit(int beam, int stream, longint t);
+      transmit_lost[(t*NumBeams+beam)*8+stream] = 1;
+    endfunction
+
+    function bit received_lost(ring_packet p);
+      return receive_lost.exists((p.ts * NumBeams + p.beam) * 8 + p.stream);
     endfunction
 
     // Mark the staging rows of one unit as read back with a double-bit error
@@ -507,12 +527,13 @@
 
     // Queue a packet on the link or the tail output of one engine
     function void emit(int engine, ring_packet p, action_e action, longint now,
-                       ring_packet alt = null);
+                       ring_packet alt = null, action_e alt_action = ActSkip);
       expectation item = new();
       beam_cfg_t  cfg = beam_at(p.beam, p.ts);
       int         flow = p.beam * Streams + p.stream;
       item.main = p;
       item.alt = alt;
+      item.alt_action = alt_action;
       item.action = action;
       item.earliest = now;
       // A tail counts its own units as generated and skipped on its link
@@ -565,9 +586,12 @@
 
     // A packet has arrived whole on link input, maybe with a bad CRC. With
     // may_overflow set, the receive queue may have dropped it, and the
-    // observed output picks the branch. The next packet of the flow then
-    // arrives before the deadline and skips the unit.
-    function void receive(int link, ring_packet up, bit crc_bad, longint now, bit may_overflow);
+    // observed output picks the branch. With overflow_generates clear, the
+    // next packet of the flow then arrives before the deadline and skips the
+    // unit. With it set, the unit is the first of the next catch-up and is
+    // generated.
+    function void receive(int link, ring_packet up, bit crc_bad, longint now, bit may_overflow,
+                          bit overflow_generates);
       int          engine = 1 - link;
       int          flow = up.beam * Streams + up.stream;
       beam_cfg_t   cfg;
@@ -592,6 +616,7 @@
       if (cfg.role == RoleOff) begin
         ring_packet copy = up.clone();
         copy.hops = up.hops + 1;
+        if (up.kind == 0 && received_lost(up)) copy.flags |= 1 << RingFlagRamError;
         emit(engine, copy, ActForward, now);
         return;
       end
@@ -626,8 +651,13 @@
 
       if (may_overflow) begin
         ring_packet alt;
-        alt = make_skip(up.beam, up.stream, up.ts);
-        emit(engine, make_accepted(up), ActCombine, now, alt);
+        if (overflow_generates) begin
+          alt = make_generated(up.beam, up.stream, up.ts);
+          emit(engine, make_accepted(up), ActCombine, now, alt, ActGenerate);
+        end else begin
+          alt = make_skip(up.beam, up.stream, up.ts);
+          emit(engine, make_accepted(up), ActCombine, now, alt);
+        end
       end else begin
         emit(engine, make_accepted(up), ActCombine, now);
       end

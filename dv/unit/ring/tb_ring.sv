@@ -69,6 +69,7 @@ module tb_ring;
       .chan_i       (chan),
       .inject_i     (inject),
       .init_done_o  (init_done),
+      .node_ready_i (init_done),
       .ecc_skew_o   (ecc_skew),
       .ecc_queue_o  (ecc_queue),
       .link_i       (link_in),
@@ -89,6 +90,7 @@ module tb_ring;
     bit         crc_bad;
     int         bad_flit;
     bit         may_overflow;
+    bit         overflow_generates;
   endclass
 
   ring_model                  model;
@@ -102,9 +104,11 @@ module tb_ring;
   longint                     cycle_index;
   longint                     count;
   bit                         locked;
-  longint                     inject_on;
-  longint                     inject_off;
+  longint                     inject_on       [      $];
+  longint                     inject_off      [      $];
   ram_group_e                 inject_group;
+  int                         inject_bit_a;
+  int                         inject_bit_b;
   int                         frame_flags     [Streams] [longint];
 
   // Output capture
@@ -127,6 +131,14 @@ module tb_ring;
   int                         seen_saturations[Streams];
   int                         seen_ded;
   int                         seen_queue_ded;
+
+  // Queue RAM double-bit errors by RAM, as {source, address}
+  int                         queue_seen      [      3] [            $];
+  int                         queue_want      [      3] [            $];
+  int                         data_packets    [      2];
+  longint                     tail_start      [      2];
+  bit                         bank_unsure     [      2];
+  int                         most_slots;
   longint                     generate_lag;
   int                         errors;
   int                         failed_tests;
@@ -213,7 +225,7 @@ module tb_ring;
   endfunction
 
   function automatic void send(int link, longint start, ring_packet packet, bit crc_bad = 0,
-                               int bad_flit = 1, bit may_overflow = 0);
+                               int bad_flit = 1, bit may_overflow = 0, bit overflow_generates = 0);
     injection item = new();
     int       position;
     item.link = link;
@@ -222,9 +234,17 @@ module tb_ring;
     item.crc_bad = crc_bad;
     item.bad_flit = bad_flit;
     item.may_overflow = may_overflow;
+    item.overflow_generates = overflow_generates;
     position = plan[link].size();
     while (position > 0 && plan[link][position-1].start > start) position--;
     plan[link].insert(position, item);
+  endfunction
+
+  // Inject double-bit errors into every write of inject_group from count on
+  // to count off
+  function automatic void inject_window(longint on, longint off);
+    inject_on.push_back(on);
+    inject_off.push_back(off);
   endfunction
 
   // Give a planned packet a bad CRC by flipping a bit of one flit
@@ -330,7 +350,7 @@ module tb_ring;
         send_index[link]++;
         if (send_index[link] == send_flits[link].size()) begin
           model.receive(link, sending[link].packet, sending[link].crc_bad, count,
-                        sending[link].may_overflow);
+                        sending[link].may_overflow, sending[link].overflow_generates);
           sending[link] = null;
         end
       end
@@ -366,7 +386,8 @@ module tb_ring;
       model.flits[engine] -= item.main.flit_count() - item.alt.flit_count();
       model.overflow_taken[engine]++;
       model.drops[1-engine][DropOverflow]++;
-      model.skips[engine]++;
+      if (item.alt_action == ActSkip) model.skips[engine]++;
+      else model.generated[engine]++;
       return;
     end
     if (diff != "") begin
@@ -394,11 +415,87 @@ module tb_ring;
     end
   endfunction
 
+  // Give the expected RAM group 9 address of a word of one queue RAM: the
+  // RAM in bits 19:16 (0 receive queue, 1 staging buffer, 2 transmit queue)
+  // and the word below, with the output link of the engine as the instance
+  function automatic int queue_word(int engine, int ram, int word);
+    return (engine << 20) | (ram << 16) | word;
+  endfunction
+
+  // Expect the queue errors of a packet as it starts on a link or the tail
+  // output. A received packet that finds the receive queue empty takes data
+  // slot 0, the staging banks are taken in turn from bank 0 after reset, and
+  // a transmit queue word is the flit's position on the link since reset.
+  // The data packets of an engine are counted in the order they start. A
+  // link packet leaves once it is whole, so a tail packet decided after it
+  // can start first, and the count is then not the order of the banks.
+  function automatic void expect_queue_errors(int engine, bit on_link, ring_packet seen,
+                                              int position);
+    longint key = (seen.ts * NumBeams + seen.beam) * 8 + seen.stream;
+    int     bank;
+    if (on_link && model.transmit_lost.exists(key)) begin
+      queue_want[2].push_back(queue_word(engine, 2, position % TxQueueFlits));
+    end
+    if (seen.kind == 1) return;
+    bank = data_packets[engine] % 3;
+    data_packets[engine]++;
+    if (!on_link) tail_start[engine] = cycle_index;
+    else if (cycle_index - tail_start[engine] < 2 * RingPacketFlits) bank_unsure[engine] = 1;
+    if (model.stage_lost.exists(key) && bank_unsure[engine])
+      report($sformatf(
+             "engine %0d: staging errors of %s after a tail packet overtook a link packet",
+             engine,
+             seen.name()
+             ));
+    for (int row = 0; row < ChunkRows; row++) begin
+      if (model.receive_lost.exists(key)) queue_want[0].push_back(queue_word(engine, 0, row));
+      if (model.stage_lost.exists(key))
+        queue_want[1].push_back(queue_word(engine, 1, ChunkRows * bank + row));
+    end
+  endfunction
+
+  function automatic void record_queue_error();
+    int ram = int'(ecc_queue.addr[19:16]);
+    if (ram > 2) begin
+      report($sformatf("queue double-bit error at address 0x%05x names no RAM", ecc_queue.addr));
+      return;
+    end
+    queue_seen[ram].push_back((int'(ecc_queue.source) << 20) | int'(ecc_queue.addr));
+  endfunction
+
+  // Compare the queue errors of each RAM in the order they came
+  function automatic void check_queue_errors();
+    for (int ram = 0; ram < 3; ram++) begin
+      if (queue_seen[ram].size() != queue_want[ram].size())
+        report($sformatf(
+               "queue RAM %0d: %0d double-bit events, expected %0d",
+               ram,
+               queue_seen[ram].size(),
+               queue_want[ram].size()
+               ));
+      for (int k = 0; k < queue_seen[ram].size() && k < queue_want[ram].size(); k++) begin
+        if (queue_seen[ram][k] != queue_want[ram][k]) begin
+          report($sformatf(
+                 "queue RAM %0d event %0d: instance %0d address 0x%05x, expected %0d 0x%05x",
+                 ram,
+                 k,
+                 queue_seen[ram][k] >> 20,
+                 queue_seen[ram][k] & 32'hFFFFF,
+                 queue_want[ram][k] >> 20,
+                 queue_want[ram][k] & 32'hFFFFF
+                 ));
+          break;
+        end
+      end
+    end
+  endfunction
+
   // Collect the ring outputs and the tail output, checking the link format
   function automatic void monitor();
     ring_flit_t flit;
     tail_flit_t tflit;
     beam_cfg_t  cfg;
+    int         slots;
     for (int link = 0; link < 2; link++) begin
       flit = link_out[link];
       if (flit.valid) raw_flits[link]++;
@@ -415,6 +512,7 @@ module tb_ring;
         rx_header[link] = flit.data;
         rx_crc[link] = crc_bits(32'hFFFF_FFFF, flit.data, 480);
         rx_row[link] = 0;
+        expect_queue_errors(link, 1, rx_packet[link], raw_flits[link] - 1);
         if (flit.data[479:160] != '0) report($sformatf("link %0d: reserved header bits set", link));
       end else if (flit.valid) begin
         if (rx_packet[link] == null) begin
@@ -447,6 +545,7 @@ module tb_ring;
         tail_packet[link] = new();
         tail_packet[link].parse_header(tflit.data);
         tail_row[link] = 0;
+        expect_queue_errors(link, 0, tail_packet[link], 0);
         if (tflit.data[TailRowLostBit])
           report($sformatf(
                  "tail %0d: %s header has the lost-row bit set", link, tail_packet[link].name()));
@@ -480,7 +579,12 @@ module tb_ring;
       if (beam_events[s].beam_sat) seen_saturations[s]++;
     end
     if (ecc_skew.ded) seen_ded++;
-    if (ecc_queue.ded) seen_queue_ded++;
+    if (ecc_queue.ded) begin
+      seen_queue_ded++;
+      record_queue_error();
+    end
+    slots = $countones(dut.g_engine[0].u_rx.used_q);
+    if (slots > most_slots) most_slots = slots;
   endfunction
 
   // Advance one core cycle: sample at the falling edge, then drive
@@ -497,12 +601,14 @@ module tb_ring;
     end
     time_base.locked = locked;
     inject = '0;
-    if (count >= inject_on && count < inject_off) begin
-      inject.enable = 1'b1;
-      inject.group = inject_group;
-      inject.double_bit = 1'b1;
-      inject.bit_a = 10'd3;
-      inject.bit_b = 10'd40;
+    foreach (inject_on[k]) begin
+      if (count >= inject_on[k] && count < inject_off[k]) begin
+        inject.enable = 1'b1;
+        inject.group = inject_group;
+        inject.double_bit = 1'b1;
+        inject.bit_a = 10'(inject_bit_a);
+        inject.bit_b = 10'(inject_bit_b);
+      end
     end
     if (locked && time_base.slot) model.step(count);
     drive_channels();
@@ -538,14 +644,24 @@ module tb_ring;
     end
     seen_ded = 0;
     seen_queue_ded = 0;
+    foreach (queue_seen[ram]) begin
+      queue_seen[ram].delete();
+      queue_want[ram].delete();
+    end
+    data_packets = '{0, 0};
+    tail_start = '{-1000, -1000};
+    bank_unsure = '{0, 0};
+    most_slots = 0;
     generate_lag = 0;
     errors = 0;
     locked = 0;
     base = 0;
     count = LockCount - 200;
-    inject_on = 0;
-    inject_off = 0;
+    inject_on.delete();
+    inject_off.delete();
     inject_group = RamSkew;
+    inject_bit_a = 3;
+    inject_bit_b = 40;
     time_base = '0;
     link_in = '0;
     chan_valid = '0;
@@ -672,12 +788,13 @@ module tb_ring;
     if ((seen_ded > 0) != (model.ded_reads > 0))
       report($sformatf(
              "%0d double-bit events seen, %0d blanked reads expected", seen_ded, model.ded_reads));
-    if (seen_queue_ded != model.stage_ded_rows)
+    if (queue_want[1].size() != model.stage_ded_rows)
       report($sformatf(
-             "%0d queue double-bit events seen, %0d staging rows expected lost",
-             seen_queue_ded,
+             "%0d staging double-bit events expected from the packets seen, %0d rows lost",
+             queue_want[1].size(),
              model.stage_ded_rows
              ));
+    check_queue_errors();
     $display(
         "  %0d flits east, %0d west, %0d tail units, %0d due at the end not waited for, %0d errors",
         seen_flits[0], seen_flits[1], model.tail_units[0] + model.tail_units[1], pending, errors);
@@ -842,8 +959,7 @@ module tb_ring;
     // Double-bit errors in rows 5 to 9 of one unit, with CRC errors around them
     function longint test_skew_ded();
       setup_roles(7);
-      inject_on  = unit_at(3) + 16 * 5 + 8 + ChanLatency;
-      inject_off = unit_at(3) + 16 * 10 + 8 + ChanLatency;
+      inject_window(unit_at(3) + 16 * 5 + 8 + ChanLatency, unit_at(3) + 16 * 10 + 8 + ChanLatency);
       for (int s = 0; s < Streams; s++) begin
         for (int row = 5; row < 10; row++) model.corrupt_row(s, unit_at(3), row);
       end
@@ -864,29 +980,24 @@ module tb_ring;
       return ready_at(6) + 4000;
     endfunction
 
-    // Twelve catch-ups arrive back to back while the engine launches eight
-    // head units, so the receive queue must overflow
+    // Every flow of five beams loses unit 2 upstream, and the upstream node
+    // then sends units 3 and 4 of every flow back to back. The catch-ups
+    // double the work of the row path, so the receive queue must overflow,
+    // and a unit 4 that it drops is generated by the catch-up of unit 5.
     function longint test_rx_overflow();
-      set_beam(0, RoleHead, DirEast, 1600);
-      set_beam(4, RoleHead, DirEast, 1600);
-      model.beams[0].cur.launch_delay = 16'd100;
-      model.beams[4].cur.launch_delay = 16'd100;
-      model.beams[0].next = model.beams[0].cur;
-      model.beams[4].next = model.beams[4].cur;
-      set_beam(1, RoleMiddle, DirEast, 3000);
-      set_beam(8, RoleMiddle, DirEast, 3000);
-      set_beam(9, RoleMiddle, DirEast, 3000);
-      for (int index = -1; index < 7; index++) begin
-        if (index == 2) continue;
-        foreach (model.beams[b]) begin
-          if (b != 1 && b != 8 && b != 9) continue;
+      for (int b = 0; b < 5; b++) set_beam(b, RoleMiddle, DirEast, 3000);
+      for (int index = -1; index < 8; index++) begin
+        if (index >= 2 && index <= 4) continue;
+        for (int b = 0; b < 5; b++) send_unit(b, index, 300, 0);
+      end
+      for (int index = 3; index <= 4; index++) begin
+        for (int b = 0; b < 5; b++) begin
           for (int s = 0; s < Streams; s++) begin
-            send(1, ready_at(index) + (index == 3 ? 100 : 600 + Spacing * (4 * (b % 3) + s)),
-                 upstream(b, s, unit_at(index)), 0, 1, index == 3);
+            send(1, ready_at(3) + 200, upstream(b, s, unit_at(index)), 0, 1, index == 4, 1);
           end
         end
       end
-      return ready_at(7) + 5000;
+      return ready_at(8) + 5000;
     endfunction
 
     // A packet completes close to the deadline of the unit before it, so the
@@ -980,8 +1091,7 @@ module tb_ring;
       set_beam(2, RoleTail, DirEast, 1600);
       for (int s = 0; s < Streams; s++) model.lose_stage(2, s, unit_at(3));
       inject_group = RamTxQueue;
-      inject_on = ready_at(3) + 1600 - 16;
-      inject_off = ready_at(3) + 1600 + 250;
+      inject_window(ready_at(3) + 1600 - 16, ready_at(3) + 1600 + 250);
       return ready_at(6) + 4000;
     endfunction
 
@@ -995,6 +1105,62 @@ module tb_ring;
       send(1, ready_at(5) - 800, upstream(1, 2, unit_at(5)));
       send(1, ready_at(4) - 3400, upstream(2, 3, unit_at(4)));
       return ready_at(8) + 4000;
+    endfunction
+
+    // Double-bit errors in the check bits of each queue RAM of the east
+    // engine in turn, with nothing else writing RAM group 9 meanwhile: the
+    // rows of one forwarded packet in the receive queue, the staging rows of
+    // four tail units, and the header flits of six forwarded skip packets in
+    // the transmit queue. The payloads stay intact, and the error capture
+    // must name the RAM and the word.
+    function longint test_queue_capture();
+      set_beam(2, RoleTail, DirEast, 1600);
+      inject_group = RamTxQueue;
+      inject_bit_a = 0;
+      inject_bit_b = 1;
+
+      // Fill the receive queue while the tail is idle
+      send(1, ready_at(1) + 300, upstream(3, 0, unit_at(1)));
+      model.lose_receive(3, 0, unit_at(1));
+      inject_window(ready_at(1) + 300, ready_at(1) + 324);
+
+      // Send skip packets through the transmit queue
+      for (int k = 0; k < 6; k++) begin
+        send(1, ready_at(5) + 300 + 20 * k, upstream_skip(3, k % Streams, unit_at(k)));
+        model.lose_transmit(3, k % Streams, unit_at(k));
+      end
+      inject_window(ready_at(5) + 290, ready_at(5) + 460);
+
+      // Write the staging rows of the tail units
+      for (int s = 0; s < Streams; s++) model.lose_stage(2, s, unit_at(3));
+      inject_window(ready_at(3) + 1600 - 16, ready_at(3) + 1600 + 250);
+      return ready_at(7) + 4000;
+    endfunction
+
+    // The heads of a node launch every stream of their beams at one count
+    // while the upstream node sends the other beams of the direction back to
+    // back at the link rate. Five beams in one direction is the load that
+    // the specification allows, so no packet may be dropped. The arrivals
+    // start 40 samples before the launch at the first unit and 8 samples
+    // later at each further unit.
+    function longint head_launch(int heads);
+      for (int b = 0; b < 5; b++) begin
+        if (b < heads) begin
+          set_beam(b, RoleHead, DirEast, 1600);
+          model.beams[b].cur.launch_delay = 16'd100;
+          model.beams[b].next = model.beams[b].cur;
+        end else begin
+          set_beam(b, RoleMiddle, DirEast, 1600);
+        end
+      end
+      for (int index = -1; index < 10; index++) begin
+        for (int b = heads; b < 5; b++) begin
+          for (int s = 0; s < Streams; s++) begin
+            send(1, ready_at(index) + 60 + 8 * (index + 1), upstream(b, s, unit_at(index)));
+          end
+        end
+      end
+      return ready_at(10) + 4000;
     endfunction
 
     function longint test_random_reset();
@@ -1023,6 +1189,11 @@ module tb_ring;
         14: stop = test_deadline_crowd();
         15: stop = test_stage_ded();
         16: stop = test_high_count();
+        17: stop = test_queue_capture();
+        18: stop = head_launch(1);
+        19: stop = head_launch(2);
+        20: stop = head_launch(3);
+        21: stop = head_launch(4);
         default: stop = test_random_reset();
       endcase
       return stop;
@@ -1030,7 +1201,7 @@ module tb_ring;
   endclass
 
   // Cases in the order they run, after the reset from random flop contents
-  localparam int NumCases = 17;
+  localparam int NumCases = 22;
   localparam string CaseNames[NumCases] = '{
       "roles",
       "crc",
@@ -1048,12 +1219,18 @@ module tb_ring;
       "link_rate_burst",
       "deadline_crowd",
       "stage_ded",
-      "high_count"
+      "high_count",
+      "queue_capture",
+      "head_launch_one",
+      "head_launch_two",
+      "head_launch_three",
+      "head_launch_four"
   };
 
   // Check that a case reached the condition it was written for
   function automatic void check_reached(int index);
     if (index >= 0 && CaseNames[index] == "rx_overflow") begin
+      $display("  %0d packets dropped as receive queue full", model.overflow_taken[0]);
       if (model.overflow_taken[0] == 0) begin
         $display("  no receive queue overflow was reached");
         $display("TEST ring_rx_overflow_reached FAIL");
@@ -1061,6 +1238,22 @@ module tb_ring;
       end else begin
         $display("TEST ring_rx_overflow_reached PASS");
       end
+    end
+    if (index >= 0 && CaseNames[index] == "queue_capture") begin
+      if (queue_want[0].size() != ChunkRows || queue_want[1].size() != Streams * ChunkRows ||
+          queue_want[2].size() != 6) begin
+        $display("  %0d, %0d and %0d queue errors expected, not %0d, %0d and 6",
+                 queue_want[0].size(), queue_want[1].size(), queue_want[2].size(), ChunkRows,
+                 Streams * ChunkRows);
+        $display("TEST ring_queue_capture_reached FAIL");
+        failed_tests++;
+      end else begin
+        $display("TEST ring_queue_capture_reached PASS");
+      end
+    end
+    if (index >= 0 && CaseNames[index].substr(0, 10) == "head_launch") begin
+      $display("  at most %0d of %0d receive data slots in use", most_slots,
+               ebc_ring_pkg::RxDataSlots);
     end
     if (index >= 0 && CaseNames[index] == "stage_ded") begin
       if (model.stage_ded_rows != Streams * ChunkRows) begin
