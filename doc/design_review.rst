@@ -62,6 +62,8 @@ Plan review
        rejoins its beams at an armed count, with no beam packet dropped at
        the tail's output). Both pass. A skip unit leaves the tail as a header
        alone, so the catch-up costs the output one beat per skipped unit.
+       ``ring_middle_reset_midpacket`` asserts that reset inside packets with
+       every link running, and fails, as the known-issues list says.
    * - 4
      - A middle node that stops a stream writes no rows, so no unit is ever
        ready and a restart floods the ring from stale rows.
@@ -120,9 +122,10 @@ Plan review
        256 points, link load read from the counters; ``ring_six_beams_256``:
        six beams, the specification's 88 %, with the load read from the
        counters and no drop; ``ring_seven_beams_256``: seven beams, the
-       overload, with receive queue drops counted and every output exact
-       again after two beams leave) and ``make test-throughput`` (every link
-       at 8,192 points).
+       overload, with the late and receive queue full drops of every node
+       bounded from both sides by the units on the wire, and every output
+       exact again after two beams leave) and ``make test-throughput`` (every
+       link at 8,192 points).
    * - 10
      - A FIFO sized only for the clock crossing overflows at every lock,
        because it must also hold the playout delay.

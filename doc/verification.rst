@@ -205,15 +205,17 @@ the copy in the shadow bank.
        and 6 then leave by an arm that also lengthens the deadlines of the
        others, and every output from that count on is compared with the
        model. The test requires
-       receive queue full drops, no CRC, early, mismatch or hop limit drop, no
+       some drop, no CRC, early, mismatch or hop limit drop, no
        drop or skip counted once the overload has been decided, and on every
        node that received packets, as many arrivals as drops plus packets
-       passed on. In ``make tb-run-ring_seven_beams_256`` node 1 dropped 11
-       packets as receive queue full and 601 as late, nodes 2 and 3 dropped
-       223 and 7 as late, and all 896 claimed units of each link and of the
-       tail matched their claims. Most of the excess is therefore dropped as
-       late, because a node that falls behind generates units at their
-       deadlines and drops the upstream packets that come after.
+       passed on. With a receive queue of 16 data slots a run of this test
+       with ``dv/tb/run_tests.sh`` (which ``make
+       tb-run-ring_seven_beams_256`` calls) dropped no packet as receive
+       queue full. Node 1 dropped 564 packets as late, nodes 2 and 3
+       dropped 213 and 7, each within its bounds below, and all 896 claimed
+       units of each link and of the tail matched their claims. The excess is
+       dropped as late, because a node that falls behind generates units at
+       their deadlines and drops the upstream packets that come after.
 
        The split of the drops into late and receive queue full depends on
        when the engine decides each queued packet, which the ring document
@@ -266,7 +268,7 @@ the copy in the shadow bank.
        the clear, as LOCK.ram_ready is polled, fails the test, because its
        outcome cannot be called. Every counter of every node, the
        neighbours' drops by cause and skip packets included, is compared with
-       the model.
+       the model. It fails, as ``dv/known_failures.txt`` says.
    * - ``ring_tail_ram_error``
      - Beam 0 runs from node 0 to its tail, node 3, while two other beams
        run on nodes 0 to 2 only. Double-bit errors are injected into RAM
@@ -282,29 +284,45 @@ the copy in the shadow bank.
        must give group 9, instance 0 and the staging-buffer address of the
        last lost row (bank from the count of data jobs since the reset, and
        row). Every other beam and antenna packet, and every ring counter, is
-       compared with the model.
+       compared with the model. In the run of this test with
+       ``dv/tb/run_tests.sh`` (which ``make tb-run-ring_tail_ram_error``
+       calls) 45 rows were lost, the packets of streams 2 and 3 carried the
+       flag, CNT_DED read 45 and ECC_CAPTURE 0x8091005F, and the test passed.
+       Every row of those 8+8 beam packets requantizes to zero in the model,
+       though, because the sums stay far below 2^10, so a lost row could not
+       be told from a kept one. The test therefore does not yet show that a
+       lost row is sent as zeros. It needs channel values large enough that
+       the beam output is not zero.
    * - ``ring_random_a`` to ``ring_random_c``
      - Constrained-random runs on seeds 51 to 53. Each seed draws ten beams,
        five per direction, each with a random head, one to three hops to its
-       tail, and nodes between them that are middle nodes or pass the beam on,
-       so that every node is a head, middle node, tail, passing node or
-       outside node of some beam. Launch delays, the other nodes' deadlines
-       and launch delays, phase steps, phases, epochs, both output formats,
-       the FFT length of each stream (256 to 1,024 points) and the antenna
-       format of every stream are drawn as well. A middle node or tail waits
-       a whole number of units past the expected arrival of its upstream
-       packet, one unit longer than the member before it, so that a packet
-       delayed by the queues stays clear of the deadline. During the run the
-       seed changes the layout of one or two beams with new epochs at an
-       armed count, changes the length of one stream at the same count or one
-       arm earlier, corrupts every packet on random links in two to four
-       windows shorter than a unit period, takes one link down for 1,500 to
-       6,000 cycles, and stops and restarts a stream at a head or middle node.
-       Every packet is compared with the model as in the other ring tests,
-       and every counter at the end. The test prints the roles, directions,
-       formats, lengths and events it hit, and fails when a role, a
-       direction, a length or an event left no trace on the links, at the
-       tails or in the counters.
+       tail (longer chains more often), and nodes between them that are
+       middle nodes or pass the beam on. The draw is repeated until a head, a
+       middle node, a tail, a passing node and a node outside a beam all
+       occur. Launch delays, the deadlines and launch delays of the nodes
+       that do not use them, phase steps, phases, epochs, both output
+       formats, the FFT length of each stream (256 to 1,024 points) and the
+       antenna format of every stream are drawn as well. The launches of one
+       direction lie 100 samples apart within the unit period. A middle node
+       or tail waits 270 samples plus one or two units past the expected
+       arrival of its upstream packet, and one unit more than the member
+       before it, so that a packet delayed by the queues stays clear of the
+       deadline. During the run the seed changes the layout of one or two
+       beams with new epochs at an armed count, changes the length of one
+       stream in the same arm or one arm earlier, corrupts every packet on
+       random links in two to four windows of 600 to 760 cycles, takes one
+       link down for 1,500 to 6,000 cycles, and stops and restarts a stream
+       at a head or middle node. Every packet is compared with the model as
+       in the other ring tests, and every counter at the end. The test prints
+       the roles, directions, formats, lengths and events it hit, and fails
+       when a role, a direction, a format, a length or an event left no trace
+       on the links, at the tails or in the counters. Late, early, mismatch
+       and hop-limit drops are not drawn. ``make tb-run-ring_random_a`` and
+       ``make tb-run-ring_random_c`` pass. ``ring_random_b`` fails: a middle
+       node whose stream stopped generates two earlier units of that stream
+       during a link outage without its local contribution
+       (``dv/known_failures.txt``). Each seed simulates about 2.1 ms and took
+       10 to 14 minutes on the shared 8-core machine, two seeds at a time.
    * - ``throughput``
      - The throughput target at 8,192 points in the ``ring13`` build, outside
        CI (``make test-throughput``).

@@ -286,6 +286,10 @@ class ebc_ref_ring_node;
   longint unsigned tag_misses[4];
   longint unsigned beam_sats[4];
   longint unsigned data_units = 0;
+
+  // Units sent without local data by stream, and the least margin of an accepted packet to its deadline
+  longint unsigned missing_units[4];
+  longint unsigned deadline_slack = '1;
   int unsigned combined_log2n[ebc_pkg::NumFlows][int unsigned];
 
   int unsigned errors = 0;
@@ -298,6 +302,14 @@ class ebc_ref_ring_node;
   longint unsigned claim_to = '1;
   bit beam_held[ebc_pkg::NumFlows];
   ebc_ref_packet beam_waiting[ebc_pkg::NumFlows][$];
+
+  // Tail units that may lose staging rows to an injected error wait here for
+  // the test, which finds the lost rows in the beam packet
+  bit lossy[ebc_pkg::NumFlows][longint unsigned];
+  ebc_ref_ring_packet tail_lossy[ebc_pkg::NumFlows][$];
+
+  // Drops of packets whose unit is at or after claim_to
+  longint unsigned drops_after_claims = 0;
 
   function new(int unsigned node, int unsigned num_streams, int unsigned max_log2n);
     ebc_pkg::beam_cfg_t off;
@@ -319,6 +331,7 @@ class ebc_ref_ring_node;
       blanks[s] = 0;
       tag_misses[s] = 0;
       beam_sats[s] = 0;
+      missing_units[s] = 0;
     end
   endfunction
 
@@ -350,6 +363,7 @@ class ebc_ref_ring_node;
       stream_settings[s].delete();
       set_stream(s, 0, 1'b0, 0, max_log2n);
       chunks[s].delete();
+      missing_units[s] = 0;
       blanks[s] = 0;
       tag_misses[s] = 0;
       beam_sats[s] = 0;
@@ -368,8 +382,11 @@ class ebc_ref_ring_node;
     for (int f = 0; f < ebc_pkg::NumFlows; f++) begin
       beam_out[f].delete();
       combined_log2n[f].delete();
+      lossy[f].delete();
+      tail_lossy[f].delete();
     end
     data_units = 0;
+    drops_after_claims = 0;
   endfunction
 
   // Settings from count at on, kept in count order
@@ -602,6 +619,7 @@ class ebc_ref_ring_node;
     if (chunk == null) begin
       packet.flags = 1 << ebc_pkg::RingFlagBlank;
       packet.action = {why, ", local missing"};
+      missing_units[stream]++;
     end else begin
       add_local(packet, chunk, beam_at(beam, t));
       packet.contributors = 1;
@@ -630,7 +648,8 @@ class ebc_ref_ring_node;
     flow = packet.beam * 4 + packet.stream;
     if (claimed_unit(packet.timestamp)) return;
     if (member(d, cfg) && cfg.role == ebc_pkg::RoleTail) begin
-      if (beam_held[flow] && packet.timestamp >= claim_to)
+      if (lossy[flow].exists(packet.timestamp)) tail_lossy[flow].push_back(packet);
+      else if (beam_held[flow] && packet.timestamp >= claim_to)
         beam_waiting[flow].push_back(tail_packet(packet, cfg));
       else beam_out[flow].push_back(tail_packet(packet, cfg));
       return;
@@ -685,6 +704,22 @@ class ebc_ref_ring_node;
     q_im = ebc_ref_ring_math::sat(ebc_ref_ring_math::rnd(unit.im[c], shift), width, hit);
     if (width == 8) return {q_im[7:0], q_re[7:0]};
     return {8'h0, q_im[3:0], q_re[3:0]};
+  endfunction
+
+  // Beam packet of a finished unit whose staging rows were lost. The lost rows
+  // are sent as zeros and the packetizer sets the RAM error flag.
+  function ebc_ref_packet tail_with_lost_rows(ebc_ref_ring_packet unit, bit [31:0] rows);
+    ebc_ref_ring_packet hit;
+    hit = unit.copy();
+    for (int r = 0; r < ebc_pkg::ChunkRows; r++) begin
+      if (!rows[r]) continue;
+      for (int i = 0; i < ebc_pkg::BeamLanes; i++) begin
+        hit.re[14*r+i] = 0;
+        hit.im[14*r+i] = 0;
+      end
+    end
+    if (rows != 0) hit.flags |= 1 << ebc_pkg::RingFlagRamError;
+    return tail_packet(hit, beam_at(unit.beam, unit.timestamp));
   endfunction
 
   function bit claimed_unit(longint unsigned t);
@@ -760,6 +795,11 @@ class ebc_ref_ring_node;
     end
   endfunction
 
+  local function void count_drop(int unsigned d, ebc_pkg::ring_drop_e cause, longint unsigned p);
+    drops[d][cause]++;
+    if (p >= claim_to) drops_after_claims++;
+  endfunction
+
   // Take a packet that arrived travelling in direction d at time-base count now
   function void receive(int unsigned d, ebc_ref_ring_packet packet, bit crc_good,
                         longint unsigned now);
@@ -776,11 +816,11 @@ class ebc_ref_ring_node;
     if (in_reset) return;
     advance(now);
     if (!crc_good) begin
-      drops[d][ebc_pkg::DropCrc]++;
+      count_drop(d, ebc_pkg::DropCrc, packet.timestamp);
       return;
     end
     if (packet.hops >= hop_limit) begin
-      drops[d][ebc_pkg::DropHops]++;
+      count_drop(d, ebc_pkg::DropHops, packet.timestamp);
       return;
     end
     p = packet.timestamp;
@@ -797,20 +837,20 @@ class ebc_ref_ring_node;
       return;
     end
     if (!(cfg.role inside {ebc_pkg::RoleMiddle, ebc_pkg::RoleTail}) || int'(cfg.dir) != d) begin
-      drops[d][ebc_pkg::DropMismatch]++;
+      count_drop(d, ebc_pkg::DropMismatch, packet.timestamp);
       return;
     end
 
     // No unit is ready while the time base is unlocked
     if (!locked) begin
-      drops[d][ebc_pkg::DropEarly]++;
+      count_drop(d, ebc_pkg::DropEarly, packet.timestamp);
       return;
     end
     if (p < next[d][flow]) begin
       if (by_deadline[d][flow].exists(p) && (now + margin >= ready(p) + cfg.deadline) &&
           (now <= ready(p) + cfg.deadline + margin))
         unclear($sformatf("flow %0d unit %0d arrived at %0d, next to its deadline", flow, p, now));
-      drops[d][ebc_pkg::DropLate]++;
+      count_drop(d, ebc_pkg::DropLate, packet.timestamp);
       return;
     end
     if (ready(next[d][flow]) + beam_at(packet.beam, next[d][flow]).deadline < now + margin)
@@ -819,16 +859,19 @@ class ebc_ref_ring_node;
     if (now < ready(p) + early_margin && now + early_margin >= ready(p))
       unclear($sformatf("flow %0d unit %0d arrived at %0d, next to its readiness", flow, p, now));
     if (now < ready(p)) begin
-      drops[d][ebc_pkg::DropEarly]++;
+      count_drop(d, ebc_pkg::DropEarly, packet.timestamp);
       return;
     end
     setting = stream_at(packet.stream, p);
     n = longint'(1) << setting.log2n;
     if (packet.beam_epoch != cfg.epoch || packet.stream_epoch != setting.epoch ||
         packet.log2n != setting.log2n || packet.chunk != (n >= 512 ? int'((p % n) / 512) : 0)) begin
-      drops[d][ebc_pkg::DropMismatch]++;
+      count_drop(d, ebc_pkg::DropMismatch, packet.timestamp);
       return;
     end
+
+    if (p == next[d][flow] && ready(p) + cfg.deadline - now < deadline_slack)
+      deadline_slack = ready(p) + cfg.deadline - now;
 
     // Cover units lost upstream, the first from local data and the rest as skips
     first = 1'b1;
@@ -852,6 +895,7 @@ class ebc_ref_ring_node;
     if (chunk == null) begin
       out.flags |= 1 << ebc_pkg::RingFlagBlank;
       out.action = "forward, local missing";
+      missing_units[packet.stream]++;
     end else begin
       add_local(out, chunk, cfg);
       out.contributors++;

@@ -14,6 +14,7 @@ package ebc_tb_pkg;
   `include "ebc_tb_env.svh"
   `include "ebc_tb_ring.svh"
   `include "ebc_tb_test_ring.svh"
+  `include "ebc_tb_test_ring_random.svh"
   `include "ebc_tb_test_spectrometer.svh"
   `include "ebc_tb_test_scrub.svh"
   `include "ebc_tb_test.svh"

@@ -86,8 +86,10 @@ class ebc_tb_test;
       "top_random_a", "top_random_b", "top_random_c": test_random();
       "ring_basic", "ring_skew_ded_crc", "ring_late", "ring_stopped_member", "ring_link_outage", "ring_nonmember", "ring_five_beams_256", "ring_membership",
           "ring_length_membership", "ring_middle_reset", "ring_six_beams_256",
-          "ring_seven_beams_256", "throughput":
+          "ring_seven_beams_256", "ring_tail_ram_error", "ring_middle_reset_midpacket", "throughput":
       ebc_tb_test_ring::run_named(name, seed, envs, num_streams, max_log2n);
+      "ring_random_a", "ring_random_b", "ring_random_c":
+      ebc_tb_test_ring_random::run_random(name, seed, envs, num_streams, max_log2n);
       "top_spectrometer_basic", "top_spectrometer_length_cut", "top_spectrometer_backpressure":
       ebc_tb_test_spectrometer::run_named(name, seed, envs, num_streams, max_log2n);
       "top_scrub": ebc_tb_test_scrub::run_named(name, seed, envs, num_streams, max_log2n);

@@ -69,6 +69,8 @@ class ebc_tb_test_ring;
       "ring_six_beams_256": test_six_beams_256();
       "ring_seven_beams_256": test_seven_beams_256();
       "ring_middle_reset": test_middle_reset();
+      "ring_tail_ram_error": test_tail_ram_error();
+      "ring_middle_reset_midpacket": test_middle_reset_midpacket();
       "throughput": test_throughput();
       default: ebc_tb_log::error($sformatf("no ring test named %s", name));
     endcase
@@ -170,7 +172,19 @@ class ebc_tb_test_ring;
     repeat (4) @(posedge envs[0].nif.clk_core);
     $asserton;
     foreach (envs[i]) envs[i].sink.armed = 1'b1;
-    foreach (envs[i]) envs[i].power_on();
+    foreach (envs[i]) begin
+      envs[i].power_on();
+      if (i == 1) clear_low = cycles_run - 8;
+    end
+
+    // Time the RAM clear of node 1 for a case that resets it later
+    if (measure_clear) begin
+      longint unsigned released;
+      released = clear_low;
+      poll_ram_ready(1, clear_low, clear_high);
+      clear_low -= released;
+      clear_high -= released;
+    end
 
     // The ring outputs carry traffic now, which the link agents check
     foreach (envs[i]) envs[i].check_ring = 1'b0;
@@ -973,6 +987,10 @@ class ebc_tb_test_ring;
     longint unsigned settled[4][$], ended[4][$];
     longint unsigned generated[4];
     longint unsigned overflows;
+    longint unsigned late_total;
+    longint unsigned late_drops[4];
+    longint unsigned full_drops[4];
+    longint unsigned skip_counts[4];
     int unsigned rx_base;
     bring_up();
     log2n = 8;
@@ -993,6 +1011,7 @@ class ebc_tb_test_ring;
     draining = 1'b1;
     fork
       drain_claims();
+      watch_east_units();
     join_none
 
     // Beams 5 and 6 leave after 32 units. The other five then wait 2,800 samples past
@@ -1019,6 +1038,7 @@ class ebc_tb_test_ring;
 
     // Drops and skips stop once two beams have left
     overflows = 0;
+    late_total = 0;
     foreach (envs[n]) begin
       read_faults(n, ended[n]);
       envs[n].cp.read_counter(RegLinkCntBase + LinkGenerated, generated[n]);
@@ -1031,18 +1051,22 @@ class ebc_tb_test_ring;
           ebc_tb_log::error($sformatf("node%0d: %s still rose after beams 5 and 6 left", n,
                                       fault_name(i)));
         if (cause == int'(ebc_pkg::DropOverflow)) overflows += ended[n][i];
+        if (cause == int'(ebc_pkg::DropLate)) late_total += ended[n][i];
         else if (cause != int'(ebc_pkg::DropLate) && cause != ebc_pkg::NumDropCauses &&
                  ended[n][i] != 0)
           ebc_tb_log::error($sformatf("node%0d: overload gave %0d of %s", n, ended[n][i],
                                       fault_name(i)));
       end
+      // No row is blanked, and no sum can saturate, because four weighted 8-bit
+      // channels stay below 4 x 5,793 in each part, far inside 18 bits
       for (int s = 0; s < num_streams; s++)
-        for (int k = 0; k < 2; k++)
+        for (int k = 0; k < 3; k++)
           if (ended[n][16+3*s+k] != 0)
             ebc_tb_log::error($sformatf("node%0d: %s counted %0d", n, fault_name(16 + 3 * s + k),
                                         ended[n][16+3*s+k]));
     end
-    if (overflows == 0) ebc_tb_log::error("the overload filled no receive queue");
+    // The overload must have dropped packets, late or at a full receive queue
+    if (overflows + late_total == 0) ebc_tb_log::error("the overload dropped no packet");
 
     // Every packet that reached a node was either counted as a drop or passed on
     rx_base = ebc_pkg::NumDropCauses + 2;
@@ -1090,6 +1114,17 @@ class ebc_tb_test_ring;
         if (ring.ring.nodes[n].beam_waiting[f].size() > 0)
           ebc_tb_log::error($sformatf("node%0d: %0d predictions of beam %0d stream %0d were never compared",
                                       n, ring.ring.nodes[n].beam_waiting[f].size(), f / 4, f % 4));
+
+    // Which queued packet is decided when is left open, so the split of the drops into
+    // late and queue full is bounded from both sides rather than predicted
+    foreach (envs[n]) begin
+      for (int i = 0; i < ebc_pkg::NumDropCauses; i++) begin
+        if (i == int'(ebc_pkg::DropLate)) late_drops[n] = ended[n][rx_base+i];
+        if (i == int'(ebc_pkg::DropOverflow)) full_drops[n] = ended[n][rx_base+i];
+      end
+      skip_counts[n] = ended[n][ebc_pkg::NumDropCauses];
+    end
+    check_overload_bounds(late_drops, full_drops, skip_counts);
   endtask
 
   task test_throughput();
@@ -1222,6 +1257,760 @@ class ebc_tb_test_ring;
       end
     end
     if (failed) ebc_tb_log::error("throughput target missed");
+  endtask
+
+  // Units of the overload on the east links, by node, from the headers on the wire.
+  // A node's run of generated and skip units that holds a skip shows a catch-up,
+  // and from the unit before its first skip to its last skip every upstream packet
+  // was dropped before the packet that started it arrived.
+  int unsigned wire_arrived[4] = '{0, 0, 0, 0};
+  int unsigned wire_skips_in[4] = '{0, 0, 0, 0};
+  int unsigned wire_forwarded[4] = '{0, 0, 0, 0};
+  int unsigned wire_generated[4] = '{0, 0, 0, 0};
+  int unsigned wire_skips[4] = '{0, 0, 0, 0};
+  int unsigned wire_caught[4] = '{0, 0, 0, 0};
+  int unsigned run_length[4][ebc_pkg::NumFlows];
+  int unsigned since_skip[4][ebc_pkg::NumFlows];
+  bit run_skipped[4][ebc_pkg::NumFlows];
+
+  task watch_east_units();
+    foreach (run_length[n, f]) begin
+      run_length[n][f] = 0;
+      since_skip[n][f] = 0;
+      run_skipped[n][f] = 1'b0;
+    end
+    while (draining) begin
+      @(posedge envs[0].nif.clk_core);
+      #1;
+      for (int n = 0; n < 3; n++) begin
+        virtual ebc_tb_link_if link;
+        ebc_pkg::ring_hdr_t header;
+        int unsigned flow;
+        link = ring.link(n, 0);
+
+        // Sent by node n
+        if (link.trace_valid === 1'b1 && link.trace_sop === 1'b1) begin
+          header = link.trace_data;
+          flow = int'(header.beam) * 4 + int'(header.stream);
+          if (flow < ebc_pkg::NumFlows && ring.ring.nodes[n].claimed_unit(header.timestamp))
+            take_sent_unit(n, flow, header);
+        end
+
+        // Arrived at node n + 1
+        if (link.out_valid === 1'b1 && link.out_sop === 1'b1) begin
+          header = link.out_data;
+          if (ring.ring.nodes[n+1].claimed_unit(header.timestamp)) begin
+            wire_arrived[n+1]++;
+            if (header.kind == 8'd1) wire_skips_in[n+1]++;
+          end
+        end
+      end
+    end
+  endtask
+
+  function void take_sent_unit(int unsigned n, int unsigned flow, ebc_pkg::ring_hdr_t header);
+    if (header.hops != 0) begin
+      wire_forwarded[n]++;
+      run_length[n][flow] = 0;
+      since_skip[n][flow] = 0;
+      run_skipped[n][flow] = 1'b0;
+    end else if (header.kind != 8'd1) begin
+      wire_generated[n]++;
+      run_length[n][flow]++;
+      since_skip[n][flow]++;
+    end else begin
+      wire_skips[n]++;
+      if (run_length[n][flow] == 0)
+        ebc_tb_log::error($sformatf("node%0d: skip packet of beam %0d stream %0d unit %0d follows no generated unit",
+                                    n, header.beam, header.stream, header.timestamp));
+      else if (!run_skipped[n][flow]) wire_caught[n] += 2;
+      else wire_caught[n] += since_skip[n][flow] + 1;
+      run_length[n][flow]++;
+      since_skip[n][flow] = 0;
+      run_skipped[n][flow] = 1'b1;
+    end
+  endfunction
+
+  // Bound the overload's drops by cause from both sides, from the units on the wire
+  function void check_overload_bounds(longint unsigned late_drops[4], longint unsigned full_drops[4],
+                                      longint unsigned skip_counts[4]);
+    for (int n = 0; n < 4; n++) begin
+      longint unsigned late;
+      longint unsigned full;
+      longint unsigned handled;
+      longint unsigned unmade;
+      longint unsigned known;
+      longint unsigned skips;
+      late = late_drops[n];
+      full = full_drops[n];
+      if (ring.ring.nodes[n].drops_after_claims != 0)
+        ebc_tb_log::error($sformatf("node%0d: the model drops %0d packets of units after the overload, which the bounds leave out",
+                                    n, ring.ring.nodes[n].drops_after_claims));
+      if (n == 0) begin
+        if (late + full != 0) ebc_tb_log::error($sformatf("node0: head dropped %0d late and %0d receive queue full",
+                                                          late, full));
+        continue;
+      end
+
+      // Count the units made here and the known queue full drops
+      if (n < 3) begin
+        skips = wire_skips[n];
+        unmade = wire_generated[n] + skips;
+        handled = wire_forwarded[n] + unmade;
+        known = wire_caught[n];
+      end else begin
+        // The tail's skip units go to its output with the ones it forwards, so its own
+        // skip counter is only bounded by the two
+        skips = skip_counts[3];
+        handled = tail_claim_matched + tail_claim_differ;
+        unmade = tail_generated + skips;
+        known = skips;
+        ebc_tb_log::info($sformatf("node3: %0d skips counted, %0d skip beam packets, %0d skip packets arrived",
+                                   skips, tail_skips, wire_skips_in[3]));
+        if (skips > tail_skips || skips + wire_skips_in[3] < tail_skips)
+          ebc_tb_log::error($sformatf("node3: %0d skips counted, outside %0d to %0d", skips,
+                                      tail_skips > wire_skips_in[3] ? tail_skips - wire_skips_in[3] : 0,
+                                      tail_skips));
+      end
+      ebc_tb_log::info($sformatf(
+          "node%0d: %0d packets arrived for %0d units, %0d made here, late %0d and queue full %0d, queue full bounded by %0d to %0d",
+          n, wire_arrived[n], handled, unmade, late, full, known, unmade));
+
+      // Check each unit handled once and each drop accounted for
+      if (wire_arrived[n] != handled)
+        ebc_tb_log::error($sformatf("node%0d: %0d packets arrived for %0d units handled", n,
+                                    wire_arrived[n], handled));
+      if (late + full != unmade)
+        ebc_tb_log::error($sformatf("node%0d: %0d late and %0d queue full drops for %0d units made here", n,
+                                    late, full, unmade));
+      if (full < known || full > unmade)
+        ebc_tb_log::error($sformatf("node%0d: %0d queue full drops, outside %0d to %0d", n, full, known,
+                                    unmade));
+    end
+  endfunction
+
+  // Core cycles since the case started its count
+  longint unsigned cycles_run = 0;
+
+  task count_cycles();
+    forever begin
+      @(posedge envs[0].nif.clk_core);
+      cycles_run++;
+    end
+  endtask
+
+  // Lost-row check of held tail units
+  bit checking_lost = 1'b0;
+  int unsigned lossy_checked = 0;
+  int unsigned lost_units = 0;
+  int unsigned lost_rows = 0;
+  int unsigned unclear_rows = 0;
+  int unsigned last_lost_job = 0;
+  int unsigned last_lost_row = 0;
+  int unsigned last_row_reach = 0;
+  bit watching = 1'b0;
+  int unsigned stray_flits = 0;
+
+  task test_tail_ram_error();
+    longint unsigned unit;
+    longint unsigned value;
+    longint unsigned opened;
+    longint unsigned closed;
+    bit [31:0] capture;
+    bit [31:0] inject;
+    bit [19:0] address;
+    bit found;
+    ebc_ref_ring_node tail;
+    bring_up();
+
+    // Beam 0 alone reaches node 3, its tail, so only beam 0 writes the group 9 RAMs there
+    add_beam(0, "HMMT", 0, 0, 150);
+    add_beam(1, "HMT-", 0, 1, 400);
+    add_beam(5, "TMH-", 1, 0, 300);
+    make_plan(16'h1A00);
+    start();
+    fork
+      count_cycles();
+    join_none
+    wait_units(6);
+    tail = ring.ring.nodes[3];
+
+    // Hold one unit of beam 0 at the tail
+    unit = (ring.now(3) - 2 * nmax() - ebc_pkg::RingReadyMargin) / 512 * 512 + 3 * 512;
+    for (int s = 0; s < num_streams; s++) tail.lossy[s][unit] = 1'b1;
+    checking_lost = 1'b1;
+    fork
+      drain_lost_rows(3);
+    join_none
+    envs[3].cp.read(16'(EBC_ECC_CAPTURE), capture);
+    if (capture[31])
+      ebc_tb_log::error($sformatf("node3: ECC_CAPTURE reads 0x%08h before the injection", capture));
+
+    // Open the window once the unit's last packet is in the receive queue, so that
+    // it covers that packet's job and the end of the job before it
+    wait_packet_end(ring.link(2, 0), 0, num_streams - 1, unit, found);
+    if (!found) return;
+    repeat (4) @(posedge envs[0].nif.clk_core);
+    stray_flits = 0;
+    watching = 1'b1;
+    fork
+      watch_quiet(3);
+    join_none
+    inject = {6'h0, 10'd17, 10'd3, 1'b1, 4'(ebc_pkg::RamTxQueue), 1'b1};
+    envs[3].cp.write(16'(EBC_ECC_INJECT), inject);
+    opened = cycles_run;
+    repeat (300) @(posedge envs[0].nif.clk_core);
+    envs[3].cp.write(16'(EBC_ECC_INJECT), 32'h0);
+    closed = cycles_run;
+    watching = 1'b0;
+    ebc_tb_log::info($sformatf("node3: group 9 errors injected for %0d cycles after unit %0d of beam 0 arrived",
+                               closed - opened, unit));
+
+    // Check that no other group 9 RAM was written
+    if (stray_flits != 0)
+      ebc_tb_log::error($sformatf("node3: %0d flits crossed its links during the injection, so another group 9 RAM was written",
+                                  stray_flits));
+
+    // Wait for the held units
+    wait_all(ring.ring.nodes[0].ready(unit + 4 * 512) + 6000);
+    for (int s = 0; s < num_streams; s++)
+      if (tail.tail_lossy[s].size() != 0)
+        ebc_tb_log::error($sformatf("node3: beam 0 stream %0d unit %0d never left the tail", s, unit));
+    checking_lost = 1'b0;
+    ebc_tb_log::info($sformatf("node3: %0d held units checked, %0d rows lost in %0d units, %0d rows zero in the model",
+                               lossy_checked, lost_rows, lost_units, unclear_rows));
+    if (lossy_checked != num_streams)
+      ebc_tb_log::error($sformatf("node3: %0d of %0d held units were checked", lossy_checked, num_streams));
+    if (lost_rows == 0) ebc_tb_log::error("node3: no staging row was lost");
+
+    // Check the capture of the last lost row
+    envs[3].cp.read(16'(EBC_ECC_CAPTURE), capture);
+    address = {4'h1, 16'(32 * (last_lost_job % 3) + last_lost_row)};
+    ebc_tb_log::info($sformatf("node3: ECC_CAPTURE reads 0x%08h, expected group 9, instance 0, address 0x%05h to 0x%05h (job %0d)",
+                               capture, address, address + 20'(last_row_reach - last_lost_row), last_lost_job));
+    if (!capture[31] || capture[23:20] != 4'(ebc_pkg::RamTxQueue) || capture[25:24] != 2'd0 ||
+        capture[19:0] < address || capture[19:0] > address + 20'(last_row_reach - last_lost_row))
+      ebc_tb_log::error($sformatf("node3: ECC_CAPTURE reads 0x%08h, expected 0x%08h", capture,
+                                  {1'b1, 5'h0, 2'd0, 4'(ebc_pkg::RamTxQueue), address}));
+
+    // Check the RAM error counters of every node
+    foreach (envs[n]) begin
+      for (int g = 0; g < ebc_pkg::NumRamGroups; g++) begin
+        envs[n].cp.read_counter(16'h0300 + 16'(8 * g), value);
+        if (value != 0)
+          ebc_tb_log::error($sformatf("node%0d: group %0d counted %0d single-bit errors", n, g, value));
+        envs[n].cp.read_counter(16'h0304 + 16'(8 * g), value);
+        if (n == 3 && g == int'(ebc_pkg::RamTxQueue)) begin
+          ebc_tb_log::info($sformatf("node3: group 9 counted %0d double-bit errors", value));
+          if (value < lost_rows || value > lost_rows + unclear_rows)
+            ebc_tb_log::error($sformatf("node3: group 9 counted %0d double-bit errors for %0d lost rows",
+                                        value, lost_rows));
+        end else if (value != 0) begin
+          ebc_tb_log::error($sformatf("node%0d: group %0d counted %0d double-bit errors", n, g, value));
+        end
+      end
+    end
+    finish(0);
+  endtask
+
+  // Wait for the last flit of one packet at the far end of a link
+  task wait_packet_end(virtual ebc_tb_link_if link, int unsigned beam, int unsigned stream,
+                       longint unsigned t, output bit found);
+    ebc_pkg::ring_hdr_t header;
+    int unsigned left;
+    found = 1'b0;
+    left = 0;
+    for (int cycle = 0; cycle < 40000; cycle++) begin
+      @(posedge envs[0].nif.clk_core);
+      #1;
+      if (link.out_valid !== 1'b1) continue;
+      if (link.out_sop === 1'b1) begin
+        header = link.out_data;
+        found = header.beam == 8'(beam) && header.stream == 8'(stream) && header.timestamp == t;
+        left = header.kind == 8'd1 ? 0 : ebc_pkg::RingPacketFlits - 1;
+      end else if (left > 0) begin
+        left--;
+      end
+      if (found && left == 0) return;
+    end
+    found = 1'b0;
+    ebc_tb_log::error($sformatf("beam %0d stream %0d unit %0d did not arrive within 40000 cycles", beam,
+                                stream, t));
+  endtask
+
+  // Count the flits on a node's inputs and outputs while watching is set
+  task watch_quiet(int unsigned node);
+    virtual ebc_tb_link_if east_in;
+    virtual ebc_tb_link_if west_in;
+    east_in = ring.link(ring.ring.upstream(node, 0), 0);
+    west_in = ring.link(ring.ring.upstream(node, 1), 1);
+    while (watching) begin
+      @(posedge envs[0].nif.clk_core);
+      #1;
+      if (east_in.out_valid === 1'b1) stray_flits++;
+      if (west_in.out_valid === 1'b1) stray_flits++;
+      if (envs[node].nif.east_valid === 1'b1) stray_flits++;
+      if (envs[node].nif.west_valid === 1'b1) stray_flits++;
+    end
+  endtask
+
+  // Take the held units' beam packets from the scoreboard before it compares them
+  task drain_lost_rows(int unsigned node);
+    ebc_tb_scoreboard board;
+    ebc_ref_ring_node model;
+    board = envs[node].scoreboard;
+    model = ring.ring.nodes[node];
+    while (checking_lost) begin
+      @(posedge envs[0].nif.clk_core);
+      for (int f = 0; f < ebc_pkg::NumFlows; f++) begin
+        while (board.beam_seen[f].size() > 0 && model.tail_lossy[f].size() > 0 &&
+               board.beam_seen[f][0].packet.timestamp == model.tail_lossy[f][0].timestamp) begin
+          ebc_ref_ring_packet unit;
+          ebc_tb_seen item;
+          unit = model.tail_lossy[f].pop_front();
+          item = board.beam_seen[f].pop_front();
+          check_lost_rows(node, unit, item.packet);
+        end
+      end
+    end
+  endtask
+
+  // One value of a beam packet's payload, in kept-channel order
+  static function bit [15:0] beam_value(ebc_ref_packet packet, int unsigned channel);
+    int unsigned beat;
+    beat = packet.fmt == 1 ? 1 + channel / 64 : 1 + channel / 32;
+    if (beat >= packet.beats.size()) return 16'hFFFF;
+    if (packet.fmt == 1) return {8'h0, packet.beats[beat][8*(channel%64)+:8]};
+    return packet.beats[beat][16*(channel%32)+:16];
+  endfunction
+
+  // A held unit may have lost staging rows. Each row must be the model's sum or
+  // zero, the lost rows must be one run, and the rest of the packet must be exact.
+  // A row whose sum requantizes to zero may or may not have been lost.
+  function void check_lost_rows(int unsigned node, ebc_ref_ring_packet unit, ebc_ref_packet got);
+    ebc_ref_ring_node model;
+    ebc_ref_packet full;
+    ebc_ref_packet want;
+    bit [31:0] lost;
+    bit [31:0] maybe;
+    bit [31:0] wrong;
+    bit flagged;
+    int low;
+    int high;
+    int unsigned job;
+    string why;
+    model = ring.ring.nodes[node];
+    full = model.tail_with_lost_rows(unit, '0);
+    lost = '0;
+    maybe = '0;
+    wrong = '0;
+    flagged = got.flags[ebc_pkg::RingFlagRamError];
+    lossy_checked++;
+    for (int r = 0; r < ebc_pkg::ChunkRows; r++) begin
+      bit exact;
+      bit zero;
+      exact = 1'b1;
+      zero = 1'b1;
+      for (int i = 0; i < ebc_pkg::BeamLanes; i++) begin
+        if (beam_value(got, 14 * r + i) != beam_value(full, 14 * r + i)) exact = 1'b0;
+        if (beam_value(got, 14 * r + i) != 0) zero = 1'b0;
+      end
+      if (zero && !exact) lost[r] = 1'b1;
+      else if (zero) maybe[r] = 1'b1;
+      else if (!exact) wrong[r] = 1'b1;
+    end
+    if (wrong != 0)
+      ebc_tb_log::error($sformatf("node%0d: beam %0d stream %0d unit %0d rows 0x%08h are neither the model's sums nor zero",
+                                  node, unit.beam, unit.stream, unit.timestamp, wrong));
+
+    // Find the run of lost rows and how far it can reach into rows that are zero anyway
+    low = -1;
+    high = -1;
+    for (int r = 0; r < ebc_pkg::ChunkRows; r++) begin
+      if (!lost[r]) continue;
+      if (low < 0) low = r;
+      high = r;
+    end
+    if (low >= 0) begin
+      for (int r = low; r <= high; r++) begin
+        if (!lost[r] && !maybe[r])
+          ebc_tb_log::error($sformatf("node%0d: beam %0d stream %0d unit %0d lost rows 0x%08h, not one run",
+                                      node, unit.beam, unit.stream, unit.timestamp, lost));
+      end
+      lost_rows += high - low + 1;
+      while (low > 0 && maybe[low-1]) begin
+        low--;
+        unclear_rows++;
+      end
+      for (int r = high + 1; r < ebc_pkg::ChunkRows && maybe[r]; r++) unclear_rows++;
+    end else if (flagged) begin
+      lost_rows++;
+      unclear_rows += $countones(maybe) > 0 ? $countones(maybe) - 1 : 0;
+      for (int r = 0; r < ebc_pkg::ChunkRows; r++) if (maybe[r] && low < 0) low = r;
+      high = low;
+    end
+
+    // Compare the packet with the lost rows zeroed and the flag set when a row went
+    want = model.tail_with_lost_rows(unit, lost != 0 ? lost : flagged ? maybe : '0);
+    if (!want.compare(got, why)) begin
+      ebc_tb_log::error($sformatf("node%0d: beam %0d stream %0d unit %0d with lost rows 0x%08h differs: %s",
+                                  node, unit.beam, unit.stream, unit.timestamp, lost, why));
+      ebc_tb_log::info($sformatf("node%0d:   expected %s", node, want.sprint()));
+      ebc_tb_log::info($sformatf("node%0d:   seen     %s", node, got.sprint()));
+    end
+    ebc_tb_log::info($sformatf("node%0d: beam %0d stream %0d unit %0d lost rows 0x%08h, rows zero in the model 0x%08h, flags 0x%02h",
+                               node, unit.beam, unit.stream, unit.timestamp, lost, maybe, got.flags));
+    if (lost == 0 && !flagged) return;
+
+    // The row path takes the three staging banks in turn from bank 0, one per data job
+    job = int'((unit.timestamp - beams_at) / 512) * num_streams + unit.stream;
+    lost_units++;
+    if (lost_units == 1 || job >= last_lost_job) begin
+      last_lost_job = job;
+      last_lost_row = high < 0 ? 0 : high;
+      last_row_reach = last_lost_row;
+      while (last_row_reach + 1 < ebc_pkg::ChunkRows && maybe[last_row_reach+1]) last_row_reach++;
+    end
+  endfunction
+
+  // Header arrivals at a node's two inputs, by core cycle
+  longint unsigned header_cycles[$];
+  bit recording = 1'b0;
+
+  task record_headers(int unsigned node);
+    virtual ebc_tb_link_if inputs[2];
+    for (int d = 0; d < 2; d++) inputs[d] = ring.link(ring.ring.upstream(node, d), d);
+    recording = 1'b1;
+    while (recording) begin
+      @(posedge envs[0].nif.clk_core);
+      #1;
+      for (int d = 0; d < 2; d++)
+        if (inputs[d].out_valid === 1'b1 && inputs[d].out_sop === 1'b1) header_cycles.push_back(cycles_run);
+    end
+  endtask
+
+  // Wait until a node sends inside a data packet and receives inside one, three time units after an edge
+  task wait_mid_packet(int unsigned node, output bit found);
+    virtual ebc_tb_node_if nif;
+    virtual ebc_tb_link_if inputs[2];
+    int unsigned left[4];
+    nif = envs[node].nif;
+    for (int d = 0; d < 2; d++) inputs[d] = ring.link(ring.ring.upstream(node, d), d);
+    left = '{0, 0, 0, 0};
+    found = 1'b0;
+    for (int cycle = 0; cycle < 200000; cycle++) begin
+      bit valid[4];
+      bit sop[4];
+      bit [7:0] kind[4];
+      bit sending;
+      bit receiving;
+      @(posedge nif.clk_core);
+      #3;
+      valid = '{nif.east_valid === 1'b1, nif.west_valid === 1'b1, inputs[0].out_valid === 1'b1,
+                inputs[1].out_valid === 1'b1};
+      sop = '{nif.east_sop === 1'b1, nif.west_sop === 1'b1, inputs[0].out_sop === 1'b1,
+              inputs[1].out_sop === 1'b1};
+      kind = '{nif.east_data[7:0], nif.west_data[7:0], inputs[0].out_data[7:0], inputs[1].out_data[7:0]};
+      for (int k = 0; k < 4; k++) begin
+        if (valid[k] && sop[k]) left[k] = kind[k] == 8'd1 ? 0 : ebc_pkg::RingPacketFlits - 1;
+        else if (valid[k] && left[k] > 0) left[k]--;
+        else if (!valid[k]) left[k] = 0;
+      end
+
+      // Stop on payload flits with more to come on both sides
+      sending = (valid[0] && !sop[0] && left[0] > 1) || (valid[1] && !sop[1] && left[1] > 1);
+      receiving = (valid[2] && !sop[2] && left[2] > 1) || (valid[3] && !sop[3] && left[3] > 1);
+      if (sending && receiving) begin
+        found = 1'b1;
+        ebc_tb_log::info($sformatf("node%0d: outputs E %0d W %0d and inputs E %0d W %0d flits from the end of their packets",
+                                   node, left[0], left[1], left[2], left[3]));
+        return;
+      end
+    end
+    ebc_tb_log::error($sformatf("node%0d: never sent and received inside packets at once", node));
+  endtask
+
+  // Close a packet that a core reset cut short at the sender, after checking the flits sent
+  function void cut_sender(int unsigned node, int unsigned dir);
+    ebc_tb_link_agent agent;
+    ebc_tb_flight flight;
+    ebc_pkg::ring_hdr_t header;
+    ebc_ref_ring_packet want;
+    int unsigned flow;
+    agent = ring.agent(node, dir);
+    flight = agent.open;
+    if (flight == null) return;
+    agent.open = null;
+    flight.closed = 1'b1;
+    flight.closed_cycle = agent.cycle;
+    flight.checked = 1'b1;
+    header = flight.flits[0];
+    flow = int'(header.beam) * 4 + int'(header.stream);
+    want = null;
+    if (flow < ebc_pkg::NumFlows) begin
+      for (int i = 0; i < ring.ring.nodes[node].sent[dir][flow].size(); i++) begin
+        if (ring.ring.nodes[node].sent[dir][flow][i].timestamp == header.timestamp) begin
+          want = ring.ring.nodes[node].sent[dir][flow][i];
+          ring.ring.nodes[node].sent[dir][flow].delete(i);
+          break;
+        end
+      end
+    end
+    if (want == null) begin
+      ebc_tb_log::error($sformatf("%s: the cut packet of beam %0d stream %0d unit %0d was not predicted",
+                                  agent.name, header.beam, header.stream, header.timestamp));
+      return;
+    end
+    foreach (flight.flits[k])
+      if (k < want.flits.size() && flight.flits[k] != want.flits[k])
+        ebc_tb_log::error($sformatf("%s: flit %0d of the cut packet %s differs", agent.name, k, want.sprint()));
+    flight.model = want;
+    ebc_tb_log::info($sformatf("%s: reset cut %s after %0d of %0d flits", agent.name, want.sprint(),
+                               flight.flits.size(), want.flits.size()));
+
+    // Hand the cut packet to its receiver, which drops it as a CRC failure
+    if (flight.emerged == flight.delivered && flight.delivered > 0 && !flight.arrived) begin
+      flight.arrived = 1'b1;
+      flight.arrival_count = envs[agent.receiver].tracker.time_base_estimate();
+      agent.arrivals++;
+    end
+  endfunction
+
+  // Poll LOCK until the RAMs are ready, giving the cycles between which they became so
+  task poll_ram_ready(int unsigned node, output longint unsigned low, output longint unsigned high);
+    bit [31:0] data;
+    low = cycles_run;
+    high = '1;
+    for (int i = 0; i <= 20000; i++) begin
+      longint unsigned read_start;
+      read_start = cycles_run;
+      envs[node].cp.read(RegLock, data);
+      if (data[1]) begin
+        high = cycles_run;
+        return;
+      end
+      low = read_start;
+    end
+    ebc_tb_log::error($sformatf("node%0d: RAMs not ready 20000 reads after the core reset", node));
+  endtask
+
+  // RAM clear of node 1 at power-on, in cycles after the release of its reset
+  bit measure_clear = 1'b0;
+  longint unsigned clear_low = 0;
+  longint unsigned clear_high = 0;
+
+  // First release, from a cycle on, after which the clear ends at least a margin away from
+  // every header that the inputs' 896-cycle pattern brings
+  function longint unsigned quiet_release(longint unsigned earliest, longint unsigned since);
+    longint unsigned margin;
+    margin = 48;
+    for (longint unsigned release_at = earliest; release_at < earliest + 896; release_at++) begin
+      longint unsigned first;
+      longint unsigned last;
+      bit clear;
+      first = release_at + clear_low - margin;
+      last = release_at + clear_high + margin;
+      clear = 1'b1;
+      foreach (header_cycles[i]) begin
+        if (header_cycles[i] < since) continue;
+        if ((last - header_cycles[i]) / 896 != (first - 1 - header_cycles[i]) / 896) clear = 1'b0;
+      end
+      if (clear) return release_at;
+    end
+    ebc_tb_log::info("no release keeps the end of the clear clear of the input headers");
+    return earliest;
+  endfunction
+
+  task test_middle_reset_midpacket();
+    longint unsigned reset_count;
+    longint unsigned reset_cycle;
+    longint unsigned release_at;
+    longint unsigned release_cycle;
+    longint unsigned ready_low;
+    longint unsigned ready_high;
+    longint unsigned at;
+    longint unsigned value;
+    longint unsigned generated_at_reset[2];
+    longint unsigned crc_at_reset[2];
+    int unsigned at_release[2][string];
+    int unsigned at_rejoin[2][string];
+    int unsigned slacks[4];
+    int unsigned busy;
+    int unsigned ignored;
+    bit cut[2];
+    bit found;
+    bit [31:0] data;
+    bit error;
+    fork
+      count_cycles();
+    join_none
+    measure_clear = 1'b1;
+    bring_up();
+    ebc_tb_log::info($sformatf("node1: RAM clear at power-on ended %0d to %0d cycles after the release",
+                               clear_low, clear_high));
+
+    // Node 1 is a middle node of three beams and outside two, in both directions
+    add_beam(0, "HMMT", 0, 0, 150);
+    add_beam(1, "HMMT", 0, 1, 400);
+    add_beam(2, "H-MT", 0, 0, 650);
+    add_beam(5, "MMHT", 1, 0, 150);
+    add_beam(6, "M-HT", 1, 1, 400);
+
+    // The node after node 1 waits 2,000 samples past the launch, so that the first
+    // packet forwarded after the clear finds three of its units outstanding
+    deadline_base = 1000;
+    deadline_step = 1000;
+    make_plan(16'h1B00);
+    start();
+    fork
+      record_headers(1);
+    join_none
+    wait_units(8);
+
+    // Reset node 1 inside packets, links running
+    wait_mid_packet(1, found);
+    if (!found) return;
+    ring.ring.nodes[1].in_reset = 1'b1;
+    envs[1].core_reset_assert();
+    envs[1].coverage.sample_reset(1'b1);
+    reset_cycle = cycles_run;
+    reset_count = ring.now(1);
+    for (int d = 0; d < 2; d++) begin
+      generated_at_reset[d] = ring.ring.nodes[2-2*d].generated[d];
+      crc_at_reset[d] = ring.ring.nodes[2-2*d].drops[d][ebc_pkg::DropCrc];
+    end
+    ebc_tb_log::info($sformatf("node1: core reset inside packets near count %0d, links running", reset_count));
+
+    // Close the packets that the reset cut
+    repeat (4) @(posedge envs[1].nif.clk_core);
+    for (int d = 0; d < 2; d++) begin
+      cut[d] = ring.agent(1, d).open != null;
+      cut_sender(1, d);
+    end
+    if (!cut[0] && !cut[1]) ebc_tb_log::error("node1: the reset cut no packet on its outputs");
+
+    // Hold the reset for at least 4,000 cycles, and release it so that the clear ends
+    // between the input headers, because a header next to its end cannot be called
+    release_at = quiet_release(reset_cycle + 4000, reset_cycle - 2 * 896);
+    busy = 0;
+    while (cycles_run + 1 < release_at) begin
+      @(posedge envs[1].nif.clk_core);
+      if (envs[1].nif.east_valid !== 1'b0 || envs[1].nif.west_valid !== 1'b0) busy++;
+    end
+    if (busy != 0) ebc_tb_log::error($sformatf("node1: ring outputs busy in %0d cycles of its reset", busy));
+
+    // Release node 1 and keep its ring model in reset through the clear
+    ring.reset_node(1);
+    envs[1].core_reset_release(0);
+    release_cycle = cycles_run;
+    envs[1].model.ring = ring.ring.nodes[1];
+    for (int d = 0; d < 2; d++) at_release[d] = ring.agent(1, d).actions;
+    envs[1].cp.transfer(1'b0, RegArmPending, 32'h0, 4'h0, data, error);
+    if (error || data != 0)
+      ebc_tb_log::error($sformatf("node1: ARM_PENDING reads 0x%08h (PSLVERR %b) after a core reset",
+                                  data, error));
+    poll_ram_ready(1, ready_low, ready_high);
+    ebc_tb_log::info($sformatf("node1: reset held %0d cycles, RAMs ready %0d to %0d cycles after the release",
+                               release_cycle - reset_cycle, ready_low - release_cycle,
+                               ready_high - release_cycle));
+
+    // Drop what arrived during the clear from the model
+    foreach (header_cycles[i])
+      if (header_cycles[i] + 2 >= ready_low && header_cycles[i] <= ready_high + 2)
+        ebc_tb_log::error($sformatf("node1: a header arrived in cycle %0d, too close to the end of the clear (%0d to %0d) to call",
+                                    header_cycles[i], ready_low, ready_high));
+    ignored = 0;
+    for (int d = 0; d < 2; d++) begin
+      ebc_tb_link_agent agent;
+      agent = ring.agent(ring.ring.upstream(1, d), d);
+      foreach (agent.flights[i]) begin
+        if (agent.flights[i].handled || agent.flights[i].emerged == 0) continue;
+        agent.flights[i].handled = 1'b1;
+        ignored++;
+      end
+    end
+    ring.ring.nodes[1].in_reset = 1'b0;
+    ebc_tb_log::info($sformatf("node1: %0d packets in flight at the end of the clear are ignored", ignored));
+
+    // Check arms and banks after the reset
+    envs[1].cp.read(RegArmDraining, data);
+    if (data != 0) ebc_tb_log::error($sformatf("node1: ARM_DRAINING reads 0x%08h after a core reset", data));
+    envs[1].cp.read(RegActiveBanks, data);
+    if (data != 0) ebc_tb_log::error($sformatf("node1: ACTIVE_BANKS reads 0x%08h after a core reset", data));
+    for (int s = 0; s < num_streams; s++) envs[1].cp.check_shadow(s, "after a core reset");
+    for (int d = 0; d < 2; d++)
+      if (ring.ring.nodes[2-2*d].generated[d] == generated_at_reset[d])
+        ebc_tb_log::error($sformatf("node%0d generated no unit while node 1 was down", 2 - 2 * d));
+
+    // Rejoin node 1 while its neighbours catch up
+    fork
+      begin
+        envs[1].bring_up();
+        rejoin(1, at);
+      end
+      measure_catch_up(1, 2, 0);
+      measure_catch_up(1, 0, 1);
+    join
+
+    // Check one CRC drop per cut packet
+    for (int d = 0; d < 2; d++) begin
+      longint unsigned crc;
+      crc = ring.ring.nodes[2-2*d].drops[d][ebc_pkg::DropCrc] - crc_at_reset[d];
+      ebc_tb_log::info($sformatf("node%0d: %0d CRC drops predicted for the cut on link 1%s", 2 - 2 * d,
+                                 crc, d == 0 ? "E" : "W"));
+      if (crc != (cut[d] ? 1 : 0))
+        ebc_tb_log::error($sformatf("node%0d: the model predicts %0d CRC drops for %0d cut packets", 2 - 2 * d,
+                                    crc, cut[d]));
+    end
+
+    // Until its beams land node 1 only forwards, and its counters say so
+    envs[1].wait_count(ring.ring.nodes[1].ready(at) - 512);
+    for (int link = 0; link < 2; link++) begin
+      envs[1].cp.read_counter(RegLinkCntBase + LinkCntStride * 16'(link) + LinkGenerated, value);
+      if (value != 0)
+        ebc_tb_log::error($sformatf("node1: link %0d counted %0d generated units before its beams landed",
+                                    link, value));
+      envs[1].cp.read_counter(RegLinkCntBase + LinkCntStride * 16'(link) + LinkSkipSent, value);
+      if (value != 0)
+        ebc_tb_log::error($sformatf("node1: link %0d counted %0d skip packets before its beams landed",
+                                    link, value));
+    end
+    for (int d = 0; d < 2; d++) begin
+      at_rejoin[d] = ring.agent(1, d).actions;
+      check_actions(d, at_release[d], at_rejoin[d], "forward, off");
+    end
+
+    // Check the sums and every counter after the rejoin
+    recording = 1'b0;
+    envs[3].scoreboard.quality_from = at + 8 * nmax();
+    wait_all(ring.ring.nodes[0].ready(at + 8 * nmax() + 8 * 512) + 4000);
+    slacks = '{0, int'((at - reset_count) / 512) + 16, 0, 0};
+    finish_nodes(slacks);
+    foreach (ring.ring.nodes[n])
+      ebc_tb_log::info($sformatf("node%0d: drops W-in crc %0d late %0d early %0d, E-in crc %0d late %0d early %0d, skips %0d/%0d",
+                                 n, ring.ring.nodes[n].drops[0][ebc_pkg::DropCrc],
+                                 ring.ring.nodes[n].drops[0][ebc_pkg::DropLate],
+                                 ring.ring.nodes[n].drops[0][ebc_pkg::DropEarly],
+                                 ring.ring.nodes[n].drops[1][ebc_pkg::DropCrc],
+                                 ring.ring.nodes[n].drops[1][ebc_pkg::DropLate],
+                                 ring.ring.nodes[n].drops[1][ebc_pkg::DropEarly],
+                                 ring.ring.nodes[n].skips_sent[0], ring.ring.nodes[n].skips_sent[1]));
+    for (int d = 0; d < 2; d++) begin
+      int unsigned combined;
+      combined = ring.agent(1, d).actions.exists("combine") ? ring.agent(1, d).actions["combine"] : 0;
+      if (at_rejoin[d].exists("combine")) combined -= at_rejoin[d]["combine"];
+      if (combined == 0) ebc_tb_log::error($sformatf("node1 combined no unit on link %s after it rejoined",
+                                                     d == 0 ? "E" : "W"));
+    end
+    for (int f = 0; f < ebc_pkg::NumFlows; f++) begin
+      int unsigned members;
+      if (!planned[f/4] || f % 4 >= num_streams) continue;
+      members = 0;
+      for (int n = 0; n < 4; n++) if (roles[f/4][n] != "-") members++;
+      if (envs[3].scoreboard.beam_fewest[f] != members)
+        ebc_tb_log::error($sformatf("tail node3: beam %0d stream %0d has a unit of %0d contributors after the rejoin, not %0d",
+                                    f / 4, f % 4, envs[3].scoreboard.beam_fewest[f], members));
+    end
   endtask
 
   // Fault counters of one node in a fixed order, named by fault_name
