@@ -45,7 +45,7 @@ RAM_GROUPS = [
     ("gain", BY_STREAM),
     ("output FIFO", "0"),
     ("skew buffer, one copy per engine", BY_LINK),
-    ("transmit queue, receive queue and staging buffer of one engine", BY_LINK),
+    ("receive queue, staging buffer and transmit queue of one engine (address bits 19:16 name the RAM)", BY_LINK),
     ("spectrometer", BY_STREAM),
 ]
 
