@@ -622,8 +622,10 @@ RAMs and error protection
 Every array over 4,096 bits sits behind ``ebc_ram_1p`` or ``ebc_ram_1r1w``.
 Both store each word with an extended Hamming code (SECDED), read with a fixed
 latency of two cycles, and report a corrected single-bit error or a detected
-double-bit error with the address. After reset every word is cleared to zero,
-one word per cycle, and the RAM takes no request until ``init_done_o`` is set.
+double-bit error with the address. Both use the same read stage
+(``ebc_ram_ecc_read``), which decodes the word, reports the error and
+registers the result. After reset every word is cleared to zero, one word per
+cycle, and the RAM takes no request until ``init_done_o`` is set.
 A one-port RAM serves at most 7 accesses per 4 samples. A background
 scrubber walks the long-lived tables (resampler coefficients, prototype and
 gains) in free RAM cycles, writes back corrected words and reports double-bit

@@ -113,6 +113,9 @@ and new coefficients.
 Pipeline
 --------
 
+Cycles 7 to 12 are the shared multiply-add (``ebc_mac_tree``), which the
+resampler also uses with its own widths.
+
 .. list-table::
    :header-rows: 1
 
@@ -128,12 +131,11 @@ Pipeline
      - Rotate the history words into tap order, zero the terms before the start
    * - 7
      - 16 multiplies of 18 x 16 bits
-   * - 8 to 10
-     - Adder tree, one level per cycle
-   * - 11
-     - Round by 16 bits
+   * - 8 to 11
+     - Adder tree, one level per cycle, with the rounding half added in the
+       last level
    * - 12
-     - Saturate to 18 bits
+     - Drop 16 bits and saturate to 18 bits
    * - 13
      - Output register
 

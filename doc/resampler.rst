@@ -22,8 +22,9 @@ The unit is split into four modules.
      - Window RAM and feed queue
    * - ``ebc_resampler_coef``
      - Coefficient RAM and its table port
-   * - ``ebc_resampler_mac``
-     - 48 multiplies, adder tree, rounding and saturation
+   * - ``ebc_mac_tree``
+     - 48 multiplies, adder tree, rounding and saturation (shared with the
+       polyphase front end)
 
 Ports
 -----
@@ -190,7 +191,8 @@ must load the table before you start the stream.
 Multiply-add
 ------------
 
-``ebc_resampler_mac`` multiplies the 24 taps by their coefficients, 48
+The multiply-add is an instance of ``ebc_mac_tree``, the module that also
+forms the polyphase sums. It multiplies the 24 taps by their coefficients, 48
 products of 16 x 8 bits in one stage. Five adder stages follow, each with one
 add per value: 24 to 12, 12 to 6, 6 to 3, then the rounding half (32) is
 added to the third sum while the first two are added, and the last stage adds

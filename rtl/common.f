@@ -11,11 +11,13 @@ rtl/common/ebc_ram_tiles_1r1w.sv
 rtl/common/ebc_ram_array_1p.sv
 rtl/common/ebc_ram_array_1r1w.sv
 rtl/common/ebc_scrub_port.sv
+rtl/common/ebc_ram_ecc_read.sv
 rtl/common/ebc_ram_1p.sv
 rtl/common/ebc_ram_1r1w.sv
 rtl/common/ebc_scrub.sv
 rtl/common/ebc_ecc_merge.sv
 rtl/common/ebc_count_cmp.sv
+rtl/common/ebc_mac_tree.sv
 rtl/common/ebc_sync_bit.sv
 rtl/common/ebc_sync_reset.sv
 rtl/common/ebc_fifo_async.sv

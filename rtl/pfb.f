@@ -1,3 +1,2 @@
 rtl/pfb/ebc_chan_cfg.sv
-rtl/pfb/ebc_pfb_mac.sv
 rtl/pfb/ebc_pfb.sv

@@ -1,4 +1,3 @@
 rtl/resampler/ebc_resampler_window.sv
 rtl/resampler/ebc_resampler_coef.sv
-rtl/resampler/ebc_resampler_mac.sv
 rtl/resampler/ebc_resampler.sv

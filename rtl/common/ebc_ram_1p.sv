@@ -33,8 +33,6 @@ module ebc_ram_1p #(
   logic [CodeWidth-1:0] code_write;
   logic [CodeWidth-1:0] code_flip;
   logic [CodeWidth-1:0] code_read;
-  logic                 read_q;
-  logic [AddrWidth-1:0] read_addr_q;
   logic [DataWidth-1:0] data_dec;
   logic                 sec_dec;
   logic                 ded_dec;
@@ -89,7 +87,7 @@ module ebc_ram_1p #(
     assign scrub_wdata = '0;
 
     logic unused_scrub;
-    assign unused_scrub = scrub_step_i;
+    assign unused_scrub = ^{scrub_step_i, data_dec, sec_dec, ded_dec};
   end
 
   // Select the clear, the user port or the scrub
@@ -128,44 +126,25 @@ module ebc_ram_1p #(
       .rdata_o(code_read)
   );
 
-  // Track the read in flight
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_q <= 1'b0;
-      read_addr_q <= '0;
-    end else begin
-      read_q <= req_i && !we_i && !init_q;
-      read_addr_q <= addr_i;
-    end
-  end
-
-  ebc_secded_dec #(
-      .DataWidth(DataWidth)
-  ) u_dec (
-      .code_i(code_read),
-      .data_o(data_dec),
-      .sec_o (sec_dec),
-      .ded_o (ded_dec)
+  // Decode and register the read, or check the scrub read
+  ebc_ram_ecc_read #(
+      .DataWidth(DataWidth),
+      .AddrWidth(AddrWidth)
+  ) u_read (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .read_i      (req_i && !we_i && !init_q),
+      .addr_i      (addr_i),
+      .code_i      (code_read),
+      .check_i     (scrub_check),
+      .check_addr_i(scrub_addr),
+      .decoded_o   (data_dec),
+      .sec_o       (sec_dec),
+      .ded_o       (ded_dec),
+      .rvalid_o    (rvalid_o),
+      .rdata_o     (rdata_o),
+      .err_o       (err_o)
   );
-
-  // Register the decoded word
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rvalid_o <= 1'b0;
-      err_o <= '0;
-    end else begin
-      rvalid_o   <= read_q;
-      err_o.sec  <= (read_q || scrub_check) && sec_dec;
-      err_o.ded  <= (read_q || scrub_check) && ded_dec;
-      err_o.addr <= 20'(scrub_check ? scrub_addr : read_addr_q);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_q) begin
-      rdata_o <= data_dec;
-    end
-  end
 
   `EBC_ASSERT(no_req_during_init_a, !(init_q && req_i), clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(req_known_a, req_i, clk_i, rst_ni)

@@ -31,8 +31,6 @@ module ebc_ram_1r1w #(
   logic [CodeWidth-1:0] code_write;
   logic [CodeWidth-1:0] code_flip;
   logic [CodeWidth-1:0] code_read;
-  logic                 read_q;
-  logic [AddrWidth-1:0] read_addr_q;
   logic [DataWidth-1:0] data_dec;
   logic                 sec_dec;
   logic                 ded_dec;
@@ -87,44 +85,29 @@ module ebc_ram_1r1w #(
       .rd_data_o(code_read)
   );
 
-  // Track the read in flight
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_q <= 1'b0;
-      read_addr_q <= '0;
-    end else begin
-      read_q <= rd_en_i && !init_q;
-      read_addr_q <= rd_addr_i;
-    end
-  end
-
-  ebc_secded_dec #(
-      .DataWidth(DataWidth)
-  ) u_dec (
-      .code_i(code_read),
-      .data_o(data_dec),
-      .sec_o (sec_dec),
-      .ded_o (ded_dec)
+  // Decode and register the read
+  ebc_ram_ecc_read #(
+      .DataWidth(DataWidth),
+      .AddrWidth(AddrWidth)
+  ) u_read (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .read_i      (rd_en_i && !init_q),
+      .addr_i      (rd_addr_i),
+      .code_i      (code_read),
+      .check_i     (1'b0),
+      .check_addr_i('0),
+      .decoded_o   (data_dec),
+      .sec_o       (sec_dec),
+      .ded_o       (ded_dec),
+      .rvalid_o    (rd_valid_o),
+      .rdata_o     (rd_data_o),
+      .err_o       (err_o)
   );
 
-  // Register the decoded word
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_valid_o <= 1'b0;
-      err_o <= '0;
-    end else begin
-      rd_valid_o <= read_q;
-      err_o.sec  <= read_q && sec_dec;
-      err_o.ded  <= read_q && ded_dec;
-      err_o.addr <= 20'(read_addr_q);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_q) begin
-      rd_data_o <= data_dec;
-    end
-  end
+  // Only the scrub port of the one-port wrapper reads the decoder directly
+  logic unused_decode;
+  assign unused_decode = ^{data_dec, sec_dec, ded_dec};
 
   `EBC_ASSERT(no_read_during_init_a, !(init_q && rd_en_i), clk_i, rst_ni)
   `EBC_ASSERT(no_write_during_init_a, !(init_q && wr_en_i), clk_i, rst_ni)

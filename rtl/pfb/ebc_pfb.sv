@@ -382,12 +382,18 @@ module ebc_pfb #(
     end
   end
 
-  ebc_pfb_mac #(
+  ebc_mac_tree #(
+      .Taps     (PfbTaps),
+      .sample_t (cplx16_t),
+      .CoefWidth(CoefWidth),
+      .result_t (cplx18_t),
+      .Shift    (PfbShift),
       .SideWidth($bits(side_t))
   ) u_mac (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .valid_i    (mac_in_valid_q),
+      .zero_i     (1'b0),
       .sample_i   (mac_sample_q),
       .coef_i     (mac_coef_q),
       .side_i     (mac_side_q),

@@ -175,6 +175,7 @@ module ebc_resampler #(
   side_t                        mac_side_out;
   logic                         mac_valid;
   cplx16_t                      mac_data;
+  logic                         mac_saturated;
 
   assign slot = time_i.slot && time_i.locked;
   assign starting = sw_i.pending && !sw_i.cur.enable && sw_i.next.enable;
@@ -505,21 +506,25 @@ module ebc_resampler #(
           jump: tap_jump_q
       };
 
-  ebc_resampler_mac #(
+  ebc_mac_tree #(
+      .Taps     (ResamplerTaps),
+      .sample_t (cplx8_t),
       .CoefWidth(TapCoefWidth),
+      .result_t (cplx16_t),
       .Shift    (RoundShift),
       .SideWidth($bits(side_t))
   ) u_mac (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (tap_valid_q),
-      .zero_i  (mac_zero),
-      .sample_i(tap_samples),
-      .coef_i  (coef),
-      .side_i  (mac_side_in),
-      .valid_o (mac_valid),
-      .data_o  (mac_data),
-      .side_o  (mac_side_out)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (tap_valid_q),
+      .zero_i     (mac_zero),
+      .sample_i   (tap_samples),
+      .coef_i     (coef),
+      .side_i     (mac_side_in),
+      .valid_o    (mac_valid),
+      .data_o     (mac_data),
+      .saturated_o(mac_saturated),
+      .side_o     (mac_side_out)
   );
 
   assign out_valid_o = mac_valid;
@@ -527,13 +532,13 @@ module ebc_resampler #(
   assign clamp_o = mac_valid && mac_side_out.clamp;
   assign jump_o = mac_valid && mac_side_out.jump;
 
-  // Fields this unit does not use
+  // Fields and flags this unit does not use
   logic unused_inputs;
   assign unused_inputs = ^{sw_i.cur[$bits(
       stream_cfg_t
   )-2:0], sw_i.next[$bits(
       stream_cfg_t
-  )-2:0], step_i.phase, step_i.phase_inc};
+  )-2:0], step_i.phase, step_i.phase_inc, mac_saturated};
 
   `EBC_ASSERT_INIT(stream_in_range_a, Stream < MaxStreams)
   `EBC_ASSERT_INIT(window_reach_a, ResamplerLatency >= ResamplerTaps / 2 - DelayIntMin)
