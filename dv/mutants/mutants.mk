@@ -4,7 +4,7 @@ PYTHON ?= python3
 BUILD ?= build
 JOBS ?= 2
 
-EQY_MUTANTS ?= M16 M21 M26 M27 M31 M40 M52
+EQY_MUTANTS ?= M16 M21 M26 M27 M31 M40 M52 M67
 
 # Wall-clock seconds for each proof, past which it counts as not proved
 EQY_TIME_LIMIT ?= 1800
