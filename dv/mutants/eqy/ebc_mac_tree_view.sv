@@ -1,17 +1,17 @@
 // Multiply-add tree at the resampler's sizes
 
 module ebc_mac_tree_view (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                valid_i,
-    input  logic                                zero_i,
-    input  ebc_pkg::cplx8_t [ebc_pkg::ResamplerTaps-1:0]       sample_i,
-    input  logic            [ebc_pkg::ResamplerTaps-1:0][15:0] coef_i,
-    input  logic                                side_i,
-    output logic                                valid_o,
-    output ebc_pkg::cplx16_t                    data_o,
-    output logic                                saturated_o,
-    output logic                                side_o
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    input  logic                                                valid_i,
+    input  logic                                                zero_i,
+    input  ebc_pkg::cplx8_t  [ebc_pkg::ResamplerTaps-1:0]       sample_i,
+    input  logic             [ebc_pkg::ResamplerTaps-1:0][15:0] coef_i,
+    input  logic                                                side_i,
+    output logic                                                valid_o,
+    output ebc_pkg::cplx16_t                                    data_o,
+    output logic                                                saturated_o,
+    output logic                                                side_o
 );
 
   ebc_mac_tree #(
