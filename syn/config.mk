@@ -19,6 +19,9 @@ export VERILOG_TOP_PARAMS = $(subst =, ,$(patsubst -G%,%,$(filter -G%,$(EBC_FLIS
 export VERILOG_DEFINES = -D EBC_MACROS
 export SDC_FILE = $(EBC_TREE)/syn/constraint.sdc
 
+# Map one module at a time, because a flat mapping of the reduced build ran out of memory
+export SYNTH_HIERARCHICAL ?= 1
+
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS = --unroll-limit=100000
 export SYNTH_ARGS = -noabc

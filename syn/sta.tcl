@@ -15,7 +15,7 @@ foreach name {EBC_NETLIST EBC_SDC EBC_REPORT EBC_FAILING EBC_BUILD WC_LIB_FILES 
 # Units and ring parts that a path is charged to, by instance name
 set unit_instances {
   u_ingest u_control u_model_eval u_packetizer u_ring u_resampler u_rotator u_pfb u_fft
-  u_channel u_sync_core_reset u_sync_ingest_reset u_skew u_rx u_tx u_engine u_rows
+  u_channel u_spectrometer u_sync_core_reset u_sync_ingest_reset u_skew u_rx u_tx u_engine u_rows
 }
 
 proc unit_of { name } {
