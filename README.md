@@ -139,12 +139,16 @@ does not install:
 | Throughput: four streams at 8,192 points, ten beams, four nodes, 204,800 samples per stream counted from the first valid frame | no blanked or flagged sample, every link under 75 % | no flagged antenna or beam packet, no fault counted, every packet equal to the model; link load 73.63 % to 73.68 % on the two most loaded links, 44.18 % to 58.94 % on the others | `make test-throughput` (outside CI, 3,383 s of simulation) |
 | Ring link load from the link counters, five beams in one direction at 256 points on the four-node harness | under 75 % (the throughput target's figure) | 73.61 % to 73.72 % on the three loaded links | `make test-ring` (`ring_five_beams_256`) |
 | Ring link load, six beams in one direction at 256 points | 88 % in the ring specification (Ring load), no drop | 88.32 % to 88.36 % on the three loaded links, no drop, every packet equal to the model | `make test-ring` (`ring_six_beams_256`) |
+| Slow-corner setup slack of the reduced build after synthesis, cell delays only (no placement or wires), ASAP7 SS 0.63 V 100 C | no negative slack at 437.5 MHz (core) | worst slack +129.3 ps on the core clock and +1,527.0 ps on the ingest clock, no failing endpoint; 1,429,733 cells with 452 RAM macros, 343,796 um^2 with the macros | `make synth SYNTH_BUILD=reduced` (outside CI, 2 h 36 min of synthesis) |
 | Four-node ring against the reference model | bit-exact | every ring, beam and antenna packet equal in every passing four-node test | `make test-ring` |
 
-The throughput figures were measured on the RTL before the last changes to
-the packetizer's beam path (header-only skip packets, the tail's RAM error
-flag), which do not touch the ring links. The other figures were measured on
-the RTL that CI runs.
+The throughput figures were measured on the RTL before the packetizer's beam
+path sent skip units as headers alone and before the receive queue grew to 16
+data slots. The synthesis figures were measured on the RTL before this
+release's changes to the beam region (one bank per engine), the receive queue,
+the shared multiply-add pipeline and the shared RAM read stage, so those
+changes have not been synthesized or timed. The other figures were measured
+on the RTL that CI runs.
 
 ## Known issues
 
@@ -155,58 +159,64 @@ Features not built yet:
 
 Targets not met or not measured:
 
-- `make synth` has not finished on any build, so there is no cell count, macro
-  count or slack. The reduced build was stopped twice by lack of memory, once in
-  technology mapping after 65 minutes and once in its coarse steps while
-  other builds ran. The default build, with the hierarchy
-  kept through the coarse steps, was stopped after 2 hours 26 minutes in its
-  second coarse pass at 7.8 GB, with no netlist. The RAM tiling it uses is
-  simulated in `make test-common`.
+- `make synth` has finished on the reduced build only (figures above). The
+  default and correlator builds have not been synthesized with the hierarchy
+  kept. Timing is before placement, so it holds cell delays only.
 - CI aims at about ten minutes for `make lint test elab`, and it is not met.
   In the last run of `.ci/run`, on a clean clone on the 8-core machine,
   `make lint elab` took 118 s, `make test` 2,646 s and `make mutants` 1,381 s
   (4,145 s in all). The four-node tests run after the Verilator build of the
   four-node harness.
 
-No test case is listed as a known failure. Cases that fail and stay in are
-listed in `dv/known_failures.txt` with their cause.
+Tests that fail and stay in (listed in `dv/known_failures.txt` with their
+cases):
+
+- `ring_random_b`: a middle node generates two units of a stream that stops
+  at the next arm, after the control block has released the stream's old
+  bank at C + 8 Nmax, so the units go out without local data. The ring reads
+  the settings of unit t until `ready(t) + deadline`, which stays before the
+  release only while the deadline is below 6 Nmax - 512. The default and
+  reduced builds keep to that, but the four-node test build (Nmax 1,024 with
+  1,024 skew rows) allows deadlines up to 14,584. Either the release must wait
+  for the longest deadline or the DEADLINE limit must include 6 Nmax - 512;
+  neither is built (`doc/ring.rst`, Limits).
 
 Deliberate test bugs that survive (listed in `dv/known_failures.txt`):
 
 - M05 and M08 are waived. Each reads one element past a packed port, which
   gives X in four-state simulation and 0 in the two-state testbench. The
   text of M08 now stands four times in its file, so the runner cannot place it.
-- M21, M26, M27, M40 and M52 are proved equivalent by eqy, M31 only at the
+- M21, M26, M27, M40, M52 and M67 are proved equivalent by eqy, M31 only at the
   reduced build's sizes (the default sizes ran out of memory), and M16 only
   on the cycles where the reorder output is valid. For M26, M40 and M52 the
   changed line is an elaboration check or feeds only an assertion, which
   synthesis leaves out. The proofs run in `make mutants-eqy`, outside CI (see
   `dv/mutants/survivors.rst`).
-- M46 does not build, which is not a kill. The lines of M09, M33, M41 and M50
-  are gone from the RTL, so the runner cannot apply them. M22, M23, M24 and
-  M43 moved to the packetizer's shared region file, where each was killed
-  when applied by hand on a copy, and rows M56 to M59 were drawn for that
-  file.
+- M46 and M66 (the same fault, drawn again in the shared multiply-add
+  pipeline) do not build, which is not a kill. The lines of M09, M33, M41
+  and M50 are gone from the RTL, so the runner cannot apply them. M22, M23,
+  M24, M43 and M58 moved to the packetizer's shared region and space files,
+  and M14, M45 and M46 to the shared multiply-add pipeline
+  (`rtl/common/ebc_mac_tree.sv`). Each of these was applied by hand on a copy
+  at its new place: all were killed except M46, which still does not build
+  in `make test-resampler`. Rows M56 to M69 were drawn for the new files.
+
 Weaknesses found and not fixed:
 
-- Packetizer: the tail's RAM error flag for a row lost in the staging buffer
-  is checked by the ring unit test on the tail output, but no packetizer or
-  top-level test checks it in the beam packet header. When both engines write
-  the beam region, each gets every other cycle, so runs of skip units on both
-  engines at once can still fill an engine's queue (counted drops, case
-  `beam_skip` of `make test-packetizer`).
-- ECC_CAPTURE gives the link for the ring's RAM groups 8 and 9, but the
-  receive queue, staging buffer and transmit queue of one engine share group
-  9 and overlapping addresses.
+- Packetizer: each engine's bank of the beam region holds 128 beats and 32
+  packets, so a run of more than 32 skip headers back to back on one engine
+  while the antenna region is busy can still drop (counted), and one engine
+  alone has half the room under backpressure that the shared region had.
 - Ring: received packets are taken ahead of the deadline scan, so a long
   catch-up can hold a due unit back until its skew rows are overwritten. The
   tag check then blanks and counts the rows, so no wrong data is summed.
-- Ring: in `ring_seven_beams_256` the model cannot predict packets during the
-  overload, so each is checked against the run of members it claims, and the
-  end-of-test counter comparison is replaced by checks against zero and the
-  wire. `ring_middle_reset` places the reset between packets and brings the
-  links back only after the RAMs are clear, so a packet cut by the reset and
-  flits during the clear are not tested.
+- Ring: `ring_seven_beams_256` bounds the counters of the overload by the
+  ring rules instead of predicting them, because the order in which queued
+  packets are decided is left open. In `ring_tail_ram_error` every row of the
+  hit beam packets requantizes to zero in the model, so the flag and counters
+  of the lost rows are checked but a lost row is not told apart from a kept
+  one. `ring_random_a` to `_c` draw no late, early, mismatch or hop-limit
+  drops, resets or skew-buffer errors.
 - Scrubber: a double-bit error in one
   prototype tap hides a single-bit error in a lower tap of the same branch
   until the next pass.
@@ -221,11 +231,10 @@ Weaknesses found and not fixed:
   sample keeps outputs zeroed until the tap line is full (the specification
   states this). Coefficient phases can sum to 2.4 in magnitude, so inputs near
   full scale can saturate.
-- Commit engine: 14 targets each compare three 64-bit counts in two-stage
-  halves, and no synthesis has timed it.
-- FFT and skew buffer: the delay lines and the skew buffer map to fakeregfile
-  tiles in `make synth`; the timing of the tile read mux plus the SECDED
-  decode in one cycle is not measured.
+- Timing: the commit engine's two-stage 64-bit compares, the RAM tile read
+  multiplexers with the SECDED decode, and the ring were timed only in the
+  reduced build and only before placement, with no wire delay. The default
+  build's 14 commit targets and 8,192-point RAMs have not been timed.
 - Top level: random tests keep the fractional delay in a 32-phase band with
   slow rates, because loading coefficient phases is slow; fast delays and
   crossings are directed tests only. The scoreboard's check that every output
