@@ -180,6 +180,12 @@ cases):
   1,024 skew rows) allows deadlines up to 14,584. Either the release must wait
   for the longest deadline or the DEADLINE limit must include 6 Nmax - 512;
   neither is built (`doc/ring.rst`, Limits).
+- `ring_middle_reset_midpacket`: a core reset of a middle node inside
+  packets with every link running. The receivers now ignore flits until
+  LOCK.ram_ready, which this case asked for, but after the reset the next
+  node sends one unit of the catch-up as a skip packet where the model
+  expects it generated from local data. Whether the RTL or the model applies
+  the catch-up rule wrongly has not been decided.
 
 Deliberate test bugs that survive (listed in `dv/known_failures.txt`):
 
