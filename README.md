@@ -164,9 +164,11 @@ Targets not met or not measured:
   kept. Timing is before placement, so it holds cell delays only.
 - CI aims at about ten minutes for `make lint test elab`, and it is not met.
   In the last run of `.ci/run`, on a clean clone on the 8-core machine,
-  `make lint elab` took 118 s, `make test` 2,646 s and `make mutants` 1,381 s
-  (4,145 s in all). The four-node tests run after the Verilator build of the
-  four-node harness.
+  `make lint elab` took 126 s, `make test` 3,493 s and `make mutants` 1,917 s
+  (5,536 s in all), and it printed 341 passed, 0 failed, with 25 known
+  failures. For its first half hour another four-node build and run shared
+  the machine. The four-node tests run after the Verilator build of the
+  four-node harness, and the three random seeds take 10 to 14 minutes each.
 
 Tests that fail and stay in (listed in `dv/known_failures.txt` with their
 cases):
