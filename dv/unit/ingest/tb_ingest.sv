@@ -1092,6 +1092,19 @@ module tb_ingest;
              stale_pulses - stale_before);
   endtask
 
+  // Hand over at playout 48 and let T pass the last gateway count
+  task automatic drained_hand_over(output longint unsigned now, output longint window_before,
+                                   output longint stale_before);
+    start_up(48, 1000, 64);
+    wait_samples(1500);
+    hand_over();
+    wait_samples(100);
+    now = time_base.count;
+    if (now < gw_next) fail($sformatf("T %0h has not passed the gateway count %0h", now, gw_next));
+    window_before = window_pulses;
+    stale_before  = stale_pulses;
+  endtask
+
   function automatic void add_packet(longint unsigned first, int beats);
     for (int i = 0; i < beats; i++) begin
       case_counts.push_back(first + ucount_t'(i));
@@ -1150,16 +1163,7 @@ module tb_ingest;
     int expected[fate_t];
     int seen_taken;
     int wrong;
-    start_up(48, 1000, 64);
-    wait_samples(1500);
-    hand_over();
-
-    // Let T pass the last gateway count
-    wait_samples(100);
-    now = time_base.count;
-    if (now < gw_next) fail($sformatf("T %0h has not passed the gateway count %0h", now, gw_next));
-    window_before = window_pulses;
-    stale_before = stale_pulses;
+    drained_hand_over(now, window_before, stale_before);
 
     // Build the beats: a blocking packet 60 ahead of T, gapped one-beat packets with one stale and
     // one far early, and a two-beat packet
@@ -1246,16 +1250,7 @@ module tb_ingest;
     longint window_before;
     longint stale_before;
     int taken_here;
-    start_up(48, 1000, 64);
-    wait_samples(1500);
-    hand_over();
-
-    // Let T pass the last gateway count
-    wait_samples(100);
-    now = time_base.count;
-    if (now < gw_next) fail($sformatf("T %0h has not passed the gateway count %0h", now, gw_next));
-    window_before = window_pulses;
-    stale_before = stale_pulses;
+    drained_hand_over(now, window_before, stale_before);
     write_drops_expected = 1'b1;
     $display("[%0t] 90 one-beat packets three counts apart from T %0h + 24, FIFO drained", $time,
              now);
