@@ -34,6 +34,8 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/mutants/mutants.mk
 -include dv/murphi/model.mk
 -include syn/synth.mk
+-include dv/coverage/coverage.mk
+-include dv/formal/formal.mk
 
 lint: lint-verilator lint-slang lint-format
 
