@@ -63,7 +63,7 @@ lint-format:
 	done; \
 	if [ $$status -eq 0 ]; then echo "TEST lint_format PASS"; else echo "TEST lint_format FAIL"; exit 1; fi
 
-test: $(UNIT_TESTS) $(TOP_TESTS)
+test: $(TOP_TESTS) $(UNIT_TESTS)
 
 # Elaborate every build in Yosys, one target per build for make -j
 elab: $(addprefix elab-,$(ALL_BUILDS))

@@ -1,36 +1,42 @@
 #!/usr/bin/env bash
-# Run top-level tests of one build from the test list, or only the one named
+# Run one top-level test of a test list
 
 set -u
 build_dir=$1
-build=$2
-list=$3
-only=${4:-}
-status=0
+list=$2
+name=$3
+coverage_dir=$4
 limit=${TB_TIME_LIMIT:-1800}
 
-while read -r name test_build seed; do
-  case "$name" in ''|'#'*) continue ;; esac
-  [ "$test_build" = "$build" ] || continue
-  [ -z "$only" ] || [ "$name" = "$only" ] || continue
-  log="$build_dir/$name.log"
-  if [ ! -x "$build_dir/$build/sim" ]; then
-    echo "run: $name has no simulator, the $build build failed"
-    echo "TEST $name FAIL"
-    status=1
-    continue
-  fi
-  echo "run: $name (build $build, seed $seed), log in $log"
-  timeout "$limit" "$build_dir/$build/sim" +TEST="$name" +SEED="$seed" +verilator+rand+reset+2 \
-    +verilator+seed+"$seed" 2>&1 | tee "$log" | sed -u "s/^/$name: /"
-  code=${PIPESTATUS[0]}
-  if [ $code -eq 0 ] && grep -qx "TEST $name PASS" "$log"; then
-    echo "TEST $name PASS"
-  else
-    [ $code -eq 124 ] && echo "run: $name hit the wall-clock limit"
-    [ $code -ne 0 ] && [ $code -ne 124 ] && echo "run: $name exited with status $code"
-    echo "TEST $name FAIL"
-    status=1
-  fi
-done < "$list"
-exit $status
+# Find the line of the test: name, build, seed, then plusargs
+line=$(awk -v name="$name" '!/^#/ && $1 == name { print; exit }' "$list")
+if [ -z "$line" ]; then
+  echo "run: $name is not in $list"
+  echo "TEST $name FAIL"
+  exit 1
+fi
+read -r _ build seed plusargs <<< "$line"
+sim="$build_dir/$build/sim"
+log="$build_dir/$(basename "$list" .txt)/$name.log"
+mkdir -p "$coverage_dir" "$(dirname "$log")"
+
+# Run with a wall-clock limit and check the closing line of the test
+echo "run: $name (build $build, seed $seed${plusargs:+, $plusargs}), log in $log"
+start=$(date +%s)
+# shellcheck disable=SC2086
+timeout "$limit" "$sim" +TEST="$name" +SEED="$seed" $plusargs +verilator+rand+reset+2 \
+  +verilator+seed+"$seed" +verilator+coverage+file+"$coverage_dir/$name.dat" 2>&1 \
+  | if [ -t 1 ]; then tee "$log" | sed -u "s/^/$name: /"; else cat > "$log"; fi
+code=${PIPESTATUS[0]}
+elapsed=$(($(date +%s) - start))
+if [ $code -eq 0 ] && grep -qx "TEST $name PASS" "$log"; then
+  echo "run: $name passed after $elapsed s"
+  echo "TEST $name PASS"
+  exit 0
+fi
+[ -t 1 ] || tail -n 40 "$log" | sed "s/^/$name: /"
+[ $code -eq 124 ] && echo "run: $name hit the wall-clock limit of $limit s"
+[ $code -ne 0 ] && [ $code -ne 124 ] && echo "run: $name exited with status $code"
+echo "run: $name failed after $elapsed s"
+echo "TEST $name FAIL"
+exit 1

@@ -2,12 +2,10 @@
 
 TB_BUILD := $(BUILD)/tb
 TB_LIST := dv/tests/cases/top_tests.txt
+TB_LONG_LIST := dv/tests/cases/long_tests.txt
 TB_VERILATOR := $(or $(VERILATOR),verilator)
-# Compile the top-level simulators on every core unless JOBS is given, because
-# they are the longest builds of make test
-TB_JOBS := $(if $(filter command line environment,$(origin JOBS)),$(JOBS),$(shell nproc))
-TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique --timescale 1ns/1ns
+TB_VFLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique --timescale 1ns/1ns $(COV_VFLAGS)
 TB_RTL ?= -f rtl/ebc_default.f
 TB_SOURCES := $(TB_RTL) +incdir+dv/model +incdir+dv/tb +incdir+$(TB_BUILD)/gen \
   dv/model/ebc_ref_pkg.sv dv/tb/ebc_tb_if.sv dv/tb/ebc_tb_link.sv dv/tb/ebc_tb_pkg.sv \
@@ -20,12 +18,15 @@ TB_PARAMS_tb13 := -GNumNodes=1 -GNumStreams=4 -GMaxLog2N=13
 TB_PARAMS_ring := -GNumNodes=4 -GNumStreams=4 -GMaxLog2N=10
 TB_PARAMS_ring13 := -GNumNodes=4 -GNumStreams=4 -GMaxLog2N=13
 
-TB_TOP_NAMES := $(shell awk '!/^\#/ && NF == 3 && $$2 !~ /^ring/ { print $$1 }' $(TB_LIST))
-TB_RING_NAMES := $(shell awk '!/^\#/ && NF == 3 && $$2 == "ring" { print $$1 }' $(TB_LIST))
+# Names of the tests of one list whose build matches a pattern
+tb_names = $(shell awk '!/^\#/ && NF >= 3 && $$2 $(2) { print $$1 }' $(1))
+TB_TOP_NAMES := $(call tb_names,$(TB_LIST),!~ /^ring/)
+TB_RING_NAMES := $(call tb_names,$(TB_LIST),~ /^ring/)
+TB_LONG_NAMES := $(call tb_names,$(TB_LONG_LIST),~ /./)
 
-TOP_TESTS += test-top test-ring
+TOP_TESTS += test-ring test-top
 
-.PHONY: test-top test-ring test-throughput
+.PHONY: test-top test-ring test-long test-throughput
 
 # Turn the plain defines of the register header into SystemVerilog parameters
 $(TB_BUILD)/gen/ebc_regs.svh: sw/ebc_regs.h
@@ -33,35 +34,45 @@ $(TB_BUILD)/gen/ebc_regs.svh: sw/ebc_regs.h
 	@sed -n -e 's/^#define \(EBC_[A-Z0-9_]*\) 0x\([0-9A-Fa-f]*\)u$$/localparam int unsigned \1 = 32'"'"'h\2;/p' \
 	  -e 's/^#define \(EBC_[A-Z0-9_]*\) \([0-9]*\)u$$/localparam int unsigned \1 = \2;/p' $< > $@
 
-# A failed build leaves no simulator, and its tests then report FAIL
+# Verilate, then compile through this make so that the C++ jobs share its
+# job slots with every other build instead of adding their own
 $(TB_BUILD)/%/sim: $(TB_DEPS)
 	@mkdir -p $(TB_BUILD)/$*
 	@echo "tb: building $*, log in $(TB_BUILD)/$*/build.log"
 	@$(TB_VERILATOR) $(TB_VFLAGS) $(TB_PARAMS_$*) $(TB_SOURCES) --top-module ebc_tb_top \
 	  -Mdir $(TB_BUILD)/$*/obj -o ../sim > $(TB_BUILD)/$*/build.log 2>&1 \
-	  || { tail -n 30 $(TB_BUILD)/$*/build.log; rm -f $@; echo "tb: build $* failed"; }
+	  || { tail -n 30 $(TB_BUILD)/$*/build.log; echo "tb: build $* failed"; exit 1; }
+	+@$(MAKE) --no-print-directory -C $(TB_BUILD)/$*/obj -f Vebc_tb_top.mk \
+	  OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 >> $(TB_BUILD)/$*/build.log 2>&1 \
+	  || { tail -n 30 $(TB_BUILD)/$*/build.log; echo "tb: build $* failed"; exit 1; }
+	@echo "tb: built $*"
 
 # One target per test so that make -j runs them side by side
 define TB_TEST_RULE
 .PHONY: tb-run-$(1)
-tb-run-$(1): $(TB_BUILD)/$(2)/sim
-	@dv/tb/run_tests.sh $(TB_BUILD) $(2) $(TB_LIST) $(1) \
-	  && touch $(TB_BUILD)/$(1).pass || rm -f $(TB_BUILD)/$(1).pass
+tb-run-$(1): $(TB_BUILD)/$(3)/sim
+	@dv/tb/run_tests.sh $(TB_BUILD) $(2) $(1) $(BUILD)/cov
 endef
-$(foreach name,$(TB_TOP_NAMES) $(TB_RING_NAMES) throughput,$(eval $(call TB_TEST_RULE,$(name),$(shell awk '$$1 == "$(name)" { print $$2 }' $(TB_LIST)))))
+tb_build = $(shell awk '$$1 == "$(1)" { print $$2; exit }' $(2))
+$(foreach name,$(TB_TOP_NAMES) $(TB_RING_NAMES), \
+  $(eval $(call TB_TEST_RULE,$(name),$(TB_LIST),$(call tb_build,$(name),$(TB_LIST)))))
+
+# Long forms of the random tests and the throughput run, outside CI. A long
+# form that shares its name with a CI test runs as tb-long-<name>.
+define TB_LONG_RULE
+.PHONY: tb-long-$(1)
+tb-long-$(1): export TB_TIME_LIMIT = 14400
+tb-long-$(1): $(TB_BUILD)/$(2)/sim
+	@dv/tb/run_tests.sh $(TB_BUILD) $(TB_LONG_LIST) $(1) $(BUILD)/cov_long
+$(if $(filter $(1),$(TB_TOP_NAMES) $(TB_RING_NAMES)),,.PHONY: tb-run-$(1)
+tb-run-$(1): tb-long-$(1))
+endef
+$(foreach name,$(TB_LONG_NAMES), \
+  $(eval $(call TB_LONG_RULE,$(name),$(call tb_build,$(name),$(TB_LONG_LIST)))))
 
 test-top: $(addprefix tb-run-,$(TB_TOP_NAMES))
-	@failed=0; for name in $(TB_TOP_NAMES); do \
-	  [ -f $(TB_BUILD)/$$name.pass ] || { echo "tb: $$name failed"; failed=1; }; done; \
-	exit $$failed
-
 test-ring: $(addprefix tb-run-,$(TB_RING_NAMES))
-	@failed=0; for name in $(TB_RING_NAMES); do \
-	  [ -f $(TB_BUILD)/$$name.pass ] || { echo "tb: $$name failed"; failed=1; }; done; \
-	exit $$failed
+test-long: $(addprefix tb-long-,$(TB_LONG_NAMES))
 
-# The throughput target at 8,192 points on the four-node ring, outside CI, with
-# a wall-clock limit of four hours instead of the half hour of the other tests
-test-throughput: export TB_TIME_LIMIT = 14400
-test-throughput: tb-run-throughput
-	@[ -f $(TB_BUILD)/throughput.pass ]
+# Four nodes at 8,192 points with a wall-clock limit of four hours
+test-throughput: tb-long-throughput
