@@ -5,23 +5,54 @@ SLANG ?= slang
 YOSYS ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 PYTHON ?= python3
+OBJCACHE ?= $(shell command -v ccache)
 BUILD ?= build
 JOBS ?= 2
 MUTANT_JOBS ?= 3
 
-VFLAGS_SIM := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique
+# Coverage flags and targets come first, because the simulator builds use them
+-include dv/coverage/coverage.mk
+
+VFLAGS_MAIN := --cc --exe --main --timing --assert -Wno-fatal
+VFLAGS_SIM := $(VFLAGS_MAIN) -Wno-lint -Wno-style --x-assign unique --x-initial unique
 VFLAGS_LINT := --lint-only -Wall lint/verilator.vlt
 
 SHIPPED_BUILDS := default correlator
 ALL_BUILDS := default correlator reduced
 
 RTL_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.svh')
+SIM_DEPS := $(RTL_SOURCES) $(wildcard rtl/*.f) $(wildcard dv/unit/common/*.svh)
 
 UNIT_TESTS :=
 
+# Every simulation run leaves its coverage data in COV_DATA, one file a run,
+# whether or not its build counts coverage
+COV_DATA := $(BUILD)/cov
+cov_file = +verilator+coverage+file+$(COV_DATA)/$(1).dat
+
 # Verilator creates only the last level of -Mdir
-$(shell mkdir -p $(BUILD))
+$(shell mkdir -p $(BUILD) $(COV_DATA))
+
+# Verilate a simulator, then compile its C++ through this make, so that the
+# compile jobs take this make's job slots instead of adding their own.
+# Arguments: simulator path, top module, Verilator flags and sources, and the
+# make variables of the C++ compile.
+define verilate
+	@mkdir -p $(dir $(1))
+	@echo "build: $(1), log in $(1).log"
+	@$(VERILATOR) $(3) $(COV_VFLAGS) --top-module $(2) -Mdir $(dir $(1))obj \
+	  -o ../$(notdir $(1)) > $(1).log 2>&1 \
+	  || { tail -n 30 $(1).log; echo "build: $(1) failed"; exit 1; }
+	+@$(MAKE) --no-print-directory -C $(dir $(1))obj -f V$(2).mk OBJCACHE=$(OBJCACHE) $(4) \
+	  >> $(1).log 2>&1 \
+	  || { grep -m 20 -E 'error|Error' $(1).log; echo "build: $(1) failed"; exit 1; }
+endef
+
+# Wrap a simulator that a script starts, so that each run writes its own coverage file
+%.cov_sim: %
+	@printf '#!/bin/sh\nexec %s "$$@" +verilator+coverage+file+"$$(mktemp -u %s/%s_XXXXXX.dat)"\n' \
+	  $(abspath $<) $(abspath $(COV_DATA)) $(notdir $<) > $@
+	@chmod +x $@
 
 .PHONY: all lint lint-verilator lint-slang lint-format test elab mutants clean \
   $(addprefix lint-verilator-,$(ALL_BUILDS)) $(addprefix lint-slang-,$(ALL_BUILDS)) \
@@ -29,12 +60,14 @@ $(shell mkdir -p $(BUILD))
 
 all: lint test elab
 
+# Keep the simulators that the coverage wrappers are made from
+.SECONDARY:
+
 include $(sort $(wildcard dv/unit/*/unit.mk))
--include dv/tb/tb.mk
+include dv/tb/tb.mk
 -include dv/mutants/mutants.mk
 -include dv/murphi/model.mk
 -include syn/synth.mk
--include dv/coverage/coverage.mk
 -include dv/formal/formal.mk
 
 lint: lint-verilator lint-slang lint-format

@@ -4,12 +4,20 @@ UNIT_TESTS += test-common
 
 COMMON_BUILD := $(BUILD)/common
 
-test-common:
-	@mkdir -p $(COMMON_BUILD) $(COMMON_BUILD)/tiles
-	$(VERILATOR) $(VFLAGS_SIM) -f rtl/common.f dv/unit/common/tb_common.sv \
-	  --top-module tb_common -Mdir $(COMMON_BUILD) -o tb_common
-	$(COMMON_BUILD)/tb_common +verilator+rand+reset+2 +verilator+seed+7
-	$(VERILATOR) $(VFLAGS_SIM) -f rtl/common.f $(sort $(wildcard dv/unit/common/macros/*.sv)) \
-	  dv/unit/common/tb_ram_tiles_case.sv dv/unit/common/tb_ram_tiles.sv \
-	  --top-module tb_ram_tiles -Mdir $(COMMON_BUILD)/tiles -o tb_ram_tiles
-	$(COMMON_BUILD)/tiles/tb_ram_tiles +verilator+rand+reset+2 +verilator+seed+7
+.PHONY: test-common test-common-wrappers test-common-tiles
+
+$(COMMON_BUILD)/tb_common: $(SIM_DEPS) dv/unit/common/tb_common.sv
+	$(call verilate,$@,tb_common,$(VFLAGS_SIM) -f rtl/common.f dv/unit/common/tb_common.sv)
+
+$(COMMON_BUILD)/tiles/tb_ram_tiles: $(SIM_DEPS) $(wildcard dv/unit/common/*.sv dv/unit/common/macros/*.sv)
+	$(call verilate,$@,tb_ram_tiles,$(VFLAGS_SIM) -f rtl/common.f \
+	  $(sort $(wildcard dv/unit/common/macros/*.sv)) dv/unit/common/tb_ram_tiles_case.sv \
+	  dv/unit/common/tb_ram_tiles.sv)
+
+test-common: test-common-wrappers test-common-tiles
+
+test-common-wrappers: $(COMMON_BUILD)/tb_common
+	$< +verilator+rand+reset+2 +verilator+seed+7 $(call cov_file,common)
+
+test-common-tiles: $(COMMON_BUILD)/tiles/tb_ram_tiles
+	$< +verilator+rand+reset+2 +verilator+seed+7 $(call cov_file,common_tiles)

@@ -2,22 +2,18 @@
 
 UNIT_TESTS += test-refmodel
 
-VERILATOR ?= verilator
-BUILD ?= build
-PYTHON ?= python3
 REFMODEL_BUILD := $(BUILD)/refmodel
-REFMODEL_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style
 
 .PHONY: test-refmodel
 
+$(REFMODEL_BUILD)/tb_refmodel: rtl/pkg/ebc_pkg.sv $(wildcard dv/model/*) dv/unit/refmodel/tb_refmodel.sv
+	$(call verilate,$@,tb_refmodel,$(VFLAGS_MAIN) -Wno-lint -Wno-style -Idv/model \
+	  rtl/pkg/ebc_pkg.sv dv/model/ebc_ref_pkg.sv dv/unit/refmodel/tb_refmodel.sv)
+
 # Run the SV cases, then check their dumps in Python, and fail if either failed
-test-refmodel:
-	@mkdir -p $(REFMODEL_BUILD)
-	$(VERILATOR) $(REFMODEL_FLAGS) -Idv/model rtl/pkg/ebc_pkg.sv dv/model/ebc_ref_pkg.sv \
-	  dv/unit/refmodel/tb_refmodel.sv --top-module tb_refmodel -Mdir $(REFMODEL_BUILD) \
-	  -o tb_refmodel
+test-refmodel: $(REFMODEL_BUILD)/tb_refmodel
 	@rm -f $(REFMODEL_BUILD)/*_cases.txt $(REFMODEL_BUILD)/tables.txt
-	@$(REFMODEL_BUILD)/tb_refmodel +dump_dir=$(REFMODEL_BUILD) +verilator+seed+11; \
+	@$< +dump_dir=$(REFMODEL_BUILD) +verilator+seed+11 $(call cov_file,refmodel); \
 	  sim=$$?; \
 	  $(PYTHON) dv/unit/refmodel/check_refmodel.py $(REFMODEL_BUILD); \
 	  py=$$?; \

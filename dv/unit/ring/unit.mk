@@ -3,33 +3,38 @@
 UNIT_TESTS += test-ring-unit
 
 RING_UNIT_BUILD := $(BUILD)/ring_unit
-RING_UNIT_VFLAGS := $(if $(VFLAGS_SIM),$(VFLAGS_SIM),--binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style)
 
 # Compile the C++ at -O1 instead of the -Os default of Verilator. The
 # deliberate test bug runner builds each row with one job, several rows at a
 # time, and must finish within its time limit.
-RING_UNIT_OPT ?= -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+RING_UNIT_OPT ?= OPT_FAST=-O1 OPT_GLOBAL=-O1
 
 RING_UNIT_FILES := $(sort $(wildcard rtl/ring/*.sv))
 RING_UNIT_RTL := $(filter %_pkg.sv,$(RING_UNIT_FILES)) $(filter-out %_pkg.sv,$(RING_UNIT_FILES)) \
   rtl/rotator/ebc_sincos_rom.sv
 
-.PHONY: test-ring-unit
+.PHONY: test-ring-unit test-ring-unit-reset test-ring-unit-cases
+
+$(RING_UNIT_BUILD)/tb_ring: $(SIM_DEPS) $(wildcard dv/unit/ring/*.sv dv/unit/ring/*.svh)
+	@test -n "$(RING_UNIT_FILES)" || { echo "test-ring-unit: no RTL in rtl/ring"; exit 1; }
+	$(call verilate,$@,tb_ring,$(VFLAGS_SIM) -f rtl/common.f $(RING_UNIT_RTL) -Idv/unit/ring \
+	  dv/unit/ring/tb_ring.sv,$(RING_UNIT_OPT))
 
 # Compare every ring packet and tail unit of one node with the model in the
-# testbench. The reset from random flop contents runs on its own first, because
-# an assertion stops the simulation, and the cases then start from zeros.
-test-ring-unit:
-	@mkdir -p $(RING_UNIT_BUILD)
-	@test -n "$(RING_UNIT_FILES)" || { echo "test-ring-unit: no RTL in rtl/ring"; echo "TEST ring_build FAIL"; exit 1; }
-	$(VERILATOR) $(RING_UNIT_VFLAGS) $(RING_UNIT_OPT) -f rtl/common.f $(RING_UNIT_RTL) -Idv/unit/ring \
-	  dv/unit/ring/tb_ring.sv --top-module tb_ring -Mdir $(RING_UNIT_BUILD) -o tb_ring
-	@$(RING_UNIT_BUILD)/tb_ring +verilator+rand+reset+2 +verilator+seed+17 +reset_only \
+# testbench. The reset from random flop contents runs on its own, because an
+# assertion stops the simulation, and the cases then start from zeros.
+test-ring-unit: test-ring-unit-reset test-ring-unit-cases
+
+test-ring-unit-reset: $(RING_UNIT_BUILD)/tb_ring
+	@$< +verilator+rand+reset+2 +verilator+seed+17 +reset_only $(call cov_file,ring_unit_reset) \
 	  > $(RING_UNIT_BUILD)/random_reset.log 2>&1; \
 	if grep -q '^TEST ring_random_reset PASS' $(RING_UNIT_BUILD)/random_reset.log; then \
 	  echo "TEST ring_random_reset PASS"; \
 	else \
 	  grep -m3 -E '%Error|error at' $(RING_UNIT_BUILD)/random_reset.log; \
 	  echo "TEST ring_random_reset FAIL"; \
+	  exit 1; \
 	fi
-	$(RING_UNIT_BUILD)/tb_ring +verilator+rand+reset+0 +verilator+seed+17
+
+test-ring-unit-cases: $(RING_UNIT_BUILD)/tb_ring
+	$< +verilator+rand+reset+0 +verilator+seed+17 $(call cov_file,ring_unit)

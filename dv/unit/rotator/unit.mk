@@ -2,18 +2,14 @@
 
 UNIT_TESTS += test-rotator
 
-VERILATOR ?= verilator
-BUILD ?= build
-PYTHON ?= python3
 ROTATOR_BUILD := $(BUILD)/rotator
-ROTATOR_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-  -Irtl/include --top-module tb_rotator
-ROTATOR_SOURCES := -f rtl/common.f -f rtl/rotator.f dv/unit/rotator/tb_rotator.sv
 
 .PHONY: test-rotator
 
+$(ROTATOR_BUILD)/tb_rotator: $(SIM_DEPS) dv/unit/rotator/tb_rotator.sv
+	$(call verilate,$@,tb_rotator,$(VFLAGS_MAIN) -Wno-lint -Wno-style -Irtl/include \
+	  -f rtl/common.f -f rtl/rotator.f dv/unit/rotator/tb_rotator.sv)
+
 # Compare three cases bit for bit with the Python model and measure the spurs
-test-rotator:
-	@mkdir -p $(ROTATOR_BUILD)
-	$(VERILATOR) $(ROTATOR_FLAGS) $(ROTATOR_SOURCES) -Mdir $(ROTATOR_BUILD)/obj -o tb_rotator
-	$(PYTHON) dv/unit/rotator/rotator_ref.py $(ROTATOR_BUILD)/obj/tb_rotator $(ROTATOR_BUILD)
+test-rotator: $(ROTATOR_BUILD)/tb_rotator.cov_sim
+	$(PYTHON) dv/unit/rotator/rotator_ref.py $< $(ROTATOR_BUILD)

@@ -1,18 +1,17 @@
 # Scrubber unit test
 
-SCRUB_BUILD := $(BUILD)/scrub_unit
-SCRUB_SOURCES := -f rtl/common.f dv/unit/scrub/tb_scrub_lane.sv dv/unit/scrub/tb_scrub.sv
-
 UNIT_TESTS += test-scrub
+
+SCRUB_BUILD := $(BUILD)/scrub_unit
 
 .PHONY: test-scrub
 
-test-scrub:
-	@mkdir -p $(SCRUB_BUILD)
-	@echo "scrub: building, log in $(SCRUB_BUILD)/build.log"
-	@$(VERILATOR) $(VFLAGS_SIM) $(SCRUB_SOURCES) --top-module tb_scrub -Mdir $(SCRUB_BUILD) \
-	  -o tb_scrub > $(SCRUB_BUILD)/build.log 2>&1 \
-	  || { tail -n 30 $(SCRUB_BUILD)/build.log; echo "TEST scrub.build FAIL"; exit 1; }
+$(SCRUB_BUILD)/tb_scrub: $(SIM_DEPS) $(wildcard dv/unit/scrub/*.sv)
+	$(call verilate,$@,tb_scrub,$(VFLAGS_SIM) -f rtl/common.f dv/unit/scrub/tb_scrub_lane.sv \
+	  dv/unit/scrub/tb_scrub.sv)
+
+test-scrub: $(SCRUB_BUILD)/tb_scrub
 	@echo "scrub: running"
-	@$(SCRUB_BUILD)/tb_scrub +verilator+rand+reset+2 +verilator+seed+11 | tee $(SCRUB_BUILD)/run.log
-	@grep -q "^TEST scrub PASS" $(SCRUB_BUILD)/run.log
+	@$< +verilator+rand+reset+2 +verilator+seed+11 $(call cov_file,scrub) > $(SCRUB_BUILD)/run.log 2>&1; \
+	  status=$$?; cat $(SCRUB_BUILD)/run.log; \
+	  [ $$status -eq 0 ] && grep -q "^TEST scrub PASS" $(SCRUB_BUILD)/run.log

@@ -92,35 +92,72 @@ exist yet.
 
 ## Running
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, Verible, Python 3,
-NumPy and SciPy. The test command is:
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Verible,
+Python 3, NumPy and SciPy, and ccache if you want repeated builds to be fast.
+CI runs six make targets:
 
 ```
-make lint test elab
+make lint elab
+make test
+make coverage
+make formal
+make mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang (warnings as errors) on every build
-and checks Verible formatting. `make test` runs the unit tests, the single-node
-top-level tests and the four-node ring tests. `make elab` reads each build into
-Yosys and fails on a latch, a combinational loop, or an undriven or multiply
-driven net. Each build and each test is its own make target, so `make -j`
-runs them side by side. `make mutants` runs the deliberate test bugs of
-`dv/mutants/table.tsv`, each on a copy of the tree against its unit's test.
-`.ci/run` installs what is missing, runs `make lint elab`, `make test` and
-`make mutants` on every core, prints the time of each part, and ends with a
-line `N passed, N failed`. Known failures (`dv/known_failures.txt`) are
-reported on their own line and are not counted as failed.
+and checks Verible formatting. `make elab` reads each build into Yosys and fails
+on a latch, a combinational loop, or an undriven or multiply driven net.
+`make test` runs the unit tests, the single-node top-level tests and the
+four-node ring tests. `make coverage` merges the coverage data that the tests
+of `make test` left in `build/cov` and reports it, so you run it after
+`make test`. `make formal` runs the SymbiYosys proofs. `make mutants` runs the
+deliberate test bugs of `dv/mutants/table.tsv`, each on a copy of the tree
+against the test case that kills it.
+
+Each simulator is built once, with the coverage flags, and serves both
+`make test` and `make coverage`. Every build and every test case is its own
+make target, so `make -j` runs them side by side. The C++ of every simulator is
+compiled through the calling make, so that `make -j N` keeps to N jobs in all.
+The four-node harness is built once for each parameter set and the ring tests
+are listed first, because the four-node build and the longest ring test make
+the longest chain of `make test`.
+
+The top-level tests are listed in `dv/tests/cases/top_tests.txt`, one a line
+as name, build, seed and plusargs of the simulation (for example `+UNITS=40`).
+You run one with `make tb-run-<name>`. Each run has a wall-clock limit of
+1,800 s. A random test runs in CI on its seed for a few minutes, and its long
+form is listed in `dv/tests/cases/long_tests.txt` in the same format.
+
+`.ci/run` installs what is missing, runs the five make commands above on every
+core (`nproc`), prints the time of each, and ends with a line
+`N passed, N failed`.
+
+### Known failures
+
+A test that fails and stays in is listed in `dv/known_failures.txt` by the name
+of its `TEST` line, with its reason. CI reports it on its own line and does not
+count it as failed. CI counts as failed:
+
+- every `TEST <name> FAIL` line of a test that is not listed,
+- a make target that fails without a `TEST ... FAIL` line of its own, for
+  example a build error,
+- a listed test that passes (`ci: known failure <name> now passes, remove its
+  line`) or does not run,
+- a make command that prints no `TEST` line, or a target that does not exist.
+
+### Targets outside CI
 
 These targets run outside CI because they are long by nature or need tools CI
 does not install:
 
-| Target | What it runs |
-|---|---|
-| `make test-model-eval-long` | model evaluator over a 10 s segment |
-| `make test-throughput` | four nodes at 8,192 points with ten beams, 200,000 samples per stream, with a wall-clock limit of four hours |
-| `make model` | the two Murphi models of the ring (Debian package rumur) |
-| `make synth` | the OpenROAD flow's synthesis of a build (`SYNTH_BUILD`) on ASAP7 and static timing at the slow corner |
-| `make mutants-eqy` | the eqy equivalence proofs of surviving deliberate test bugs |
+| Target | What it runs | Last passed |
+|---|---|---|
+| `make test-long` | the long forms of `dv/tests/cases/long_tests.txt`, with a wall-clock limit of four hours each | not run as a whole |
+| `make test-throughput` | four nodes at 8,192 points with ten beams, 200,000 samples per stream (the `throughput` line of the long list) | on the RTL before the changes named under Measured results |
+| `make test-model-eval-long` | model evaluator over 10 s segments of two geometries and both delay limits | on the RTL of the figure under Measured results |
+| `make model` | the two Murphi models of the ring (Debian package rumur) | |
+| `make synth` | the OpenROAD flow's synthesis of a build (`SYNTH_BUILD`) on ASAP7 and static timing at the slow corner | reduced build only, see Measured results |
+| `make mutants-eqy` | the eqy equivalence proofs of surviving deliberate test bugs | see `dv/mutants/survivors.rst` |
 
 ## Measured results
 
