@@ -25,6 +25,11 @@ SIM_DEPS := $(RTL_SOURCES) $(wildcard rtl/*.f) $(wildcard dv/unit/common/*.svh)
 
 UNIT_TESTS :=
 
+# Run only the named case of a unit test when CASE is given. A unit test
+# whose cases are make targets of their own runs that target instead.
+CASE ?=
+CASE_PLUSARG = $(if $(CASE),+case=$(CASE))
+
 # Every simulation run leaves its coverage data in COV_DATA, one file a run,
 # whether or not its build counts coverage
 COV_DATA := $(BUILD)/cov

@@ -18,7 +18,7 @@ $(CHAN_BUILD)/m%/Vtb_channelizer: $(SIM_DEPS) $(CHAN_DIR)/tb_channelizer.sv
 	$(call verilate,$@,tb_channelizer,$(CHAN_FLAGS) -GMaxLog2N=$* $(CHAN_RTL) \
 	  $(CHAN_DIR)/tb_channelizer.sv)
 
-test-channelizer: $(addprefix test-channelizer-,$(CHAN_CASES))
+test-channelizer: $(addprefix test-channelizer-,$(or $(CASE),$(CHAN_CASES)))
 
 # Run one case against the NumPy reference on the build of its largest length
 $(addprefix test-channelizer-,$(CHAN_CASES_10)): test-channelizer-%: $(CHAN_BUILD)/m10/Vtb_channelizer.cov_sim

@@ -7,12 +7,13 @@ COMMIT_TB := dv/unit/commit/tb_commit.sv dv/unit/commit/tb_commit_cases.svh dv/u
 COMMIT_DIR := $(BUILD)/commit_unit
 COMMIT_FLAGS := $(VFLAGS_MAIN) -Wall -Wno-lint -Wno-style -Irtl/include -Idv/unit/commit \
   -Idv/unit/common
-COMMIT_CONFIGS := default reduced
+COMMIT_BUILDS := default reduced
+COMMIT_CONFIGS ?= $(COMMIT_BUILDS)
 
 COMMIT_PARAMS_default := -GConfig='"default"'
 COMMIT_PARAMS_reduced := -GNumStreams=2 -GMaxLog2N=10 -GSkewRows=256 -GBeamEnable=0 -GConfig='"reduced"'
 
-.PHONY: test-commit $(addprefix test-commit-,$(COMMIT_CONFIGS))
+.PHONY: test-commit $(addprefix test-commit-,$(COMMIT_BUILDS))
 
 $(COMMIT_DIR)/%/Vtb_commit: $(SIM_DEPS) $(COMMIT_TB)
 	$(call verilate,$@,tb_commit,$(COMMIT_FLAGS) $(COMMIT_PARAMS_$*) \
@@ -20,7 +21,7 @@ $(COMMIT_DIR)/%/Vtb_commit: $(SIM_DEPS) $(COMMIT_TB)
 
 test-commit: $(addprefix test-commit-,$(COMMIT_CONFIGS))
 
-$(addprefix test-commit-,$(COMMIT_CONFIGS)): test-commit-%: $(COMMIT_DIR)/%/Vtb_commit
+$(addprefix test-commit-,$(COMMIT_BUILDS)): test-commit-%: $(COMMIT_DIR)/%/Vtb_commit
 	@echo "commit: running $*"
-	@$< +verilator+seed+11 +verilator+rand+reset+2 $(call cov_file,commit_$*) \
+	@$< +verilator+seed+11 +verilator+rand+reset+2 $(call cov_file,commit_$*) $(CASE_PLUSARG) \
 	  || { echo "TEST commit_$*.exit FAIL (the simulation stopped with an error)"; exit 1; }

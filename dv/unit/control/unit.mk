@@ -15,7 +15,8 @@ CONTROL_RTL := rtl/pkg/ebc_pkg.sv \
 CONTROL_TB := dv/unit/control/tb_control.sv
 CONTROL_DIR := $(BUILD)/control
 CONTROL_FLAGS := $(VFLAGS_MAIN) -Wall -Wno-lint -Wno-style -Irtl/include -Idv/unit/common
-CONTROL_CONFIGS := default reduced
+CONTROL_BUILDS := default reduced
+CONTROL_CONFIGS ?= $(CONTROL_BUILDS)
 
 # Build parameters and register table options of each configuration
 CONTROL_PARAMS_default := -GConfig='"default"'
@@ -23,7 +24,7 @@ CONTROL_TABLE_default := --streams 4 --max-log2n 13 --beams 1 --spectrometer 1
 CONTROL_PARAMS_reduced := -GNumStreams=2 -GMaxLog2N=10 -GSkewRows=256 -GBeamEnable=0 -GSpectrometerEnable=0 -GConfig='"reduced"'
 CONTROL_TABLE_reduced := --streams 2 --max-log2n 10 --beams 0 --spectrometer 0
 
-.PHONY: test-control test-control-regs $(addprefix test-control-,$(CONTROL_CONFIGS))
+.PHONY: test-control test-control-regs $(addprefix test-control-,$(CONTROL_BUILDS))
 
 $(CONTROL_DIR)/%/Vtb_control: $(SIM_DEPS) $(CONTROL_TB)
 	$(call verilate,$@,tb_control,$(CONTROL_FLAGS) $(CONTROL_PARAMS_$*) $(CONTROL_RTL) \
@@ -41,9 +42,9 @@ test-control-regs:
 	@if $(PYTHON) scripts/gen_regs.py --check; then echo "TEST control.regs_generated PASS"; \
 	else echo "TEST control.regs_generated FAIL"; exit 1; fi
 
-$(addprefix test-control-,$(CONTROL_CONFIGS)): test-control-%: $(CONTROL_DIR)/%/Vtb_control \
+$(addprefix test-control-,$(CONTROL_BUILDS)): test-control-%: $(CONTROL_DIR)/%/Vtb_control \
     $(CONTROL_DIR)/%/regs.txt
 	@echo "control: running $*"
 	@$< +regs=$(CONTROL_DIR)/$*/regs.txt +verilator+seed+7 +verilator+rand+reset+2 \
-	  $(call cov_file,control_$*) \
+	  $(call cov_file,control_$*) $(CASE_PLUSARG) \
 	  || { echo "TEST control_$*.exit FAIL (the simulation stopped with an error)"; exit 1; }

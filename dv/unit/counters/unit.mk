@@ -6,7 +6,8 @@ COUNTERS_RTL := rtl/pkg/ebc_pkg.sv rtl/common/ebc_count_cmp.sv rtl/control/ebc_c
 COUNTERS_TB := dv/unit/counters/tb_counters.sv
 COUNTERS_DIR := $(BUILD)/counters_unit
 COUNTERS_FLAGS := $(VFLAGS_MAIN) -Wall -Wno-lint -Wno-style -Irtl/include -Idv/unit/common
-COUNTERS_CONFIGS := default correlator reduced
+COUNTERS_BUILDS := default correlator reduced
+COUNTERS_CONFIGS ?= $(COUNTERS_BUILDS)
 
 # Build parameters and register table options of each shipped and reduced build
 COUNTERS_PARAMS_default := -GConfig='"default"'
@@ -16,7 +17,7 @@ COUNTERS_TABLE_correlator := --streams 4 --max-log2n 13 --beams 0 --spectrometer
 COUNTERS_PARAMS_reduced := -GNumStreams=2 -GConfig='"reduced"'
 COUNTERS_TABLE_reduced := --streams 2 --max-log2n 10 --beams 1 --spectrometer 1
 
-.PHONY: test-counters $(addprefix test-counters-,$(COUNTERS_CONFIGS))
+.PHONY: test-counters $(addprefix test-counters-,$(COUNTERS_BUILDS))
 
 $(COUNTERS_DIR)/%/Vtb_counters: $(SIM_DEPS) $(COUNTERS_TB)
 	$(call verilate,$@,tb_counters,$(COUNTERS_FLAGS) $(COUNTERS_PARAMS_$*) $(COUNTERS_RTL) \
@@ -29,11 +30,11 @@ $(COUNTERS_DIR)/%/regs.txt: scripts/gen_regs.py
 test-counters: $(addprefix test-counters-,$(COUNTERS_CONFIGS))
 
 # Run one build's counters against its register table
-$(addprefix test-counters-,$(COUNTERS_CONFIGS)): test-counters-%: $(COUNTERS_DIR)/%/Vtb_counters \
+$(addprefix test-counters-,$(COUNTERS_BUILDS)): test-counters-%: $(COUNTERS_DIR)/%/Vtb_counters \
     $(COUNTERS_DIR)/%/regs.txt
 	@echo "counters: running $*"
 	@$< +regs=$(COUNTERS_DIR)/$*/regs.txt +verilator+seed+11 +verilator+rand+reset+2 \
-	  $(call cov_file,counters_$*) > $(COUNTERS_DIR)/$*/run.log 2>&1; status=$$?; \
+	  $(call cov_file,counters_$*) $(CASE_PLUSARG) > $(COUNTERS_DIR)/$*/run.log 2>&1; status=$$?; \
 	cat $(COUNTERS_DIR)/$*/run.log; rc=0; \
 	if [ $$status -ne 0 ]; then echo "TEST counters_$*.exit FAIL (the simulation stopped with an error)"; rc=1; fi; \
 	grep -q "^TEST counters_$*.all PASS" $(COUNTERS_DIR)/$*/run.log \

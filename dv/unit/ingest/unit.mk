@@ -17,7 +17,7 @@ INGEST_RUNS := $(INGEST_TESTS) $(addsuffix _phase9,$(INGEST_PHASE_TESTS))
 $(INGEST_BUILD)/tb_ingest: $(SIM_DEPS) dv/unit/ingest/tb_ingest.sv
 	$(call verilate,$@,tb_ingest,$(INGEST_VFLAGS))
 
-test-ingest: $(addprefix test-ingest-,$(INGEST_RUNS))
+test-ingest: $(addprefix test-ingest-,$(or $(subst @9,_phase9,$(CASE)),$(INGEST_RUNS)))
 
 # Run one case from random initial state, on the seed of its place in the list
 define INGEST_RULE

@@ -19,7 +19,7 @@ $(MODEL_EVAL_BUILD)/streams%/tb_model_eval: $(SIM_DEPS) $(wildcard dv/unit/model
 
 model-eval-build: $(MODEL_EVAL_BUILD)/streams4/tb_model_eval $(MODEL_EVAL_BUILD)/streams1/tb_model_eval
 
-test-model_eval: $(addprefix test-model_eval-,$(MODEL_EVAL_SHORT) long_1s)
+test-model_eval: $(addprefix test-model_eval-,$(or $(CASE),$(MODEL_EVAL_SHORT) long_1s))
 test-model-eval: test-model_eval
 
 # Run one case against the Python model, the short ones on four streams

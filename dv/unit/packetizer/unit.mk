@@ -7,8 +7,8 @@ PACKETIZER_BUILD := $(BUILD)/packetizer
 .PHONY: test-packetizer
 
 $(PACKETIZER_BUILD)/tb_packetizer: $(SIM_DEPS) $(wildcard dv/unit/packetizer/*.sv)
-	$(call verilate,$@,tb_packetizer,$(VFLAGS_SIM) -f rtl/common.f -f rtl/packetizer.f \
+	$(call verilate,$@,tb_packetizer,$(VFLAGS_SIM) -Idv/unit/common -f rtl/common.f -f rtl/packetizer.f \
 	  dv/unit/packetizer/tb_packetizer.sv)
 
 test-packetizer: $(PACKETIZER_BUILD)/tb_packetizer
-	$< +verilator+rand+reset+2 +verilator+seed+13 $(call cov_file,packetizer)
+	$< +verilator+rand+reset+2 +verilator+seed+13 $(call cov_file,packetizer) $(CASE_PLUSARG)

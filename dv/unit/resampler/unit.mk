@@ -8,7 +8,7 @@ UNIT_TESTS += test-resampler test-resampler-accuracy
 .PHONY: test-resampler test-resampler-accuracy
 test-resampler: $(RESAMPLER_OUT)/Vtb_resampler
 	@echo "resampler: running the unit test"
-	$< +verilator+seed+1 +verilator+rand+reset+2 $(call cov_file,resampler)
+	$< +verilator+seed+1 +verilator+rand+reset+2 $(call cov_file,resampler) $(CASE_PLUSARG)
 
 # Interpolation error of the default coefficients against exact fractional delays
 test-resampler-accuracy: $(RESAMPLER_OUT)/Vtb_resampler.cov_sim dv/unit/resampler/accuracy.py \
@@ -22,5 +22,5 @@ test-resampler-accuracy: $(RESAMPLER_OUT)/Vtb_resampler.cov_sim dv/unit/resample
 $(RESAMPLER_OUT)/Vtb_resampler: $(SIM_DEPS) $(RESAMPLER_TB) $(wildcard dv/unit/resampler/*.svh) \
 		lint/verilator.vlt
 	$(call verilate,$@,tb_resampler,--cc --exe --main --timing --assert -Wall -Wno-UNUSEDSIGNAL \
-	  -Irtl/include -Idv/unit/resampler --x-assign unique --x-initial unique -O3 \
+	  -Irtl/include -Idv/unit/resampler -Idv/unit/common --x-assign unique --x-initial unique -O3 \
 	  lint/verilator.vlt -f rtl/common.f -f rtl/resampler.f $(RESAMPLER_TB),OPT_FAST=-O2 OPT_SLOW=-O1)

@@ -5,9 +5,10 @@ UNIT_TESTS += test-ring-unit
 RING_UNIT_BUILD := $(BUILD)/ring_unit
 
 # Compile the C++ at -O1 instead of the -Os default of Verilator. The
-# deliberate test bug runner builds each row with one job, several rows at a
-# time, and must finish within its time limit.
-RING_UNIT_OPT ?= OPT_FAST=-O1 OPT_GLOBAL=-O1
+# deliberate test bug runner sets -O0, because it runs a single case and the
+# build then takes most of its time.
+RING_UNIT_C_OPT ?= -O1
+RING_UNIT_OPT ?= OPT_FAST=$(RING_UNIT_C_OPT) OPT_GLOBAL=$(RING_UNIT_C_OPT)
 
 RING_UNIT_FILES := $(sort $(wildcard rtl/ring/*.sv))
 RING_UNIT_RTL := $(filter %_pkg.sv,$(RING_UNIT_FILES)) $(filter-out %_pkg.sv,$(RING_UNIT_FILES)) \
@@ -17,7 +18,7 @@ RING_UNIT_RTL := $(filter %_pkg.sv,$(RING_UNIT_FILES)) $(filter-out %_pkg.sv,$(R
 
 $(RING_UNIT_BUILD)/tb_ring: $(SIM_DEPS) $(wildcard dv/unit/ring/*.sv dv/unit/ring/*.svh)
 	@test -n "$(RING_UNIT_FILES)" || { echo "test-ring-unit: no RTL in rtl/ring"; exit 1; }
-	$(call verilate,$@,tb_ring,$(VFLAGS_SIM) -f rtl/common.f $(RING_UNIT_RTL) -Idv/unit/ring \
+	$(call verilate,$@,tb_ring,$(VFLAGS_SIM) -f rtl/common.f $(RING_UNIT_RTL) -Idv/unit/ring -Idv/unit/common \
 	  dv/unit/ring/tb_ring.sv,$(RING_UNIT_OPT))
 
 # Compare every ring packet and tail unit of one node with the model in the
@@ -37,4 +38,4 @@ test-ring-unit-reset: $(RING_UNIT_BUILD)/tb_ring
 	fi
 
 test-ring-unit-cases: $(RING_UNIT_BUILD)/tb_ring
-	$< +verilator+rand+reset+0 +verilator+seed+17 $(call cov_file,ring_unit)
+	$< +verilator+rand+reset+0 +verilator+seed+17 $(call cov_file,ring_unit) $(CASE_PLUSARG)

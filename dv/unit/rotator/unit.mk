@@ -12,4 +12,4 @@ $(ROTATOR_BUILD)/tb_rotator: $(SIM_DEPS) dv/unit/rotator/tb_rotator.sv
 
 # Compare three cases bit for bit with the Python model and measure the spurs
 test-rotator: $(ROTATOR_BUILD)/tb_rotator.cov_sim
-	$(PYTHON) dv/unit/rotator/rotator_ref.py $< $(ROTATOR_BUILD)
+	$(PYTHON) dv/unit/rotator/rotator_ref.py $< $(ROTATOR_BUILD) $(if $(CASE),--case $(CASE))
