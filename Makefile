@@ -30,6 +30,10 @@ UNIT_TESTS :=
 CASE ?=
 CASE_PLUSARG = $(if $(CASE),+case=$(CASE))
 
+# Stop any simulation that runs past the wall-clock limit of a test
+SIM_LIMIT ?= 1800
+RUN_SIM = timeout $(SIM_LIMIT)
+
 # Every simulation run leaves its coverage data in COV_DATA, one file a run,
 # whether or not its build counts coverage
 COV_DATA := $(BUILD)/cov
@@ -55,8 +59,8 @@ endef
 
 # Wrap a simulator that a script starts, so that each run writes its own coverage file
 %.cov_sim: %
-	@printf '#!/bin/sh\nexec %s "$$@" +verilator+coverage+file+"$$(mktemp -u %s/%s_XXXXXX.dat)"\n' \
-	  $(abspath $<) $(abspath $(COV_DATA)) $(notdir $<) > $@
+	@printf '#!/bin/sh\nexec timeout %s %s "$$@" +verilator+coverage+file+"$$(mktemp -u %s/%s_XXXXXX.dat)"\n' \
+	  $(SIM_LIMIT) $(abspath $<) $(abspath $(COV_DATA)) $(notdir $<) > $@
 	@chmod +x $@
 
 .PHONY: all lint lint-verilator lint-slang lint-format test elab mutants clean \

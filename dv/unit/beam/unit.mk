@@ -11,4 +11,4 @@ $(BEAM_BUILD)/tb_beam: $(SIM_DEPS) $(wildcard dv/unit/beam/*.sv)
 	  dv/unit/beam/tb_beam.sv)
 
 test-beam: $(BEAM_BUILD)/tb_beam
-	$< +verilator+rand+reset+2 +verilator+seed+17 $(call cov_file,beam) $(CASE_PLUSARG)
+	$(RUN_SIM) $< +verilator+rand+reset+2 +verilator+seed+17 $(call cov_file,beam) $(CASE_PLUSARG)

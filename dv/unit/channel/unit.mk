@@ -11,4 +11,4 @@ $(CHANNEL_BUILD)/tb_channel: $(SIM_DEPS) $(wildcard dv/unit/channel/*.sv)
 	  dv/unit/channel/tb_channel.sv)
 
 test-channel: $(CHANNEL_BUILD)/tb_channel
-	$< +verilator+rand+reset+2 +verilator+seed+11 $(call cov_file,channel) $(CASE_PLUSARG)
+	$(RUN_SIM) $< +verilator+rand+reset+2 +verilator+seed+11 $(call cov_file,channel) $(CASE_PLUSARG)

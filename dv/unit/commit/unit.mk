@@ -23,5 +23,7 @@ test-commit: $(addprefix test-commit-,$(COMMIT_CONFIGS))
 
 $(addprefix test-commit-,$(COMMIT_BUILDS)): test-commit-%: $(COMMIT_DIR)/%/Vtb_commit
 	@echo "commit: running $*"
-	@$< +verilator+seed+11 +verilator+rand+reset+2 $(call cov_file,commit_$*) $(CASE_PLUSARG) \
-	  || { echo "TEST commit_$*.exit FAIL (the simulation stopped with an error)"; exit 1; }
+	@$(RUN_SIM) $< +verilator+seed+11 +verilator+rand+reset+2 $(call cov_file,commit_$*) $(CASE_PLUSARG); \
+	status=$$?; \
+	[ $$status -ne 124 ] || { echo "commit: $* hit the wall-clock limit"; exit 1; }; \
+	[ $$status -eq 0 ] || { echo "TEST commit_$*.exit FAIL (the simulation stopped with an error)"; exit 1; }

@@ -17,7 +17,7 @@ $(COMMON_BUILD)/tiles/tb_ram_tiles: $(SIM_DEPS) $(wildcard dv/unit/common/*.sv d
 test-common: test-common-wrappers test-common-tiles
 
 test-common-wrappers: $(COMMON_BUILD)/tb_common
-	$< +verilator+rand+reset+2 +verilator+seed+7 $(call cov_file,common)
+	$(RUN_SIM) $< +verilator+rand+reset+2 +verilator+seed+7 $(call cov_file,common)
 
 test-common-tiles: $(COMMON_BUILD)/tiles/tb_ram_tiles
-	$< +verilator+rand+reset+2 +verilator+seed+7 $(call cov_file,common_tiles)
+	$(RUN_SIM) $< +verilator+rand+reset+2 +verilator+seed+7 $(call cov_file,common_tiles)

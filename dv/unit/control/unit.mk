@@ -45,6 +45,8 @@ test-control-regs:
 $(addprefix test-control-,$(CONTROL_BUILDS)): test-control-%: $(CONTROL_DIR)/%/Vtb_control \
     $(CONTROL_DIR)/%/regs.txt
 	@echo "control: running $*"
-	@$< +regs=$(CONTROL_DIR)/$*/regs.txt +verilator+seed+7 +verilator+rand+reset+2 \
-	  $(call cov_file,control_$*) $(CASE_PLUSARG) \
-	  || { echo "TEST control_$*.exit FAIL (the simulation stopped with an error)"; exit 1; }
+	@$(RUN_SIM) $< +regs=$(CONTROL_DIR)/$*/regs.txt +verilator+seed+7 +verilator+rand+reset+2 \
+	  $(call cov_file,control_$*) $(CASE_PLUSARG); \
+	status=$$?; \
+	[ $$status -ne 124 ] || { echo "control: $* hit the wall-clock limit"; exit 1; }; \
+	[ $$status -eq 0 ] || { echo "TEST control_$*.exit FAIL (the simulation stopped with an error)"; exit 1; }

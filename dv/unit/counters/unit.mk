@@ -33,9 +33,10 @@ test-counters: $(addprefix test-counters-,$(COUNTERS_CONFIGS))
 $(addprefix test-counters-,$(COUNTERS_BUILDS)): test-counters-%: $(COUNTERS_DIR)/%/Vtb_counters \
     $(COUNTERS_DIR)/%/regs.txt
 	@echo "counters: running $*"
-	@$< +regs=$(COUNTERS_DIR)/$*/regs.txt +verilator+seed+11 +verilator+rand+reset+2 \
+	@$(RUN_SIM) $< +regs=$(COUNTERS_DIR)/$*/regs.txt +verilator+seed+11 +verilator+rand+reset+2 \
 	  $(call cov_file,counters_$*) $(CASE_PLUSARG) > $(COUNTERS_DIR)/$*/run.log 2>&1; status=$$?; \
 	cat $(COUNTERS_DIR)/$*/run.log; rc=0; \
+	[ $$status -ne 124 ] || { echo "counters: $* hit the wall-clock limit"; exit 1; }; \
 	if [ $$status -ne 0 ]; then echo "TEST counters_$*.exit FAIL (the simulation stopped with an error)"; rc=1; fi; \
 	grep -q "^TEST counters_$*.all PASS" $(COUNTERS_DIR)/$*/run.log \
 	  || { echo "TEST counters_$*.result FAIL (no passing summary line)"; rc=1; }; \

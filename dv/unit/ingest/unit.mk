@@ -23,11 +23,12 @@ test-ingest: $(addprefix test-ingest-,$(or $(subst @9,_phase9,$(CASE)),$(INGEST_
 define INGEST_RULE
 test-ingest-$(1): $(INGEST_BUILD)/tb_ingest
 	@echo "ingest: running $(1)"
-	@$(INGEST_BUILD)/tb_ingest +test=$(patsubst %_phase9,%,$(1)) +phase=$(if $(filter %_phase9,$(1)),9,0) \
+	@$(RUN_SIM) $(INGEST_BUILD)/tb_ingest +test=$(patsubst %_phase9,%,$(1)) +phase=$(if $(filter %_phase9,$(1)),9,0) \
 	  +verilator+rand+reset+2 +verilator+seed+$(2) $(call cov_file,ingest_$(1)) \
 	  > $(INGEST_BUILD)/$(1).log 2>&1; \
 	status=$$$$?; \
 	cat $(INGEST_BUILD)/$(1).log; \
+	[ $$$$status -ne 124 ] || { echo "ingest: $(1) hit the wall-clock limit"; exit 1; }; \
 	if [ $$$$status -ne 0 ] || ! grep -q "^TEST ingest_$(1) PASS" $(INGEST_BUILD)/$(1).log; then \
 	  grep -q "^TEST ingest_$(1) " $(INGEST_BUILD)/$(1).log || echo "TEST ingest_$(1) FAIL"; \
 	  exit 1; \

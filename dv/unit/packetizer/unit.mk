@@ -11,4 +11,4 @@ $(PACKETIZER_BUILD)/tb_packetizer: $(SIM_DEPS) $(wildcard dv/unit/packetizer/*.s
 	  dv/unit/packetizer/tb_packetizer.sv)
 
 test-packetizer: $(PACKETIZER_BUILD)/tb_packetizer
-	$< +verilator+rand+reset+2 +verilator+seed+13 $(call cov_file,packetizer) $(CASE_PLUSARG)
+	$(RUN_SIM) $< +verilator+rand+reset+2 +verilator+seed+13 $(call cov_file,packetizer) $(CASE_PLUSARG)

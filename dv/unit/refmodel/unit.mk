@@ -13,7 +13,7 @@ $(REFMODEL_BUILD)/tb_refmodel: rtl/pkg/ebc_pkg.sv $(wildcard dv/model/*) dv/unit
 # Run the SV cases, then check their dumps in Python, and fail if either failed
 test-refmodel: $(REFMODEL_BUILD)/tb_refmodel
 	@rm -f $(REFMODEL_BUILD)/*_cases.txt $(REFMODEL_BUILD)/tables.txt
-	@$< +dump_dir=$(REFMODEL_BUILD) +verilator+seed+11 $(call cov_file,refmodel); \
+	@$(RUN_SIM) $< +dump_dir=$(REFMODEL_BUILD) +verilator+seed+11 $(call cov_file,refmodel); \
 	  sim=$$?; \
 	  $(PYTHON) dv/unit/refmodel/check_refmodel.py $(REFMODEL_BUILD); \
 	  py=$$?; \

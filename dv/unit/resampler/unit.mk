@@ -8,7 +8,7 @@ UNIT_TESTS += test-resampler test-resampler-accuracy
 .PHONY: test-resampler test-resampler-accuracy
 test-resampler: $(RESAMPLER_OUT)/Vtb_resampler
 	@echo "resampler: running the unit test"
-	$< +verilator+seed+1 +verilator+rand+reset+2 $(call cov_file,resampler) $(CASE_PLUSARG)
+	$(RUN_SIM) $< +verilator+seed+1 +verilator+rand+reset+2 $(call cov_file,resampler) $(CASE_PLUSARG)
 
 # Interpolation error of the default coefficients against exact fractional delays
 test-resampler-accuracy: $(RESAMPLER_OUT)/Vtb_resampler.cov_sim dv/unit/resampler/accuracy.py \

@@ -27,7 +27,7 @@ $(RING_UNIT_BUILD)/tb_ring: $(SIM_DEPS) $(wildcard dv/unit/ring/*.sv dv/unit/rin
 test-ring-unit: test-ring-unit-reset test-ring-unit-cases
 
 test-ring-unit-reset: $(RING_UNIT_BUILD)/tb_ring
-	@$< +verilator+rand+reset+2 +verilator+seed+17 +reset_only $(call cov_file,ring_unit_reset) \
+	@$(RUN_SIM) $< +verilator+rand+reset+2 +verilator+seed+17 +reset_only $(call cov_file,ring_unit_reset) \
 	  > $(RING_UNIT_BUILD)/random_reset.log 2>&1; \
 	if grep -q '^TEST ring_random_reset PASS' $(RING_UNIT_BUILD)/random_reset.log; then \
 	  echo "TEST ring_random_reset PASS"; \
@@ -38,4 +38,4 @@ test-ring-unit-reset: $(RING_UNIT_BUILD)/tb_ring
 	fi
 
 test-ring-unit-cases: $(RING_UNIT_BUILD)/tb_ring
-	$< +verilator+rand+reset+0 +verilator+seed+17 $(call cov_file,ring_unit) $(CASE_PLUSARG)
+	$(RUN_SIM) $< +verilator+rand+reset+0 +verilator+seed+17 $(call cov_file,ring_unit) $(CASE_PLUSARG)

@@ -12,6 +12,6 @@ $(SCRUB_BUILD)/tb_scrub: $(SIM_DEPS) $(wildcard dv/unit/scrub/*.sv)
 
 test-scrub: $(SCRUB_BUILD)/tb_scrub
 	@echo "scrub: running"
-	@$< +verilator+rand+reset+2 +verilator+seed+11 $(call cov_file,scrub) > $(SCRUB_BUILD)/run.log 2>&1; \
+	@$(RUN_SIM) $< +verilator+rand+reset+2 +verilator+seed+11 $(call cov_file,scrub) > $(SCRUB_BUILD)/run.log 2>&1; \
 	  status=$$?; cat $(SCRUB_BUILD)/run.log; \
 	  [ $$status -eq 0 ] && grep -q "^TEST scrub PASS" $(SCRUB_BUILD)/run.log

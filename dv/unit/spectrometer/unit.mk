@@ -11,4 +11,4 @@ $(SPECTROMETER_BUILD)/tb_spectrometer: $(SIM_DEPS) $(wildcard dv/unit/spectromet
 	  -f rtl/spectrometer.f dv/unit/spectrometer/tb_spectrometer.sv)
 
 test-spectrometer: $(SPECTROMETER_BUILD)/tb_spectrometer
-	$< +verilator+rand+reset+2 +verilator+seed+17 $(call cov_file,spectrometer) $(CASE_PLUSARG)
+	$(RUN_SIM) $< +verilator+rand+reset+2 +verilator+seed+17 $(call cov_file,spectrometer) $(CASE_PLUSARG)
