@@ -4,7 +4,6 @@ TB_BUILD := $(BUILD)/tb
 TB_LIST := dv/tests/cases/top_tests.txt
 TB_LONG_LIST := dv/tests/cases/long_tests.txt
 TB_VFLAGS := $(VFLAGS_SIM) --timescale 1ns/1ns
-TB_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 TB_RTL ?= -f rtl/ebc_default.f
 TB_SOURCES := $(TB_RTL) +incdir+dv/model +incdir+dv/tb +incdir+$(TB_BUILD)/gen \
   dv/model/ebc_ref_pkg.sv dv/tb/ebc_tb_if.sv dv/tb/ebc_tb_link.sv dv/tb/ebc_tb_pkg.sv \
@@ -33,9 +32,8 @@ $(TB_BUILD)/gen/ebc_regs.svh: sw/ebc_regs.h
 	@sed -n -e 's/^#define \(EBC_[A-Z0-9_]*\) 0x\([0-9A-Fa-f]*\)u$$/localparam int unsigned \1 = 32'"'"'h\2;/p' \
 	  -e 's/^#define \(EBC_[A-Z0-9_]*\) \([0-9]*\)u$$/localparam int unsigned \1 = \2;/p' $< > $@
 
-# Compile the generated C++ at -O1, and the code that runs once at -O0
 $(TB_BUILD)/%/sim: $(TB_DEPS)
-	$(call verilate,$@,ebc_tb_top,$(TB_VFLAGS) $(TB_PARAMS_$*) $(TB_SOURCES),$(TB_OPT))
+	$(call verilate,$@,ebc_tb_top,$(TB_VFLAGS) $(TB_PARAMS_$*) $(TB_SOURCES))
 
 # One target per test so that make -j runs them side by side
 define TB_TEST_RULE

@@ -199,13 +199,15 @@ Targets not met or not measured:
 - `make synth` has finished on the reduced build only (figures above). The
   default and correlator builds have not been synthesized with the hierarchy
   kept. Timing is before placement, so it holds cell delays only.
-- CI aims at about ten minutes for `make lint test elab`, and it is not met.
-  In the last run of `.ci/run`, on a clean clone on the 8-core machine,
-  `make lint elab` took 126 s, `make test` 3,493 s and `make mutants` 1,917 s
-  (5,536 s in all), and it printed 341 passed, 0 failed, with 25 known
-  failures. For its first half hour another four-node build and run shared
-  the machine. The four-node tests run after the Verilator build of the
-  four-node harness, and the three random seeds take 10 to 14 minutes each.
+- CI aims at half an hour for `.ci/run` on the 8-core machine and at under
+  100 minutes on two cores (`taskset -c 0,1 .ci/run`). Neither figure has
+  been measured on this release. The last measured run of `.ci/run`, on a
+  clean clone on the 8-core machine and before each simulator was built once,
+  took 5,536 s (`make lint elab` 126 s, `make test` 3,493 s, `make mutants`
+  1,917 s) and printed 341 passed, 0 failed, with 25 known failures. The
+  four-node build took 706 s of it, and the three random four-node seeds
+  10 to 14 minutes each. No top-level test reads a plusarg that shortens it
+  yet, so the random four-node tests still run at full length in CI.
 
 Tests that fail and stay in (listed in `dv/known_failures.txt` with their
 cases):
