@@ -138,7 +138,9 @@ Plan review
        refill frames are flagged by design.
      - serious
      - The 200,000 samples are counted from the first valid frame.
-     - Open. Needs the ring and the throughput test.
+     - ``test-throughput`` (outside CI): the run feeds the refill frames first
+       and counts 204,800 samples per stream from the first valid frame of
+       every stream on every node.
    * - 12
      - With 48-bit differences at a 64-sample step the phase error after a
        10 s segment reaches 0.17 turn.
