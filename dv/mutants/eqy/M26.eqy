@@ -4,11 +4,11 @@
 # synthesis, so both sides elaborate to the same netlist.
 
 [gold]
-read_slang --unroll-limit=100000 --keep-hierarchy -I gold/rtl/include gold/rtl/pkg/ebc_pkg.sv gold/rtl/pkg/ebc_secded_pkg.sv gold/rtl/common/ebc_secded_enc.sv gold/rtl/common/ebc_secded_dec.sv gold/rtl/common/ebc_ram_macro_pkg.sv gold/rtl/common/ebc_ram_macro_1p.sv gold/rtl/common/ebc_ram_macro_1r1w.sv gold/rtl/common/ebc_ram_tiles_1p.sv gold/rtl/common/ebc_ram_tiles_1r1w.sv gold/rtl/common/ebc_ram_array_1p.sv gold/rtl/common/ebc_ram_array_1r1w.sv gold/rtl/common/ebc_scrub_port.sv gold/rtl/common/ebc_ram_1p.sv gold/rtl/common/ebc_ram_1r1w.sv gold/rtl/common/ebc_scrub.sv gold/rtl/common/ebc_ecc_merge.sv gold/rtl/common/ebc_count_cmp.sv gold/rtl/common/ebc_sync_bit.sv gold/rtl/common/ebc_sync_reset.sv gold/rtl/common/ebc_fifo_async.sv gold/rtl/common/ebc_fifo_sync.sv gold/rtl/model/ebc_model_eval.sv --top ebc_model_eval
+read_slang --unroll-limit=100000 --keep-hierarchy -F gold/common.f gold/rtl/model/ebc_model_eval.sv --top ebc_model_eval
 prep -top ebc_model_eval
 
 [gate]
-read_slang --unroll-limit=100000 --keep-hierarchy -I gate/rtl/include gate/rtl/pkg/ebc_pkg.sv gate/rtl/pkg/ebc_secded_pkg.sv gate/rtl/common/ebc_secded_enc.sv gate/rtl/common/ebc_secded_dec.sv gate/rtl/common/ebc_ram_macro_pkg.sv gate/rtl/common/ebc_ram_macro_1p.sv gate/rtl/common/ebc_ram_macro_1r1w.sv gate/rtl/common/ebc_ram_tiles_1p.sv gate/rtl/common/ebc_ram_tiles_1r1w.sv gate/rtl/common/ebc_ram_array_1p.sv gate/rtl/common/ebc_ram_array_1r1w.sv gate/rtl/common/ebc_scrub_port.sv gate/rtl/common/ebc_ram_1p.sv gate/rtl/common/ebc_ram_1r1w.sv gate/rtl/common/ebc_scrub.sv gate/rtl/common/ebc_ecc_merge.sv gate/rtl/common/ebc_count_cmp.sv gate/rtl/common/ebc_sync_bit.sv gate/rtl/common/ebc_sync_reset.sv gate/rtl/common/ebc_fifo_async.sv gate/rtl/common/ebc_fifo_sync.sv gate/rtl/model/ebc_model_eval.sv --top ebc_model_eval
+read_slang --unroll-limit=100000 --keep-hierarchy -F gate/common.f gate/rtl/model/ebc_model_eval.sv --top ebc_model_eval
 prep -top ebc_model_eval
 
 [strategy sat]

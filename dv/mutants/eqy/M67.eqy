@@ -5,12 +5,12 @@
 # tree is proved at the resampler's sizes through ebc_mac_tree_view.
 
 [gold]
-read_slang --unroll-limit=100000 --keep-hierarchy -I gold/rtl/include gold/rtl/pkg/ebc_pkg.sv gold/rtl/common/ebc_mac_tree.sv gold/dv/mutants/eqy/ebc_mac_tree_view.sv --top ebc_mac_tree_view
+read_slang --unroll-limit=100000 --keep-hierarchy -F gold/common.f gold/dv/mutants/eqy/ebc_mac_tree_view.sv --top ebc_mac_tree_view
 hierarchy -top ebc_mac_tree_view
 prep -top ebc_mac_tree_view
 
 [gate]
-read_slang --unroll-limit=100000 --keep-hierarchy -I gate/rtl/include gate/rtl/pkg/ebc_pkg.sv gate/rtl/common/ebc_mac_tree.sv gold/dv/mutants/eqy/ebc_mac_tree_view.sv --top ebc_mac_tree_view
+read_slang --unroll-limit=100000 --keep-hierarchy -F gate/common.f gold/dv/mutants/eqy/ebc_mac_tree_view.sv --top ebc_mac_tree_view
 hierarchy -top ebc_mac_tree_view
 prep -top ebc_mac_tree_view
 

@@ -32,22 +32,14 @@ def prepare(ident, row, root):
     shutil.copytree(CONFIG_DIR, os.path.join(gold, CONFIG_DIR))
     shutil.copytree(os.path.join(gold, "rtl"), os.path.join(work, "gate", "rtl"))
 
+    # Give each side the shared file list, read relative to its own tree
+    for side in ("gold", "gate"):
+        shutil.copy2("rtl/common.f", os.path.join(work, side, "common.f"))
+
     # Apply the fault to the gate copy only
-    path, number, old, new = row[3], row[4], row[5], row[6]
-    source = os.path.join(work, "gate", path)
-    with open(source) as handle:
-        lines = handle.readlines()
-    # Follow the line if edits above it moved it, as long as it is unique
-    if number > len(lines) or lines[number - 1].strip() != old:
-        places = [index + 1 for index, line in enumerate(lines) if line.strip() == old]
-        if len(places) != 1:
-            return None, None, f"line {path}:{number} is gone ('{old}' found {len(places)} times)"
-        print(f"eqy: {ident} line moved from {number} to {places[0]}", flush=True)
-        number = places[0]
-    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + new + "\n"
-    with open(source, "w") as handle:
-        handle.writelines(lines)
+    number, problem = mutant_run.apply_fault(os.path.join(work, "gate"), row)
+    if problem:
+        return None, None, problem
     return work, number, None
 
 
