@@ -885,6 +885,8 @@ module tb_beam;
 
   // ---------------------------------------------------------------- main
 
+  `include "tb_case.svh"
+
   initial begin
     logic [511:0] check_data;
     errors = 0;
@@ -924,24 +926,25 @@ module tb_beam;
     @(posedge clk);
     $display("RAMs cleared, %0d streams, %0d skew rows", NumStreams, SkewRows);
 
-    case_lanes_random();
-    case_lanes_lengths();
-    case_lanes_saturation();
-    case_lanes_blank();
-    case_tx_back_to_back();
-    case_tx_skip();
+    if (case_on("lanes_random")) case_lanes_random();
+    if (case_on("lanes_lengths")) case_lanes_lengths();
+    if (case_on("lanes_saturation")) case_lanes_saturation();
+    if (case_on("lanes_blank")) case_lanes_blank();
+    if (case_on("tx_back_to_back")) case_tx_back_to_back();
+    if (case_on("tx_skip")) case_tx_skip();
 
     // Fill the skew buffer for more than one wrap before reading it
     feeding = 1'b1;
     $display("feeding the skew buffer");
     repeat (int'((WrapSamples + 4 * ChunkSamples) * 7 / 4)) @(posedge clk);
-    case_skew_rows();
-    case_skew_ded();
-    case_skew_broken();
+    if (case_on("skew_rows")) case_skew_rows();
+    if (case_on("skew_ded")) case_skew_ded();
+    if (case_on("skew_broken")) case_skew_broken();
     feeding = 1'b0;
 
-    case_tx_reset();
+    if (case_on("tx_reset")) case_tx_reset();
 
+    case_check("beam");
     if (errors != 0) begin
       $fatal(1, "beam: %0d cases failed", errors);
     end

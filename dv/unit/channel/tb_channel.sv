@@ -730,6 +730,8 @@ module tb_channel;
     end_case("reset", nonzero == 0);
   endtask
 
+  `include "tb_case.svh"
+
   initial begin
     errors = 0;
     feeding = 1'b0;
@@ -755,18 +757,19 @@ module tb_channel;
     @(posedge clk);
     $display("gain RAM cleared, stream %0d, N max %0d", Stream, MaxLength);
 
-    case_table();
-    case_random("random_c8", 10, FmtC8, 1'b0, 4);
-    case_random("random_c4", 10, FmtC4, 1'b1, 3);
-    case_random("random_short", 8, FmtC8, 1'b0, 8);
-    case_saturation(FmtC8);
-    case_saturation(FmtC4);
-    case_lengths();
-    case_length_banks();
-    case_start_stop();
-    case_ecc();
-    case_reset();
+    if (case_on("table")) case_table();
+    if (case_on("random_c8")) case_random("random_c8", 10, FmtC8, 1'b0, 4);
+    if (case_on("random_c4")) case_random("random_c4", 10, FmtC4, 1'b1, 3);
+    if (case_on("random_short")) case_random("random_short", 8, FmtC8, 1'b0, 8);
+    if (case_on("saturation_c8")) case_saturation(FmtC8);
+    if (case_on("saturation_c4")) case_saturation(FmtC4);
+    if (case_on("lengths")) case_lengths();
+    if (case_on("length_banks")) case_length_banks();
+    if (case_on("start_stop")) case_start_stop();
+    if (case_on("ecc")) case_ecc();
+    if (case_on("reset")) case_reset();
 
+    case_check("channel");
     if (errors != 0) begin
       $fatal(1, "channel: %0d cases failed", errors);
     end

@@ -25,13 +25,19 @@ $(CHAN_BUILD)/m%/Vtb_channelizer: $(CHAN_DEPS) $(CHAN_DIR)/tb_channelizer.sv
 	  --top-module tb_channelizer -Mdir $(CHAN_BUILD)/m$* -o Vtb_channelizer > $(CHAN_BUILD)/m$*.log 2>&1 \
 	  || (cat $(CHAN_BUILD)/m$*.log; exit 1)
 
-test-channelizer: $(CHAN_BUILD)/m10/Vtb_channelizer $(CHAN_BUILD)/m13/Vtb_channelizer
+# Run one case alone when CASE names it, building only the testbench it needs
+CHAN_RUN_10 := $(if $(CASE),$(filter $(CASE),$(CHAN_CASES_10)),$(CHAN_CASES_10))
+CHAN_RUN_13 := $(if $(CASE),$(filter $(CASE),$(CHAN_CASES_13)),$(CHAN_CASES_13))
+
+test-channelizer: $(if $(CHAN_RUN_10),$(CHAN_BUILD)/m10/Vtb_channelizer) \
+  $(if $(CHAN_RUN_13),$(CHAN_BUILD)/m13/Vtb_channelizer)
 	@status=0; \
-	for case in $(CHAN_CASES_10); do \
+	if [ -z "$(CHAN_RUN_10)$(CHAN_RUN_13)" ]; then echo "TEST channelizer_case_$(CASE) FAIL (no such case)"; exit 1; fi; \
+	for case in $(CHAN_RUN_10); do \
 	  PYTHONDONTWRITEBYTECODE=1 $(PYTHON) $(CHAN_DIR)/chan_test.py --case $$case --sim $(CHAN_BUILD)/m10/Vtb_channelizer \
 	    --dir $(CHAN_BUILD)/$$case || status=1; \
 	done; \
-	for case in $(CHAN_CASES_13); do \
+	for case in $(CHAN_RUN_13); do \
 	  PYTHONDONTWRITEBYTECODE=1 $(PYTHON) $(CHAN_DIR)/chan_test.py --case $$case --sim $(CHAN_BUILD)/m13/Vtb_channelizer \
 	    --dir $(CHAN_BUILD)/$$case || status=1; \
 	done; \

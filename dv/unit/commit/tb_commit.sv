@@ -316,6 +316,7 @@ module tb_commit #(
   end
 
   `include "tb_apb.svh"
+  `include "tb_case.svh"
 
   // Keep the mirror of every shadow CTRL written
   function automatic void register_written(logic [15:0] addr, logic [31:0] data);
@@ -509,6 +510,7 @@ module tb_commit #(
     do_reset();
     idle(4);
     run_cases();
+    case_check($sformatf("commit_%s", Config));
     if (errors == 0) begin
       $display("commit_%s: all tests passed in %0d cycles", Config, cycle);
     end else begin

@@ -573,19 +573,19 @@ task automatic test_landing_counts();
 endtask
 
 task automatic run_cases();
-  test_bank_rules();
-  test_reasons();
-  test_landings();
+  if (case_on("bank_rules")) test_bank_rules();
+  if (case_on("reasons")) test_reasons();
+  if (case_on("landings")) test_landings();
   if (NumStreams >= 4) begin
-    test_lock();
-    test_same_cycle();
-    test_cancel_race();
+    if (case_on("lock")) test_lock();
+    if (case_on("same_cycle")) test_same_cycle();
+    if (case_on("cancel_race")) test_cancel_race();
   end
-  test_beam_length();
-  test_relock();
-  test_table();
+  if (case_on("beam_length")) test_beam_length();
+  if (case_on("relock")) test_relock();
+  if (case_on("table")) test_table();
   if (NumStreams >= 4) begin
-    test_reset_pending();
+    if (case_on("reset_pending")) test_reset_pending();
   end
-  test_landing_counts();
+  if (case_on("landing_counts")) test_landing_counts();
 endtask

@@ -12,6 +12,8 @@ COMMIT_DIR := $(BUILD)/commit_unit
 COMMIT_FLAGS := --binary --timing --assert -j 2 -Wall -Wno-fatal -Wno-lint -Wno-style \
   -Irtl/include -Idv/unit/commit -Idv/unit/common --top-module tb_commit -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 
+COMMIT_CONFIGS ?= default reduced
+
 COMMIT_PARAMS_default := -GConfig='"default"'
 COMMIT_PARAMS_reduced := -GNumStreams=2 -GMaxLog2N=10 -GSkewRows=256 -GBeamEnable=0 -GConfig='"reduced"'
 
@@ -23,12 +25,12 @@ $(COMMIT_DIR)/%/Vtb_commit: $(COMMIT_DEPS) $(COMMIT_TB)
 .PHONY: test-commit
 test-commit:
 	@rc=0; \
-	for cfg in default reduced; do \
+	for cfg in $(COMMIT_CONFIGS); do \
 	  echo "commit: building $$cfg"; \
 	  if ! $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(COMMIT_DIR)/$$cfg/Vtb_commit; then \
 	    echo "TEST commit_$$cfg.build FAIL"; rc=1; continue; fi; \
 	  echo "commit: running $$cfg"; \
-	  $(COMMIT_DIR)/$$cfg/Vtb_commit +verilator+seed+11 +verilator+rand+reset+2 \
+	  $(COMMIT_DIR)/$$cfg/Vtb_commit +verilator+seed+11 +verilator+rand+reset+2 $(if $(CASE),+case=$(CASE)) \
 	    || { echo "TEST commit_$$cfg.exit FAIL (the simulation stopped with an error)"; rc=1; }; \
 	done; \
 	exit $$rc

@@ -154,6 +154,7 @@ module tb_control #(
   endfunction
 
   `include "tb_apb.svh"
+  `include "tb_case.svh"
 
   // Keep the mirror of every RW register written
   function automatic void register_written(logic [15:0] addr, logic [31:0] data);
@@ -1443,22 +1444,23 @@ module tb_control #(
     load_table();
     reset_mirror();
     idle(4);
-    test_first_access();
-    test_reset_values();
-    test_access_types();
-    test_unmapped();
-    test_strobe();
-    test_back_to_back();
-    test_ingest_cfg();
-    test_status_irq();
-    test_counters();
-    test_ecc();
-    test_ecc_instance();
-    test_time_latch();
-    test_ram_wait();
-    test_start_stop();
-    test_table();
-    test_reset_mid_transfer();
+    if (case_on("first_access")) test_first_access();
+    if (case_on("reset_values")) test_reset_values();
+    if (case_on("access_types")) test_access_types();
+    if (case_on("unmapped")) test_unmapped();
+    if (case_on("strobe")) test_strobe();
+    if (case_on("back_to_back")) test_back_to_back();
+    if (case_on("ingest_cfg")) test_ingest_cfg();
+    if (case_on("status_irq")) test_status_irq();
+    if (case_on("counters")) test_counters();
+    if (case_on("ecc")) test_ecc();
+    if (case_on("ecc_instance")) test_ecc_instance();
+    if (case_on("time_latch")) test_time_latch();
+    if (case_on("ram_wait")) test_ram_wait();
+    if (case_on("start_stop")) test_start_stop();
+    if (case_on("table")) test_table();
+    if (case_on("reset_mid_transfer")) test_reset_mid_transfer();
+    case_check($sformatf("control_%s", Config));
     if (errors == 0) begin
       $display("control_%s: all tests passed in %0d cycles", Config, cycle);
     end else begin

@@ -21,6 +21,8 @@ CONTROL_DIR := $(BUILD)/control
 CONTROL_FLAGS := --binary --timing --assert -j 2 -Wall -Wno-fatal -Wno-lint -Wno-style \
   -Irtl/include -Idv/unit/common --top-module tb_control -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
+CONTROL_CONFIGS ?= default reduced
+
 # Build parameters and register table options of each configuration
 CONTROL_PARAMS_default := -GConfig='"default"'
 CONTROL_TABLE_default := --streams 4 --max-log2n 13 --beams 1 --spectrometer 1
@@ -42,12 +44,12 @@ test-control:
 	echo "control: checking the generated register files"; \
 	if $(PYTHON) scripts/gen_regs.py --check; then echo "TEST control.regs_generated PASS"; \
 	else echo "TEST control.regs_generated FAIL"; rc=1; fi; \
-	for cfg in default reduced; do \
+	for cfg in $(CONTROL_CONFIGS); do \
 	  echo "control: building $$cfg"; \
 	  if ! $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(CONTROL_DIR)/$$cfg/Vtb_control $(CONTROL_DIR)/$$cfg/regs.txt; then \
 	    echo "TEST control_$$cfg.build FAIL"; rc=1; continue; fi; \
 	  echo "control: running $$cfg"; \
-	  $(CONTROL_DIR)/$$cfg/Vtb_control +regs=$(CONTROL_DIR)/$$cfg/regs.txt +verilator+seed+7 \
+	  $(CONTROL_DIR)/$$cfg/Vtb_control +regs=$(CONTROL_DIR)/$$cfg/regs.txt +verilator+seed+7 $(if $(CASE),+case=$(CASE)) \
 	    +verilator+rand+reset+2 || { echo "TEST control_$$cfg.exit FAIL (the simulation stopped with an error)"; rc=1; }; \
 	done; \
 	exit $$rc

@@ -93,6 +93,7 @@ module tb_counters #(
   logic            [$bits(dut.count_q)-1:0] preset_all;
 
   `include "tb_register_table.svh"
+  `include "tb_case.svh"
 
   // Split NAME[i] into its base and index, -1 without an index
   function automatic void split_name(string name, output string base, output int index);
@@ -725,12 +726,13 @@ module tb_counters #(
     rst_n = 1'b1;
     tick();
 
-    test_reset_and_map();
-    test_each_counter();
-    test_clear_race();
-    test_saturation();
-    test_landing();
-    test_random();
+    if (case_on("reset_and_map")) test_reset_and_map();
+    if (case_on("each_counter")) test_each_counter();
+    if (case_on("clear_race")) test_clear_race();
+    if (case_on("saturation")) test_saturation();
+    if (case_on("landing")) test_landing();
+    if (case_on("random")) test_random();
+    case_check($sformatf("counters_%s", Config));
 
     if (errors == 0) begin
       $display("TEST counters_%s.all PASS", Config);

@@ -11,6 +11,8 @@ COUNTERS_DIR := $(BUILD)/counters_unit
 COUNTERS_FLAGS := --binary --timing --assert -j 2 -Wall -Wno-fatal -Wno-lint -Wno-style \
   -Irtl/include -Idv/unit/common --top-module tb_counters -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 
+COUNTERS_CONFIGS ?= default correlator reduced
+
 # Build parameters and register table options of each shipped and reduced build
 COUNTERS_PARAMS_default := -GConfig='"default"'
 COUNTERS_TABLE_default := --streams 4 --max-log2n 13 --beams 1 --spectrometer 1
@@ -28,15 +30,42 @@ $(COUNTERS_DIR)/%/regs.txt: scripts/gen_regs.py
 	@mkdir -p $(COUNTERS_DIR)/$*
 	$(PYTHON) scripts/gen_regs.py --tb-table $@ $(COUNTERS_TABLE_$*)
 
+# A build of 9 streams puts the ingest counters over the link counters, so
+# the counters must stop it at time 0
+COUNTERS_FIT_DIR := $(COUNTERS_DIR)/fit
+COUNTERS_FIT_RUN := $(if $(CASE),$(filter addresses_fit,$(CASE)),addresses_fit)
+COUNTERS_RUN_CONFIGS := $(if $(filter addresses_fit,$(CASE)),,$(COUNTERS_CONFIGS))
+
+$(COUNTERS_FIT_DIR)/Vtb_counters_fit: $(COUNTERS_RTL) dv/unit/counters/tb_counters_fit.sv rtl/include/ebc_assert.svh
+	@mkdir -p $(COUNTERS_FIT_DIR)
+	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
+	  -GNumStreams=9 --top-module tb_counters_fit --Mdir $(COUNTERS_FIT_DIR) -o Vtb_counters_fit \
+	  $(COUNTERS_RTL) dv/unit/counters/tb_counters_fit.sv > $(COUNTERS_FIT_DIR)/build.log 2>&1 \
+	  || { cat $(COUNTERS_FIT_DIR)/build.log; exit 1; }
+
 .PHONY: test-counters
 test-counters:
 	@rc=0; \
-	for cfg in default correlator reduced; do \
+	if [ -n "$(COUNTERS_FIT_RUN)" ]; then \
+	  echo "counters: building 9 streams, which the address check must refuse"; \
+	  if ! $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(COUNTERS_FIT_DIR)/Vtb_counters_fit; then \
+	    echo "TEST counters_addresses_fit FAIL (no build)"; rc=1; \
+	  elif $(COUNTERS_FIT_DIR)/Vtb_counters_fit > $(COUNTERS_FIT_DIR)/run.log 2>&1; then \
+	    cat $(COUNTERS_FIT_DIR)/run.log; echo "TEST counters_addresses_fit FAIL (9 streams accepted)"; rc=1; \
+	  elif grep -q 'AddressesFit' $(COUNTERS_FIT_DIR)/run.log; then \
+	    echo "TEST counters_addresses_fit PASS"; \
+	  else \
+	    cat $(COUNTERS_FIT_DIR)/run.log; echo "TEST counters_addresses_fit FAIL (stopped by another check)"; rc=1; \
+	  fi; \
+	fi; \
+	if [ -n "$(CASE)" ] && [ -z "$(COUNTERS_FIT_RUN)$(COUNTERS_RUN_CONFIGS)" ]; then \
+	  echo "TEST counters_case_$(CASE) FAIL (no such case)"; rc=1; fi; \
+	for cfg in $(COUNTERS_RUN_CONFIGS); do \
 	  echo "counters: building $$cfg"; \
 	  if ! $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(COUNTERS_DIR)/$$cfg/Vtb_counters $(COUNTERS_DIR)/$$cfg/regs.txt; then \
 	    echo "TEST counters_$$cfg.build FAIL"; rc=1; continue; fi; \
 	  echo "counters: running $$cfg"; \
-	  $(COUNTERS_DIR)/$$cfg/Vtb_counters +regs=$(COUNTERS_DIR)/$$cfg/regs.txt +verilator+seed+11 \
+	  $(COUNTERS_DIR)/$$cfg/Vtb_counters +regs=$(COUNTERS_DIR)/$$cfg/regs.txt +verilator+seed+11 $(if $(CASE),+case=$(CASE)) \
 	    +verilator+rand+reset+2 > $(COUNTERS_DIR)/$$cfg/run.log 2>&1; status=$$?; \
 	  cat $(COUNTERS_DIR)/$$cfg/run.log; \
 	  if [ $$status -ne 0 ]; then echo "TEST counters_$$cfg.exit FAIL (the simulation stopped with an error)"; rc=1; fi; \

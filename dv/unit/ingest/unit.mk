@@ -22,7 +22,7 @@ test-ingest:
 	$(INGEST_VERILATOR) $(INGEST_VFLAGS) $(INGEST_SOURCES) --top-module tb_ingest \
 	  -Mdir $(INGEST_BUILD) -o tb_ingest
 	@failed=0; seed=1; \
-	for run in $(INGEST_TESTS) $(addsuffix @9,$(INGEST_PHASE_TESTS)); do \
+	for run in $(or $(CASE),$(INGEST_TESTS) $(addsuffix @9,$(INGEST_PHASE_TESTS))); do \
 	  test=$${run%@*}; phase=0; name=$$test; \
 	  case $$run in *@*) phase=$${run#*@}; name=$${test}_phase$$phase;; esac; \
 	  echo "ingest: running $$name"; \

@@ -24,12 +24,26 @@ model-eval-build:
 	$(VERILATOR) $(MODEL_EVAL_FLAGS) $(MODEL_EVAL_SOURCES) -GNumStreams=1 \
 	  -Mdir $(MODEL_EVAL_BUILD)/streams1 -o tb_model_eval
 
-test-model_eval: model-eval-build
+# Run one case alone when CASE names it, building only the testbench it needs
+MODEL_EVAL_RUN_SHORT := $(if $(CASE),$(filter $(CASE),$(MODEL_EVAL_SHORT)),$(MODEL_EVAL_SHORT))
+MODEL_EVAL_RUN_LONG := $(if $(CASE),$(filter $(CASE),long_1s),long_1s)
+
+test-model_eval: $(if $(CASE),,model-eval-build)
 	@status=0; \
-	  $(PYTHON) $(MODEL_EVAL_REF) run $(MODEL_EVAL_BUILD)/streams4/tb_model_eval \
-	    $(MODEL_EVAL_BUILD) $(MODEL_EVAL_SHORT) || status=1; \
-	  $(PYTHON) $(MODEL_EVAL_REF) run $(MODEL_EVAL_BUILD)/streams1/tb_model_eval \
-	    $(MODEL_EVAL_BUILD) long_1s || status=1; \
+	  if [ -z "$(MODEL_EVAL_RUN_SHORT)$(MODEL_EVAL_RUN_LONG)" ]; then \
+	    echo "TEST model_eval_case_$(CASE) FAIL (no such case)"; exit 1; fi; \
+	  if [ -n "$(CASE)" ]; then \
+	    mkdir -p $(MODEL_EVAL_BUILD); \
+	    $(VERILATOR) $(MODEL_EVAL_FLAGS) $(MODEL_EVAL_SOURCES) \
+	      -GNumStreams=$(if $(MODEL_EVAL_RUN_SHORT),4,1) \
+	      -Mdir $(MODEL_EVAL_BUILD)/streams$(if $(MODEL_EVAL_RUN_SHORT),4,1) -o tb_model_eval || exit 1; \
+	  fi; \
+	  if [ -n "$(MODEL_EVAL_RUN_SHORT)" ]; then \
+	    $(PYTHON) $(MODEL_EVAL_REF) run $(MODEL_EVAL_BUILD)/streams4/tb_model_eval \
+	      $(MODEL_EVAL_BUILD) $(MODEL_EVAL_RUN_SHORT) || status=1; fi; \
+	  if [ -n "$(MODEL_EVAL_RUN_LONG)" ]; then \
+	    $(PYTHON) $(MODEL_EVAL_REF) run $(MODEL_EVAL_BUILD)/streams1/tb_model_eval \
+	      $(MODEL_EVAL_BUILD) $(MODEL_EVAL_RUN_LONG) || status=1; fi; \
 	  exit $$status
 
 test-model-eval: test-model_eval

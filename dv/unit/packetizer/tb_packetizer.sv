@@ -1223,6 +1223,8 @@ module tb_packetizer;
              spec_drops[0] + spec_drops[1] + spec_drops[2] + spec_drops[3] > 0 && spec_seen > 0);
   endtask
 
+  `include "tb_case.svh"
+
   initial begin
     errors = 0;
     feeding = 1'b0;
@@ -1263,25 +1265,26 @@ module tb_packetizer;
     @(posedge clk);
     $display("output FIFO cleared, %0d streams", NumStreams);
 
-    case_plain();
-    case_formats();
-    case_random_ready();
-    case_absorb();
-    case_long_stall();
-    case_cut_chunk();
-    case_single_bit();
-    case_reset();
-    case_slow_chunk();
-    case_beam_both();
-    case_beam_full();
-    case_beam_skip();
-    case_beam_skip_both();
-    case_beam_skip_alone();
-    case_beam_lost_row();
-    case_beam_cut();
-    case_spec_mixed();
-    case_spec_full();
+    if (case_on("plain")) case_plain();
+    if (case_on("formats")) case_formats();
+    if (case_on("random_ready")) case_random_ready();
+    if (case_on("absorb")) case_absorb();
+    if (case_on("long_stall")) case_long_stall();
+    if (case_on("cut_chunk")) case_cut_chunk();
+    if (case_on("single_bit")) case_single_bit();
+    if (case_on("reset")) case_reset();
+    if (case_on("slow_chunk")) case_slow_chunk();
+    if (case_on("beam_both")) case_beam_both();
+    if (case_on("beam_full")) case_beam_full();
+    if (case_on("beam_skip")) case_beam_skip();
+    if (case_on("beam_skip_both")) case_beam_skip_both();
+    if (case_on("beam_skip_alone")) case_beam_skip_alone();
+    if (case_on("beam_lost_row")) case_beam_lost_row();
+    if (case_on("beam_cut")) case_beam_cut();
+    if (case_on("spec_mixed")) case_spec_mixed();
+    if (case_on("spec_full")) case_spec_full();
 
+    case_check("packetizer");
     if (errors != 0) begin
       $fatal(1, "packetizer: %0d cases failed", errors);
     end

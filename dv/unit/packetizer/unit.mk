@@ -8,6 +8,6 @@ PACKETIZER_VFLAGS := $(VFLAGS_SIM)
 test-packetizer:
 	@mkdir -p $(PACKETIZER_BUILD)
 	$(VERILATOR) $(PACKETIZER_VFLAGS) -f rtl/common.f -f rtl/packetizer.f \
-	  dv/unit/packetizer/tb_packetizer.sv --top-module tb_packetizer -Mdir $(PACKETIZER_BUILD) \
+	  -Idv/unit/common dv/unit/packetizer/tb_packetizer.sv --top-module tb_packetizer -Mdir $(PACKETIZER_BUILD) \
 	  -o tb_packetizer
-	$(PACKETIZER_BUILD)/tb_packetizer +verilator+rand+reset+2 +verilator+seed+13
+	$(PACKETIZER_BUILD)/tb_packetizer +verilator+rand+reset+2 +verilator+seed+13 $(if $(CASE),+case=$(CASE))

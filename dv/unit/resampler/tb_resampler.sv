@@ -504,11 +504,12 @@ module tb_resampler;
     end
   endtask
 
+  `include "tb_case.svh"
+
   task automatic run_case(resampler_case c);
     string why;
     bit    reached;
-    string only;
-    if ($value$plusargs("case=%s", only) && only != c.name) return;
+    if (!case_on(c.name)) return;
     tc = c;
     model = new(tc);
     sec_events = 0;
@@ -867,6 +868,7 @@ module tb_resampler;
     run_case(coef_ded_case());
     run_case(saturate_case());
 
+    case_check("resampler");
     if (failures != 0) $fatal(1, "resampler: %0d test cases failed", failures);
     $display("resampler: all test cases passed");
     $finish;

@@ -16,7 +16,7 @@ UNIT_TESTS += test-resampler test-resampler-accuracy
 .PHONY: test-resampler test-resampler-accuracy
 test-resampler: $(RESAMPLER_OUT)/Vtb_resampler
 	@echo "resampler: running the unit test"
-	$(RESAMPLER_OUT)/Vtb_resampler +verilator+seed+1 +verilator+rand+reset+2
+	$(RESAMPLER_OUT)/Vtb_resampler +verilator+seed+1 +verilator+rand+reset+2 $(if $(CASE),+case=$(CASE))
 
 # Interpolation error of the default coefficients against exact fractional delays
 test-resampler-accuracy: $(RESAMPLER_OUT)/Vtb_resampler dv/unit/resampler/accuracy.py \
@@ -31,7 +31,7 @@ $(RESAMPLER_OUT)/Vtb_resampler: $(RESAMPLER_DEPS) $(wildcard dv/unit/resampler/*
 	@# Verilator takes class members for unused signals, so that warning is off here.
 	@# make lint covers the RTL with every warning on.
 	$(VERILATOR) --binary --timing --assert -Wall -Wno-UNUSEDSIGNAL \
-		-Irtl/include -Idv/unit/resampler --top-module tb_resampler \
+		-Irtl/include -Idv/unit/resampler -Idv/unit/common --top-module tb_resampler \
 		--x-assign unique --x-initial unique \
 		-O3 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" \
 		--build-jobs 2 -Mdir $(RESAMPLER_OUT) -o Vtb_resampler \

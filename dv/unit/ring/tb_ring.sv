@@ -33,6 +33,7 @@ module tb_ring;
   localparam longint Spacing = 35;
 
   `include "ring_model.svh"
+  `include "tb_case.svh"
 
   logic                        clk;
   logic                        rst_n;
@@ -1297,6 +1298,7 @@ module tb_ring;
     end
 
     for (int index = first; index <= last; index++) begin
+      if (index >= 0 && !case_on(CaseNames[index])) continue;
       if (index >= 0) begin_test();
       stop = cases.setup(index);
       name = index < 0 ? "random_reset" : CaseNames[index];
@@ -1304,7 +1306,10 @@ module tb_ring;
       check_reached(index);
     end
 
-    if (first >= 0) $display("ring unit test: %0d failed", failed_tests);
+    if (first >= 0) begin
+      case_check("ring");
+      $display("ring unit test: %0d failed", failed_tests);
+    end
     $finish;
   end
 

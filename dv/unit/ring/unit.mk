@@ -22,7 +22,7 @@ RING_UNIT_RTL := $(filter %_pkg.sv,$(RING_UNIT_FILES)) $(filter-out %_pkg.sv,$(R
 test-ring-unit:
 	@mkdir -p $(RING_UNIT_BUILD)
 	@test -n "$(RING_UNIT_FILES)" || { echo "test-ring-unit: no RTL in rtl/ring"; echo "TEST ring_build FAIL"; exit 1; }
-	$(VERILATOR) $(RING_UNIT_VFLAGS) $(RING_UNIT_OPT) -f rtl/common.f $(RING_UNIT_RTL) -Idv/unit/ring \
+	$(VERILATOR) $(RING_UNIT_VFLAGS) $(RING_UNIT_OPT) -f rtl/common.f $(RING_UNIT_RTL) -Idv/unit/ring -Idv/unit/common \
 	  dv/unit/ring/tb_ring.sv --top-module tb_ring -Mdir $(RING_UNIT_BUILD) -o tb_ring
 	@$(RING_UNIT_BUILD)/tb_ring +verilator+rand+reset+2 +verilator+seed+17 +reset_only \
 	  > $(RING_UNIT_BUILD)/random_reset.log 2>&1; \
@@ -32,4 +32,4 @@ test-ring-unit:
 	  grep -m3 -E '%Error|error at' $(RING_UNIT_BUILD)/random_reset.log; \
 	  echo "TEST ring_random_reset FAIL"; \
 	fi
-	$(RING_UNIT_BUILD)/tb_ring +verilator+rand+reset+0 +verilator+seed+17
+	$(RING_UNIT_BUILD)/tb_ring +verilator+rand+reset+0 +verilator+seed+17 $(if $(CASE),+case=$(CASE))

@@ -235,7 +235,12 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("binary")
     parser.add_argument("workdir")
+    parser.add_argument("--case", choices=("random_exact", "spur_plain", "spur_dither"),
+                        help="run only this case")
     args = parser.parse_args()
+    if args.case:
+        ok, _ = run(args.binary, args.workdir, args.case)
+        return 0 if ok else 1
     results = {name: run(args.binary, args.workdir, name)
                for name in ("random_exact", "spur_plain", "spur_dither")}
     plain = results["spur_plain"][1]

@@ -16,4 +16,5 @@ ROTATOR_SOURCES := -f rtl/common.f -f rtl/rotator.f dv/unit/rotator/tb_rotator.s
 test-rotator:
 	@mkdir -p $(ROTATOR_BUILD)
 	$(VERILATOR) $(ROTATOR_FLAGS) $(ROTATOR_SOURCES) -Mdir $(ROTATOR_BUILD)/obj -o tb_rotator
-	$(PYTHON) dv/unit/rotator/rotator_ref.py $(ROTATOR_BUILD)/obj/tb_rotator $(ROTATOR_BUILD)
+	$(PYTHON) dv/unit/rotator/rotator_ref.py $(ROTATOR_BUILD)/obj/tb_rotator $(ROTATOR_BUILD) \
+	  $(if $(CASE),--case $(CASE))

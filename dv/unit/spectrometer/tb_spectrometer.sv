@@ -909,6 +909,8 @@ module tb_spectrometer;
              "no short dump at the stop");
   endtask
 
+  `include "tb_case.svh"
+
   initial begin
     errors = 0;
     phase = 0;
@@ -950,16 +952,17 @@ module tb_spectrometer;
     wait (spec_init_done && pkt_init_done);
     $display("spectrometer RAMs cleared, %0d streams", NumStreams);
 
-    case_lengths();
-    case_flagged();
-    case_length_change();
-    case_settings();
-    case_backpressure();
-    case_double_bit();
-    case_single_bit();
-    case_reset();
-    case_stop();
+    if (case_on("lengths")) case_lengths();
+    if (case_on("flagged")) case_flagged();
+    if (case_on("length_change")) case_length_change();
+    if (case_on("settings")) case_settings();
+    if (case_on("backpressure")) case_backpressure();
+    if (case_on("double_bit")) case_double_bit();
+    if (case_on("single_bit")) case_single_bit();
+    if (case_on("reset")) case_reset();
+    if (case_on("stop")) case_stop();
 
+    case_check("spectrometer");
     $display("spectrometer: %0d antenna packets passed by", antenna_packets);
     if (errors != 0) begin
       $fatal(1, "spectrometer: %0d cases failed", errors);

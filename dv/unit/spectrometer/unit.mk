@@ -10,6 +10,6 @@ SPECTROMETER_RTL := -f rtl/common.f -f rtl/packetizer.f -f rtl/spectrometer.f
 test-spectrometer:
 	@mkdir -p $(SPECTROMETER_BUILD)
 	$(VERILATOR) $(SPECTROMETER_VFLAGS) $(SPECTROMETER_RTL) \
-	  dv/unit/spectrometer/tb_spectrometer.sv --top-module tb_spectrometer \
+	  -Idv/unit/common dv/unit/spectrometer/tb_spectrometer.sv --top-module tb_spectrometer \
 	  -Mdir $(SPECTROMETER_BUILD) -o tb_spectrometer
-	$(SPECTROMETER_BUILD)/tb_spectrometer +verilator+rand+reset+2 +verilator+seed+17
+	$(SPECTROMETER_BUILD)/tb_spectrometer +verilator+rand+reset+2 +verilator+seed+17 $(if $(CASE),+case=$(CASE))
