@@ -117,7 +117,9 @@ def apply_fault(root, row):
 
 
 def run_make(target, ident, arguments, log_name):
-    command = ["make", "--no-print-directory", *arguments, "BUILD=build", "JOBS=1"]
+    # Put the case's variables last, so that they can override the defaults
+    command = ["make", "--no-print-directory", arguments[0], "BUILD=build", "JOBS=1",
+               *arguments[1:]]
     try:
         result = subprocess.run(command, cwd=target, capture_output=True, text=True,
                                 timeout=TIME_LIMIT)
@@ -137,6 +139,8 @@ def judge(status, output, known):
     if status is None:
         return None, f"wall-clock limit of {TIME_LIMIT} s, which is not a kill"
     lines = output.splitlines()
+    if any("hit the wall-clock limit" in line for line in lines):
+        return None, "a top-level test hit its wall-clock limit, which is not a kill"
     failed_tests = [line.split()[1] for line in lines
                     if line.startswith("TEST ") and len(line.split()) > 2
                     and line.split()[2] == "FAIL" and line.split()[1] not in known]
@@ -210,11 +214,50 @@ def report(name, prefix, results, known):
     return unlisted
 
 
+def check_product(cases, known, jobs):
+    """Run every named case on an unchanged copy, where each must pass."""
+    targets = {}
+    for ident, (target, arguments) in sorted(cases.items()):
+        targets.setdefault(target, {}).setdefault(" ".join(arguments), []).append(ident)
+
+    def run_target(target):
+        copy = os.path.join(ROOT, f"product_{target}")
+        shutil.rmtree(copy, ignore_errors=True)
+        copy_tree(copy)
+        results = []
+        try:
+            for arguments, idents in targets[target].items():
+                status, output = run_make(copy, target, [target, *arguments.split()],
+                                          f"product_{target}_{len(results)}.log")
+                failed, reason = judge(status, output, known)
+                passed = failed is False
+                results.append((f"{target} {arguments}".strip(), idents, passed, reason))
+        finally:
+            shutil.rmtree(copy, ignore_errors=True)
+        return results
+
+    failures = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for results in pool.map(run_target, sorted(targets)):
+            for case, idents, passed, reason in results:
+                name = case.replace(" ", "_").replace("=", "_")
+                verdict = "passes" if passed else f"does not pass ({reason})"
+                print(f"mutants: product {case} for {' '.join(idents)} {verdict}", flush=True)
+                print(f"TEST mutants_product_{name} {'PASS' if passed else 'FAIL'}", flush=True)
+                failures += not passed
+    return 1 if failures else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("jobs", nargs="?", type=int, default=2)
     parser.add_argument("--rows", nargs="*", help="run only these rows")
+    parser.add_argument("--product", action="store_true",
+                        help="run the named cases on the unchanged tree instead")
     args = parser.parse_args()
+    if args.product:
+        os.makedirs(ROOT, exist_ok=True)
+        return check_product(load_cases(), load_known(), args.jobs)
 
     drawn = load_rows()
     hand = load_rows(HAND, units=False) if os.path.isfile(HAND) else []

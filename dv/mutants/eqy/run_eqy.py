@@ -2,16 +2,24 @@
 """Prove surviving deliberate test bugs equivalent with eqy, each on a copy of the RTL."""
 
 import argparse
+import concurrent.futures
 import os
 import shutil
 import signal
 import subprocess
 import sys
+import time
 
 sys.path.insert(0, "scripts")
 import mutant_run  # noqa: E402
 
 CONFIG_DIR = "dv/mutants/eqy"
+
+
+def config_of(ident):
+    """The yosys equivalence form of a proof if it has one, else its eqy form."""
+    equiv = os.path.join(CONFIG_DIR, f"{ident}.equiv")
+    return equiv if os.path.isfile(equiv) else os.path.join(CONFIG_DIR, f"{ident}.eqy")
 
 
 def find_row(ident):
@@ -64,6 +72,63 @@ def prove(config, work, jobs, limit, resume):
     return process.returncode, output
 
 
+def equiv_script(config):
+    """Yosys script that proves gold and gate equivalent by register correspondence."""
+    settings = {"files": [], "blackbox": [], "options": [], "top": []}
+    with open(config) as handle:
+        for line in handle:
+            fields = line.split("#")[0].split()
+            if fields:
+                settings[fields[0]] += fields[1:]
+    top = settings["top"][0]
+    script = []
+    for side in ("gold", "gate"):
+        # The view modules of the proofs are read from gold on both sides
+        files = " ".join(f"gold/{name}" if name.startswith("dv/") else f"{side}/{name}"
+                         for name in settings["files"])
+        blackbox = " ".join(f"--blackboxed-module {name}" for name in settings["blackbox"])
+        script += [
+            f"read_slang -D SYNTHESIS --unroll-limit=100000 -F {side}/common.f {files} "
+            f"--top {top} {' '.join(settings['options'])} {blackbox}",
+            f"prep -top {top}",
+            "flatten",
+        ]
+        # Turn each RAM wrapper into ports, so that both sides share its outputs
+        script += [f"expose -evert t:{name}" for name in settings["blackbox"]]
+        script += ["async2sync", "opt -full", f"rename {top} {side}", f"design -stash {side}"]
+    script += [
+        "design -copy-from gold -as gold gold",
+        "design -copy-from gate -as gate gate",
+        "equiv_make gold gate equiv",
+        "hierarchy -top equiv",
+        "equiv_struct",
+        "equiv_simple -seq 2",
+        "equiv_induct -seq 2",
+        "equiv_status -assert",
+    ]
+    return "\n".join(script) + "\n"
+
+
+def prove_equiv(config, work, limit):
+    with open(os.path.join(work, "equiv.ys"), "w") as handle:
+        handle.write(equiv_script(config))
+    command = ["yosys", "-q", "-l", "equiv.log", "equiv.ys"]
+    try:
+        process = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    except FileNotFoundError:
+        return None, "yosys is not installed"
+    try:
+        process.communicate(timeout=limit)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return None, f"no answer within {limit} s, which is not a proof"
+    with open(os.path.join(work, "equiv.log")) as handle:
+        output = handle.read()
+    return process.returncode, output
+
+
 def run_one(name, ident, config, root, jobs, limit, resume, expect_equivalent):
     row = find_row(ident)
     if row is None:
@@ -80,19 +145,29 @@ def run_one(name, ident, config, root, jobs, limit, resume, expect_equivalent):
         if problem:
             return problem, False
         print(f"eqy: {name} proving {row[3]}:{number} against the product", flush=True)
-    status, output = prove(config, work, jobs, limit, resume)
+    start = time.monotonic()
+    if config.endswith(".equiv"):
+        status, output = prove_equiv(config, work, limit)
+        reached = "Executing EQUIV_STATUS pass" in output
+        proved = status == 0 and reached and "Equivalence successfully proven!" in output
+        refuted = status != 0 and reached and "unproven $equiv cells" in output
+        log = "equiv.log"
+    else:
+        status, output = prove(config, work, jobs, limit, resume)
+        proved = status == 0 and "Successfully proved designs equivalent" in output \
+            and "DONE (PASS" in output
+        refuted = "partitions not equivalent" in output and "DONE (FAIL" in output
+        log = "eqy.log"
+    seconds = f"{time.monotonic() - start:.0f} s"
     if status is None:
         return output, False
-    proved = status == 0 and "Successfully proved designs equivalent" in output \
-        and "DONE (PASS" in output
-    refuted = "partitions not equivalent" in output and "DONE (FAIL" in output
     if expect_equivalent:
         if proved:
-            return "proved equivalent", True
-        return f"not proved, see {work}/eqy.log", False
+            return f"proved equivalent in {seconds}", True
+        return f"not proved, see {work}/{log}", False
     if refuted:
-        return "eqy found the control fault", True
-    return f"eqy did not refute the control fault, see {work}/eqy.log", False
+        return f"the control fault was found in {seconds}", True
+    return f"the control fault was not refuted, see {work}/{log}", False
 
 
 def main():
@@ -105,32 +180,40 @@ def main():
     parser.add_argument("--control", action="append", default=[],
                         help="FAULT:CONFIG, a row that eqy must refute with another row's config")
     parser.add_argument("--controls-only", action="store_true")
+    parser.add_argument("--parallel", type=int, default=1, help="proofs run at once")
     parser.add_argument("--resume", action="store_true",
                         help="continue each proof in its existing work folder")
     args = parser.parse_args()
 
     root = os.path.join(args.build, "mutants-eqy")
     os.makedirs(root, exist_ok=True)
-    ids = args.ids or sorted(name[:-4] for name in os.listdir(CONFIG_DIR) if name.endswith(".eqy"))
+    ids = args.ids or sorted({name.split(".")[0] for name in os.listdir(CONFIG_DIR)
+                              if name.endswith((".eqy", ".equiv"))})
     if args.controls_only:
         ids = []
-    runs = [(f"eqy_{ident}", ident, os.path.join(CONFIG_DIR, f"{ident}.eqy"), True)
+    runs = [(f"eqy_{ident}", ident, config_of(ident), True)
             for ident in ids]
     for control in args.control:
         fault, config = control.split(":")
-        runs.append((f"eqy_control_{fault}", fault, os.path.join(CONFIG_DIR, f"{config}.eqy"),
+        runs.append((f"eqy_control_{fault}", fault, config_of(config),
                      False))
     if not runs:
         print("TEST eqy_configs FAIL")
         return 1
 
+    # Run several proofs side by side, each with its own work folder
+    def run(entry):
+        name, ident, config, expect_equivalent = entry
+        print(f"eqy: {name} starting with {os.path.basename(config)}", flush=True)
+        return name, run_one(name, ident, config, root, args.jobs, args.time_limit,
+                             args.resume, expect_equivalent)
+
     failures = 0
-    for name, ident, config, expect_equivalent in runs:
-        reason, passed = run_one(name, ident, config, root, args.jobs, args.time_limit,
-                                 args.resume, expect_equivalent)
-        print(f"eqy: {name} {reason}", flush=True)
-        print(f"TEST {name} {'PASS' if passed else 'FAIL'}", flush=True)
-        failures += not passed
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
+        for name, (reason, passed) in pool.map(run, runs):
+            print(f"eqy: {name} {reason}", flush=True)
+            print(f"TEST {name} {'PASS' if passed else 'FAIL'}", flush=True)
+            failures += not passed
     return 1 if failures else 0
 
 

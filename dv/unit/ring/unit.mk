@@ -6,9 +6,10 @@ RING_UNIT_BUILD := $(BUILD)/ring_unit
 RING_UNIT_VFLAGS := $(if $(VFLAGS_SIM),$(VFLAGS_SIM),--binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style)
 
 # Compile the C++ at -O1 instead of the -Os default of Verilator. The
-# deliberate test bug runner builds each row with one job, several rows at a
-# time, and must finish within its time limit.
-RING_UNIT_OPT ?= -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+# deliberate test bug runner sets -O0, because it runs a single case and the
+# build then takes most of its time.
+RING_UNIT_C_OPT ?= -O1
+RING_UNIT_OPT ?= -MAKEFLAGS OPT_FAST=$(RING_UNIT_C_OPT) -MAKEFLAGS OPT_GLOBAL=$(RING_UNIT_C_OPT)
 
 RING_UNIT_FILES := $(sort $(wildcard rtl/ring/*.sv))
 RING_UNIT_RTL := $(filter %_pkg.sv,$(RING_UNIT_FILES)) $(filter-out %_pkg.sv,$(RING_UNIT_FILES)) \
