@@ -74,7 +74,7 @@ def prove(config, work, jobs, limit, resume):
 
 def equiv_script(config):
     """Yosys script that proves gold and gate equivalent by register correspondence."""
-    settings = {"files": [], "blackbox": [], "options": [], "top": []}
+    settings = {"files": [], "blackbox": [], "options": [], "top": [], "nomatch": []}
     with open(config) as handle:
         for line in handle:
             fields = line.split("#")[0].split()
@@ -95,23 +95,29 @@ def equiv_script(config):
         ]
         # Turn each RAM wrapper into ports, so that both sides share its outputs
         script += [f"expose -evert t:{name}" for name in settings["blackbox"]]
-        script += ["async2sync", "opt -full", f"rename {top} {side}", f"design -stash {side}"]
+        script += ["opt -full", f"rename {top} {side}", f"design -stash {side}"]
     script += [
         "design -copy-from gold -as gold gold",
         "design -copy-from gate -as gate gate",
-        "equiv_make gold gate equiv",
+        "equiv_make -blacklist nomatch.txt gold gate equiv" if settings["nomatch"]
+        else "equiv_make gold gate equiv",
         "hierarchy -top equiv",
+        # Model the asynchronous resets only after the registers are paired by name
+        "async2sync",
         "equiv_struct",
         "equiv_simple -seq 2",
         "equiv_induct -seq 2",
         "equiv_status -assert",
     ]
-    return "\n".join(script) + "\n"
+    return "\n".join(script) + "\n", settings["nomatch"]
 
 
 def prove_equiv(config, work, limit):
+    script, nomatch = equiv_script(config)
     with open(os.path.join(work, "equiv.ys"), "w") as handle:
-        handle.write(equiv_script(config))
+        handle.write(script)
+    with open(os.path.join(work, "nomatch.txt"), "w") as handle:
+        handle.write("".join(f"{name}\n" for name in nomatch))
     command = ["yosys", "-q", "-l", "equiv.log", "equiv.ys"]
     try:
         process = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE,
