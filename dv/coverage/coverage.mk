@@ -1,0 +1,22 @@
+# Line, branch and cover point coverage
+
+# Line points also give the branch points (if, else and ?: arms). Toggle,
+# expression and FSM coverage are left off because they slow the builds most.
+COV_VFLAGS := --coverage-line --coverage-user
+COV_DIR := $(BUILD)/cov
+COV_REPORT := $(BUILD)/cov_report
+VERILATOR_COVERAGE ?= verilator_coverage
+
+# Every simulation writes its own data file, for example
+# $(call cov_file,tb_beam) gives +verilator+coverage+file+build/cov/tb_beam.dat
+cov_file = +verilator+coverage+file+$(COV_DIR)/$(1).dat
+
+$(shell mkdir -p $(COV_DIR))
+
+.PHONY: coverage
+
+# Report on the data the tests left in $(COV_DIR), so run the tests first
+coverage:
+	@$(PYTHON) dv/coverage/coverage_report.py --data $(COV_DIR) --out $(COV_REPORT) \
+	  --build rtl/ebc_default.f --exclusions dv/coverage/exclusions.txt --testbench dv \
+	  --tool $(VERILATOR_COVERAGE)
