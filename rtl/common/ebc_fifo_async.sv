@@ -116,4 +116,39 @@ module ebc_fifo_async #(
   `EBC_ASSERT(rd_level_bound_a, rd_level_o <= PtrWidth'(Depth), rd_clk_i, rd_rst_ni)
   `EBC_ASSERT_HANDSHAKE(wr_hold_a, wr_valid_i, wr_ready_o, wr_data_i, wr_clk_i, wr_rst_ni)
 
+  // Proved properties, also run in simulation
+`ifndef SYNTHESIS
+  logic [Width-1:0] shadow_q     [$];
+  logic [Width-1:0] shadow_head;
+  logic             shadow_empty;
+
+  // Mirror every word in a queue, emptied by a reset of either side
+  always @(posedge wr_clk_i or negedge wr_rst_ni or negedge rd_rst_ni) begin
+    if (!wr_rst_ni || !rd_rst_ni) begin
+      shadow_q.delete();
+    end else if (wr_fire) begin
+      shadow_q.push_back(wr_data_i);
+    end
+  end
+
+  always @(posedge rd_clk_i) begin
+    if (rd_rst_ni && wr_rst_ni && rd_fire && shadow_q.size() != 0) begin
+      void'(shadow_q.pop_front());
+    end
+  end
+
+  assign shadow_empty = shadow_q.size() == 0;
+  assign shadow_head  = shadow_empty ? '0 : shadow_q[0];
+`endif
+
+  `EBC_ASSERT(fifo_no_overflow_a, PtrWidth'(wr_bin_q - rd_bin_q) <= PtrWidth'(Depth), wr_clk_i,
+              wr_rst_ni)
+  `EBC_ASSERT(fifo_no_underflow_a, !rd_valid_o || wr_bin_q != rd_bin_q, rd_clk_i, rd_rst_ni)
+  `EBC_ASSERT(fifo_full_exact_a, wr_level_o == PtrWidth'(wr_bin_q - $past(rd_bin_q, 2)), wr_clk_i,
+              wr_rst_ni)
+  `EBC_ASSERT(fifo_empty_exact_a, rd_level_o == PtrWidth'($past(wr_bin_q, 2) - rd_bin_q), rd_clk_i,
+              rd_rst_ni)
+  `EBC_ASSERT(fifo_order_a, !rd_valid_o || (!shadow_empty && rd_data_o == shadow_head), rd_clk_i,
+              rd_rst_ni)
+
 endmodule

@@ -1,0 +1,17 @@
+[options]
+mode prove
+depth 8
+multiclock on
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -I . ebc_sync_bit.sv ebc_fifo_async.sv fifo_async_formal.sv --top fifo_async_formal
+prep -top fifo_async_formal
+
+[files]
+rtl/include/ebc_assert.svh
+rtl/common/ebc_sync_bit.sv
+rtl/common/ebc_fifo_async.sv
+dv/formal/fifo_async_formal.sv

@@ -1,0 +1,26 @@
+# SymbiYosys proofs
+
+SBY ?= sby
+FORMAL_BUILD := $(BUILD)/formal
+FORMAL_TIMEOUT ?= 400
+FORMAL_PROOFS := fifo_async
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+
+# Run one proof. Anything but a pass, an undecided proof or a time-out
+# included, fails the target.
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@echo "formal: proving $*"
+	@start=$$(date +%s); \
+	timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_BUILD)/$* dv/formal/$*.sby \
+	  > $(FORMAL_BUILD)/$*.log 2>&1; rc=$$?; \
+	elapsed=$$(( $$(date +%s) - start )); \
+	if [ $$rc -eq 0 ] && grep -q 'DONE (PASS' $(FORMAL_BUILD)/$*.log; then \
+	  echo "formal: $* proved in $$elapsed s"; echo "TEST formal_$* PASS"; \
+	else \
+	  grep -E 'summary|ERROR' $(FORMAL_BUILD)/$*.log | tail -8; \
+	  echo "formal: $* not proved (rc $$rc after $$elapsed s)"; echo "TEST formal_$* FAIL"; exit 1; \
+	fi
