@@ -3,9 +3,7 @@
 EBC_TREE ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
 EBC_BUILD ?= default
 
-export PLATFORM = asap7
-export DESIGN_NAME = ebc_top
-export DESIGN_NICKNAME = ebc_$(EBC_BUILD)
+EBC_UNIT ?= top
 
 # Expand the build's file list, nested lists included
 EBC_FLIST := $(shell cd $(EBC_TREE) && awk 'function expand(name, line) { \
@@ -13,9 +11,66 @@ EBC_FLIST := $(shell cd $(EBC_TREE) && awk 'function expand(name, line) { \
     if (line ~ /^-f /) expand(substr(line, 4)); else if (line != "") print line } \
   close(name) } BEGIN { expand("rtl/ebc_$(EBC_BUILD).f") }')
 
+# Take the top's parameters from its declaration and the build's overrides
+EBC_TOP_DEFAULTS := $(shell sed -n 's/^ *parameter [a-z ]*\([A-Z][A-Za-z0-9]*\) *= *\(1.b\)\{0,1\}\([0-9]*\).*/\1=\3/p' \
+  $(EBC_TREE)/rtl/top/ebc_top.sv)
+EBC_TOP_OVERRIDES := $(patsubst -G%,%,$(filter -G%,$(EBC_FLIST)))
+ebc_param = $(lastword $(patsubst $(1)=%,%,$(filter $(1)=%,$(EBC_TOP_DEFAULTS) $(EBC_TOP_OVERRIDES))))
+EBC_NumStreams := $(call ebc_param,NumStreams)
+EBC_MaxLog2N := $(call ebc_param,MaxLog2N)
+EBC_SkewRows := $(call ebc_param,SkewRows)
+EBC_BeamEnable := $(call ebc_param,BeamEnable)
+EBC_SpectrometerEnable := $(call ebc_param,SpectrometerEnable)
+
+# Units and partitions: module, then the parameters that its parent passes.
+# The four streams differ only in their table select bit and rotator seed, so
+# stream 0 stands for all of them.
+EBC_UNITS := top ingest control model_eval scrub ecc_merge resampler rotator pfb fft channel \
+  packetizer spectrometer ring skew
+EBC_MODULE_top := ebc_top
+EBC_PARAMS_top := NumStreams=$(EBC_NumStreams) MaxLog2N=$(EBC_MaxLog2N) SkewRows=$(EBC_SkewRows) \
+  BeamEnable=$(EBC_BeamEnable) SpectrometerEnable=$(EBC_SpectrometerEnable)
+EBC_MODULE_ingest := ebc_ingest
+EBC_PARAMS_ingest := NumStreams=$(EBC_NumStreams)
+EBC_MODULE_control := ebc_control
+EBC_PARAMS_control := $(EBC_PARAMS_top)
+EBC_MODULE_model_eval := ebc_model_eval
+EBC_PARAMS_model_eval := NumStreams=$(EBC_NumStreams)
+EBC_MODULE_scrub := ebc_scrub
+EBC_PARAMS_scrub := NumStreams=$(EBC_NumStreams)
+EBC_MODULE_ecc_merge := ebc_ecc_merge
+EBC_PARAMS_ecc_merge := NumSources=$(EBC_NumStreams)
+EBC_MODULE_resampler := ebc_resampler
+EBC_PARAMS_resampler := Stream=0
+EBC_MODULE_rotator := ebc_rotator
+EBC_PARAMS_rotator := Stream=0
+EBC_MODULE_pfb := ebc_pfb
+EBC_PARAMS_pfb := Stream=0 MaxLog2N=$(EBC_MaxLog2N)
+EBC_MODULE_fft := ebc_fft
+EBC_PARAMS_fft := Stream=0 MaxLog2N=$(EBC_MaxLog2N)
+EBC_MODULE_channel := ebc_channel
+EBC_PARAMS_channel := Stream=0 MaxLog2N=$(EBC_MaxLog2N)
+EBC_MODULE_packetizer := ebc_packetizer
+EBC_PARAMS_packetizer := NumStreams=$(EBC_NumStreams) MaxLog2N=$(EBC_MaxLog2N) \
+  SpectrometerEnable=$(EBC_SpectrometerEnable)
+EBC_MODULE_spectrometer := ebc_spectrometer
+EBC_PARAMS_spectrometer := NumStreams=$(EBC_NumStreams) MaxLog2N=$(EBC_MaxLog2N)
+EBC_MODULE_ring := ebc_ring
+EBC_PARAMS_ring := NumStreams=$(EBC_NumStreams) MaxLog2N=$(EBC_MaxLog2N) SkewRows=$(EBC_SkewRows)
+EBC_MODULE_skew := ebc_skew_buffer
+EBC_PARAMS_skew := $(EBC_PARAMS_ring)
+
+ifeq ($(EBC_MODULE_$(EBC_UNIT)),)
+  $(error EBC_UNIT=$(EBC_UNIT) is not one of: $(EBC_UNITS))
+endif
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(EBC_MODULE_$(EBC_UNIT))
+export DESIGN_NICKNAME = ebc_$(EBC_BUILD)_$(EBC_UNIT)
+
 export VERILOG_FILES = $(addprefix $(EBC_TREE)/,$(filter %.sv,$(EBC_FLIST)))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(EBC_TREE)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(EBC_FLIST))))
-export VERILOG_TOP_PARAMS = $(subst =, ,$(patsubst -G%,%,$(filter -G%,$(EBC_FLIST))))
+export VERILOG_TOP_PARAMS = $(subst =, ,$(EBC_PARAMS_$(EBC_UNIT)))
 export VERILOG_DEFINES = -D EBC_MACROS
 export SDC_FILE = $(EBC_TREE)/syn/constraint.sdc
 

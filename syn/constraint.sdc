@@ -4,22 +4,35 @@
 set clk_period 2285.714
 set ingest_period 4000.0
 
-create_clock -name core -period $clk_period [get_ports clk_core_i]
-create_clock -name ingest -period $ingest_period [get_ports clk_ingest_i]
+# Find the clock ports, which the top and the units name differently
+set core_clock_port [get_ports -quiet clk_core_i]
+if { [llength $core_clock_port] == 0 } {
+  set core_clock_port [get_ports -quiet clk_i]
+}
+set ingest_clock_port [get_ports -quiet clk_ingest_i]
+if { [llength $core_clock_port] == 0 } {
+  error "constraint.sdc: the design has neither clk_core_i nor clk_i"
+}
 
-# The clocks are frequency-locked at 7:4 with an unknown phase. Every signal
-# that crosses goes through the asynchronous FIFO or a synchronizer wrapper, so
-# the two clocks are not timed against each other.
-set_clock_groups -asynchronous -group [get_clocks core] -group [get_clocks ingest]
+create_clock -name core -period $clk_period $core_clock_port
+if { [llength $ingest_clock_port] > 0 } {
+  create_clock -name ingest -period $ingest_period $ingest_clock_port
+
+  # The clocks are frequency-locked at 7:4 with an unknown phase. Every signal
+  # that crosses goes through the asynchronous FIFO or a synchronizer wrapper, so
+  # the two clocks are not timed against each other.
+  set_clock_groups -asynchronous -group [get_clocks core] -group [get_clocks ingest]
+}
 
 # Sort the ports by clock domain
+set clock_names {clk_core_i clk_i clk_ingest_i}
 set ingest_inputs {}
 set ingest_outputs {}
 set core_inputs {}
 set core_outputs {}
 foreach port [all_inputs] {
   set name [get_name $port]
-  if { $name == "clk_core_i" || $name == "clk_ingest_i" } {
+  if { [lsearch -exact $clock_names $name] >= 0 } {
     continue
   } elseif { [string match s_axis_* $name] || $name == "rst_ingest_ni" } {
     lappend ingest_inputs $port
@@ -35,24 +48,49 @@ foreach port [all_outputs] {
   }
 }
 
-# Give external logic 40% of the period on each side of every port, and
-# assume no minimum delay for hold
-set io_share 0.4
-set_input_delay -max [expr { $io_share * $clk_period }] -clock core $core_inputs
-set_input_delay -min 0 -clock core $core_inputs
-set_output_delay -max [expr { $io_share * $clk_period }] -clock core $core_outputs
-set_output_delay -min 0 -clock core $core_outputs
-set_input_delay -max [expr { $io_share * $ingest_period }] -clock ingest $ingest_inputs
-set_input_delay -min 0 -clock ingest $ingest_inputs
-set_output_delay -max [expr { $io_share * $ingest_period }] -clock ingest $ingest_outputs
-set_output_delay -min 0 -clock ingest $ingest_outputs
+# Budget every port of the top and of every unit by one rule. Outside logic
+# takes 55% of the period on each side, so the unit keeps 45% from a flop to
+# an output and 45% from an input to a flop. Where two units meet, the driver
+# uses at most 45% and the receiver at most 45%, which leaves 10% (229 ps at
+# the core clock) for the wires and the top's merge gates between them. A
+# path across a unit boundary is therefore timed in two halves that add up to
+# at most one period.
+set io_share 0.55
 
-# The reset ports are asserted asynchronously and released through the reset
-# synchronizer wrapper, so no path starts at them.
-set_false_path -from [get_ports {rst_core_ni rst_ingest_ni}]
+# Assume no minimum delay on either side. A neighbour launches from a flop,
+# so its output cannot move before the clock edge, and a neighbour's flop
+# needs no more hold than this side gives at its own inputs.
+set io_min 0.0
 
-# The synchronized resets reach thousands of asynchronous reset pins through
-# unbuffered nets until placement builds their trees. Recovery and removal are
-# therefore not timed on the synthesized netlist and must be timed after
-# placement.
-set_false_path -to [all_registers -async_pins]
+proc budget_ports { clock period inputs outputs } {
+  if { [llength $inputs] > 0 } {
+    set_input_delay -max [expr { $::io_share * $period }] -clock $clock $inputs
+    set_input_delay -min $::io_min -clock $clock $inputs
+  }
+  if { [llength $outputs] > 0 } {
+    set_output_delay -max [expr { $::io_share * $period }] -clock $clock $outputs
+    set_output_delay -min $::io_min -clock $clock $outputs
+  }
+}
+
+budget_ports core $clk_period $core_inputs $core_outputs
+if { [llength $ingest_clock_port] > 0 } {
+  budget_ports ingest $ingest_period $ingest_inputs $ingest_outputs
+} elseif { [llength $ingest_inputs] + [llength $ingest_outputs] > 0 } {
+  error "constraint.sdc: ingest ports without clk_ingest_i"
+}
+
+# No path starts at a reset port of the top. The chip resets are asserted
+# asynchronously and released through the reset synchronizer wrapper. A
+# unit's reset ports come from that synchronizer's flop and keep their budget.
+if { $::env(DESIGN_NAME) == "ebc_top" } {
+  set_false_path -from [get_ports {rst_core_ni rst_ingest_ni}]
+}
+
+# Time recovery and removal only after placement. Before placement the
+# synchronized resets reach thousands of reset pins through unbuffered nets,
+# so their delays mean nothing. The synthesis timing script sets
+# EBC_UNBUFFERED_RESET.
+if { [info exists ::env(EBC_UNBUFFERED_RESET)] && $::env(EBC_UNBUFFERED_RESET) == 1 } {
+  set_false_path -to [all_registers -async_pins]
+}

@@ -5,8 +5,8 @@ proc fail { message } {
   exit 1
 }
 
-foreach name {EBC_NETLIST EBC_SDC EBC_REPORT EBC_FAILING EBC_BUILD WC_LIB_FILES TECH_LEF SC_LEF
-  REPORTS_DIR} {
+foreach name {EBC_NETLIST EBC_SDC EBC_REPORT EBC_FAILING EBC_BUILD EBC_UNIT DESIGN_NAME WC_LIB_FILES
+  TECH_LEF SC_LEF REPORTS_DIR} {
   if { ![info exists ::env($name)] || $::env($name) == "" } {
     fail "$name is not set"
   }
@@ -48,8 +48,8 @@ puts "sta: reading $::env(EBC_NETLIST)"
 if { [catch { read_verilog $::env(EBC_NETLIST) } message] } {
   fail "cannot read the netlist: $message"
 }
-if { [catch { link_design ebc_top } message] } {
-  fail "cannot link ebc_top: $message"
+if { [catch { link_design $::env(DESIGN_NAME) } message] } {
+  fail "cannot link $::env(DESIGN_NAME): $message"
 }
 if { [catch { read_sdc -echo $::env(EBC_SDC) } message] } {
   fail "cannot read the constraints: $message"
@@ -125,7 +125,11 @@ foreach path $worst_paths {
     set worst($clock) $slack
   }
 }
-foreach clock {core ingest} {
+set clock_names {}
+foreach clock [all_clocks] {
+  lappend clock_names [get_name $clock]
+}
+foreach clock $clock_names {
   if { ![info exists worst($clock)] } {
     fail "no setup path is captured by clock $clock"
   }
@@ -164,7 +168,7 @@ close $out
 # Write the report
 puts "sta: writing $::env(EBC_REPORT)"
 set out [open $::env(EBC_REPORT) w]
-puts $out "Synthesis and slow-corner timing of the $::env(EBC_BUILD) build"
+puts $out "Synthesis and slow-corner timing of unit $::env(EBC_UNIT) ($::env(DESIGN_NAME)) of the $::env(EBC_BUILD) build"
 puts $out ""
 puts $out "Cells (standard cells and macros): $cell_total"
 puts $out "Cell area in um^2, macros included: $area"
@@ -175,7 +179,7 @@ foreach key [lsort [array names macro_count]] {
 }
 puts $out ""
 puts $out "Worst setup slack per clock (ps):"
-foreach clock {core ingest} {
+foreach clock $clock_names {
   puts $out [format "  %-8s %9.1f" $clock $worst($clock)]
 }
 puts $out [format "Failing setup endpoints: %d, total negative slack %.1f ps" \

@@ -2,41 +2,49 @@
 
 FLOW_HOME ?= /opt/orfs/flow
 SYNTH_BUILD ?= default
-SYNTH_DIR := $(abspath $(BUILD))/synth/$(SYNTH_BUILD)
-SYNTH_RESULTS := $(SYNTH_DIR)/flow/results/asap7/ebc_$(SYNTH_BUILD)/base
+SYNTH_TIMEOUT ?= 0
+SYNTH_ROOT := $(abspath $(BUILD))/synth
+
+# Units of each build, largest first so that make -j starts them early
+SYNTH_UNITS_default := ring spectrometer packetizer fft pfb control channel resampler ingest \
+  rotator model_eval scrub ecc_merge
+SYNTH_UNITS_reduced := $(SYNTH_UNITS_default)
+SYNTH_UNITS_correlator := packetizer fft pfb control channel resampler ingest rotator model_eval \
+  scrub ecc_merge
+SYNTH_UNITS ?= $(SYNTH_UNITS_$(SYNTH_BUILD))
 
 # Run the flow with a clean environment, so that this make's variables stay out of it
-SYNTH_FLOW := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(FLOW_HOME) \
-  DESIGN_CONFIG=$(SYNTH_DIR)/tree/syn/config.mk EBC_BUILD=$(SYNTH_BUILD) \
-  WORK_HOME=$(SYNTH_DIR)/flow NUM_CORES=1
+synth_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(FLOW_HOME) \
+  DESIGN_CONFIG=$(1)/tree/syn/config.mk EBC_BUILD=$(2) EBC_UNIT=$(3) \
+  WORK_HOME=$(1)/flow NUM_CORES=1
 
-.PHONY: synth
+.PHONY: synth synth-top synth-table $(addprefix synth-,$(SYNTH_UNITS_default) top)
 
-synth:
-	@echo "synth: copying the $(SYNTH_BUILD) build to $(SYNTH_DIR)/tree"
-	@rm -rf $(SYNTH_DIR)/tree $(SYNTH_DIR)/flow $(SYNTH_DIR)/report.txt
-	@mkdir -p $(SYNTH_DIR)/tree
-	@cp -r rtl syn $(SYNTH_DIR)/tree/
-	@echo "synth: yosys, log in $(SYNTH_DIR)/synth.log"
-	@$(SYNTH_FLOW) synth > $(SYNTH_DIR)/synth.log 2>&1 \
-	  || { tail -30 $(SYNTH_DIR)/synth.log; echo "TEST synth_$(SYNTH_BUILD) FAIL"; exit 1; }
-	@echo "synth: static timing at the slow corner, log in $(SYNTH_DIR)/sta.log"
-	@EBC_BUILD=$(SYNTH_BUILD) EBC_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v \
-	  EBC_SDC=$(SYNTH_DIR)/tree/syn/constraint.sdc EBC_REPORT=$(SYNTH_DIR)/report.txt \
-	  EBC_FAILING=$(SYNTH_DIR)/failing_paths.tsv \
-	  $(SYNTH_FLOW) run RUN_SCRIPT=$(SYNTH_DIR)/tree/syn/sta.tcl RUN_LOG_NAME_STEM=sta \
-	  > $(SYNTH_DIR)/sta.log 2>&1 \
-	  || { tail -30 $(SYNTH_DIR)/sta.log; echo "TEST synth_$(SYNTH_BUILD) FAIL"; exit 1; }
-	@for section in "Cells" "Macros" "Worst setup slack" "  core" "  ingest" \
-	  "Failing setup endpoints" "Ten worst setup paths"; do \
-	  grep -q "^$$section" $(SYNTH_DIR)/report.txt 2>/dev/null \
-	    || { echo "synth: report has no '$$section'"; echo "TEST synth_$(SYNTH_BUILD) FAIL"; exit 1; }; \
-	done
-	@cat $(SYNTH_DIR)/report.txt
-	@echo "TEST synth_$(SYNTH_BUILD) PASS"
-	@if grep -q "^Failing setup endpoints: 0," $(SYNTH_DIR)/report.txt; then \
-	  echo "TEST synth_timing_$(SYNTH_BUILD) PASS"; \
-	else \
-	  echo "synth: failing endpoints are listed in $(SYNTH_DIR)/failing_paths.tsv"; \
-	  echo "TEST synth_timing_$(SYNTH_BUILD) FAIL"; exit 1; \
-	fi
+# Synthesize every unit of the build, then table them
+synth: $(addprefix synth-,$(SYNTH_UNITS))
+	@$(MAKE) --no-print-directory synth-table SYNTH_BUILD=$(SYNTH_BUILD)
+
+synth-table:
+	@$(PYTHON) syn/flow_table.py synth $(SYNTH_ROOT)/$(SYNTH_BUILD) $(SYNTH_UNITS) \
+	  && echo "TEST synth_$(SYNTH_BUILD) PASS" \
+	  || { echo "TEST synth_$(SYNTH_BUILD) FAIL"; exit 1; }
+
+# Synthesize one unit (or the whole top) and time it at the slow corner
+$(addprefix synth-,$(SYNTH_UNITS_default) top): synth-%:
+	@dir=$(SYNTH_ROOT)/$(SYNTH_BUILD)/$*; \
+	results=$$dir/flow/results/asap7/ebc_$(SYNTH_BUILD)_$*/base; \
+	echo "synth: copying the $(SYNTH_BUILD) build to $$dir/tree"; \
+	rm -rf $$dir; mkdir -p $$dir/tree; cp -r rtl syn $$dir/tree/; \
+	echo "synth: yosys on $*, log in $$dir/synth.log"; \
+	timeout $(SYNTH_TIMEOUT) /usr/bin/time -v -o $$dir/synth_time.txt \
+	  $(call synth_flow,$$dir,$(SYNTH_BUILD),$*) synth > $$dir/synth.log 2>&1 \
+	  || { tail -30 $$dir/synth.log; echo "TEST synth_$(SYNTH_BUILD)_$* FAIL"; exit 1; }; \
+	echo "synth: static timing of $* at the slow corner, log in $$dir/sta.log"; \
+	EBC_NETLIST=$$results/1_2_yosys.v EBC_SDC=$$dir/tree/syn/constraint.sdc \
+	  EBC_REPORT=$$dir/report.txt EBC_FAILING=$$dir/failing_paths.tsv EBC_UNBUFFERED_RESET=1 \
+	  EBC_BUILD=$(SYNTH_BUILD) EBC_UNIT=$* \
+	  timeout $(SYNTH_TIMEOUT) $(call synth_flow,$$dir,$(SYNTH_BUILD),$*) run \
+	  RUN_SCRIPT=$$dir/tree/syn/sta.tcl RUN_LOG_NAME_STEM=sta > $$dir/sta.log 2>&1 \
+	  || { tail -30 $$dir/sta.log; echo "TEST synth_$(SYNTH_BUILD)_$* FAIL"; exit 1; }; \
+	cat $$dir/report.txt; \
+	echo "TEST synth_$(SYNTH_BUILD)_$* PASS"
