@@ -48,3 +48,35 @@ $(addprefix synth-,$(SYNTH_UNITS_default) top): synth-%:
 	  || { tail -30 $$dir/sta.log; echo "TEST synth_$(SYNTH_BUILD)_$* FAIL"; exit 1; }; \
 	cat $$dir/report.txt; \
 	echo "TEST synth_$(SYNTH_BUILD)_$* PASS"
+
+# Place and route one partition of the reduced build at a time
+PNR_BUILD ?= reduced
+PNR_CORES ?= 2
+PNR_PARTITIONS ?= ingest control model_eval scrub ecc_merge rotator resampler pfb fft channel
+
+.PHONY: pnr pnr-table $(addprefix pnr-,$(SYNTH_UNITS_default) skew)
+
+pnr: $(addprefix pnr-,$(PNR_PARTITIONS))
+	@$(MAKE) --no-print-directory pnr-table PNR_BUILD=$(PNR_BUILD)
+
+pnr-table:
+	@$(PYTHON) syn/flow_table.py pnr $(abspath $(BUILD))/pnr/$(PNR_BUILD) $(PNR_PARTITIONS) \
+	  && echo "TEST pnr_$(PNR_BUILD) PASS" \
+	  || { echo "TEST pnr_$(PNR_BUILD) FAIL"; exit 1; }
+
+$(addprefix pnr-,$(SYNTH_UNITS_default) skew): pnr-%:
+	@dir=$(abspath $(BUILD))/pnr/$(PNR_BUILD)/$*; \
+	logs=$$dir/flow/logs/asap7/ebc_$(PNR_BUILD)_$*/base; \
+	echo "pnr: copying the $(PNR_BUILD) build to $$dir/tree"; \
+	rm -rf $$dir; mkdir -p $$dir/tree; cp -r rtl syn $$dir/tree/; \
+	echo "pnr: flow on $*, log in $$dir/flow.log"; \
+	timeout $(SYNTH_TIMEOUT) /usr/bin/time -v -o $$dir/flow_time.txt \
+	  $(call synth_flow,$$dir,$(PNR_BUILD),$*) NUM_CORES=$(PNR_CORES) finish > $$dir/flow.log 2>&1 \
+	  || { tail -30 $$dir/flow.log; echo "TEST pnr_$(PNR_BUILD)_$* FAIL"; exit 1; }; \
+	echo "pnr: routed timing of $* at both corners, log in $$dir/sta.log"; \
+	EBC_REPORT=$$dir/pnr_report.txt EBC_BUILD=$(PNR_BUILD) EBC_UNIT=$* \
+	  timeout $(SYNTH_TIMEOUT) $(call synth_flow,$$dir,$(PNR_BUILD),$*) run \
+	  RUN_SCRIPT=$$dir/tree/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta > $$dir/sta.log 2>&1 \
+	  || { tail -30 $$dir/sta.log; echo "TEST pnr_$(PNR_BUILD)_$* FAIL"; exit 1; }; \
+	cat $$dir/pnr_report.txt; \
+	echo "TEST pnr_$(PNR_BUILD)_$* PASS"
