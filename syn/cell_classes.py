@@ -30,14 +30,7 @@ def kind_of(cell):
 
 
 def short_name(module):
-    name = module.lstrip("\\")
-    match = re.match(r"\$paramod\$[0-9a-f]+\\(\S+)", name)
-    if match:
-        return match.group(1)
-    match = re.match(r"\$paramod\\(\w+)\\(.*)", name)
-    if match:
-        return f"{match.group(1)}({match.group(2)[:40]})"
-    return name
+    return module.lstrip("\\").split("$")[0]
 
 
 def read_stat(path):
@@ -53,7 +46,7 @@ def read_stat(path):
             modules[module] = {"cells": defaultdict(int), "children": defaultdict(int)}
             target = None
             continue
-        item = re.match(r"\s+(\d+)(?:\s+[0-9.]+)?\s+(\S+)$", line)
+        item = re.match(r"\s+(\d+)(?:\s+\S+)?\s+(\S+)$", line)
         if module is None or not item:
             target = None
             continue
@@ -86,27 +79,29 @@ def main():
 
     walk(top, 1)
 
+    # Sum the uniquified copies of each module
     kinds = [kind for kind, _ in KINDS]
-    rows = []
-    totals = defaultdict(int)
+    groups = defaultdict(lambda: {"count": 0, "kinds": defaultdict(int)})
     for module, count in instances.items():
-        row = defaultdict(int)
+        group = groups[short_name(module)]
+        group["count"] += count
         for cell, number in modules[module]["cells"].items():
-            if cell in modules:
-                continue
-            row[kind_of(cell)] += number * count
-        local = sum(row.values())
+            if cell not in modules:
+                group["kinds"][kind_of(cell)] += number * count
+
+    totals = defaultdict(int)
+    rows = []
+    for name, group in groups.items():
         for kind in kinds:
-            totals[kind] += row[kind]
-        rows.append((local, module, count, row))
+            totals[kind] += group["kinds"][kind]
+        rows.append((sum(group["kinds"].values()), name, group))
 
-    print(f"{'module':52} {'inst':>5} {'cells':>9} " + " ".join(f"{kind:>8}" for kind in kinds))
-    for local, module, count, row in sorted(rows, key=lambda entry: -entry[0])[:15]:
-        print(f"{short_name(module)[:52]:52} {count:5} {local:9} "
-              + " ".join(f"{row[kind]:8}" for kind in kinds))
-    print(f"{'total':52} {'':5} {sum(totals.values()):9} "
+    print(f"{'module':40} {'inst':>5} {'cells':>9} " + " ".join(f"{kind:>8}" for kind in kinds))
+    for cells, name, group in sorted(rows, key=lambda row: -row[0])[:15]:
+        print(f"{name[:40]:40} {group['count']:5} {cells:9} "
+              + " ".join(f"{group['kinds'][kind]:8}" for kind in kinds))
+    print(f"{'total':40} {'':5} {sum(totals.values()):9} "
           + " ".join(f"{totals[kind]:8}" for kind in kinds))
-
 
 if __name__ == "__main__":
     main()
