@@ -20,6 +20,7 @@ SYNTH_LINES = [
     ("slack_head", r"Worst setup slack per clock \(ps\):"),
     ("slack", r"  (core|ingest)\s+(-?[0-9.]+)"),
     ("failing", r"Failing setup endpoints: (\d+), total negative slack (-?[0-9.]+) ps"),
+    ("through", r"Outputs reached from an input: (\d+)(?:, worst slack (-?[0-9.]+) ps)?"),
     ("unit_head", r"Failing endpoints by unit \(count, worst slack in ps\):"),
     ("unit_none", r"  none"),
     ("unit", r"  (\S+)\s+(\d+)\s+(-?[0-9.]+)"),
@@ -91,7 +92,7 @@ def synth_table(build_dir, units):
     build = build_dir.name
     print(f"Synthesis of the {build} build, worst setup slack at the slow corner (ps)")
     print(f"{'unit':14} {'inst':>4} {'cells':>9} {'macros':>6} {'core':>8} {'ingest':>8} "
-          f"{'failing':>7} {'wall':>8} {'peak GB':>7}")
+          f"{'failing':>7} {'through':>7} {'wall':>8} {'peak GB':>7}")
     total_cells = 0
     total_macros = 0
     failing_units = []
@@ -106,6 +107,7 @@ def synth_table(build_dir, units):
         cells = int(only(records, "cells", path)[0])
         macros = int(only(records, "macros", path)[0])
         failing = int(only(records, "failing", path)[0])
+        through = int(only(records, "through", path)[0])
         slack = dict(groups for kind, groups in records if kind == "slack")
         if "core" not in slack:
             fail(f"{path}: no slack of the core clock")
@@ -118,7 +120,7 @@ def synth_table(build_dir, units):
         total_cells += count * cells
         total_macros += count * macros
         print(f"{unit:14} {count:4} {cells:9} {macros:6} {float(slack['core']):8.1f} "
-              f"{slack.get('ingest', '-'):>8} {failing:7} {wall:>8} {peak:7.1f}")
+              f"{slack.get('ingest', '-'):>8} {failing:7} {through:7} {wall:>8} {peak:7.1f}")
     print(f"{'node':14} {'':4} {total_cells:9} {total_macros:6}")
     return failing_units
 

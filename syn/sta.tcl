@@ -135,6 +135,20 @@ foreach clock $clock_names {
   }
 }
 
+# Find combinational paths from an input to an output. The port budget
+# cannot close them, because it gives each side of a unit boundary its own
+# share of the period.
+set through_paths [find_timing_paths -path_delay max -from [all_inputs] -to [all_outputs] \
+  -group_path_count 10000000 -endpoint_path_count 1 -sort_by_slack]
+set through_count [llength $through_paths]
+set through_worst ""
+foreach path $through_paths {
+  set slack [get_property $path slack]
+  if { $through_worst == "" || $slack < $through_worst } {
+    set through_worst $slack
+  }
+}
+
 set failing [find_timing_paths -path_delay max -group_path_count 10000000 \
   -endpoint_path_count 1 -slack_max 0.0 -sort_by_slack]
 
@@ -184,6 +198,12 @@ foreach clock $clock_names {
 }
 puts $out [format "Failing setup endpoints: %d, total negative slack %.1f ps" \
   $failing_count $tns]
+if { $through_count == 0 } {
+  puts $out "Outputs reached from an input: 0"
+} else {
+  puts $out [format "Outputs reached from an input: %d, worst slack %.1f ps" $through_count \
+    $through_worst]
+}
 puts $out ""
 puts $out "Failing endpoints by unit (count, worst slack in ps):"
 if { $failing_count == 0 } {

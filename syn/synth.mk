@@ -18,7 +18,8 @@ synth_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(1)/tree/syn/config.mk EBC_BUILD=$(2) EBC_UNIT=$(3) \
   WORK_HOME=$(1)/flow NUM_CORES=1
 
-.PHONY: synth synth-top synth-table $(addprefix synth-,$(SYNTH_UNITS_default) top)
+.PHONY: synth synth-table $(addprefix synth-,$(SYNTH_UNITS_default) top) \
+  $(addprefix synth-sta-,$(SYNTH_UNITS_default) top)
 
 # Synthesize every unit of the build, then table them
 synth: $(addprefix synth-,$(SYNTH_UNITS))
@@ -32,13 +33,19 @@ synth-table:
 # Synthesize one unit (or the whole top) and time it at the slow corner
 $(addprefix synth-,$(SYNTH_UNITS_default) top): synth-%:
 	@dir=$(SYNTH_ROOT)/$(SYNTH_BUILD)/$*; \
-	results=$$dir/flow/results/asap7/ebc_$(SYNTH_BUILD)_$*/base; \
 	echo "synth: copying the $(SYNTH_BUILD) build to $$dir/tree"; \
 	rm -rf $$dir; mkdir -p $$dir/tree; cp -r rtl syn $$dir/tree/; \
 	echo "synth: yosys on $*, log in $$dir/synth.log"; \
 	timeout $(SYNTH_TIMEOUT) /usr/bin/time -v -o $$dir/synth_time.txt \
 	  $(call synth_flow,$$dir,$(SYNTH_BUILD),$*) synth > $$dir/synth.log 2>&1 \
-	  || { tail -30 $$dir/synth.log; echo "TEST synth_$(SYNTH_BUILD)_$* FAIL"; exit 1; }; \
+	  || { tail -30 $$dir/synth.log; echo "TEST synth_$(SYNTH_BUILD)_$* FAIL"; exit 1; }
+	@$(MAKE) --no-print-directory synth-sta-$* SYNTH_BUILD=$(SYNTH_BUILD)
+
+# Time a synthesized unit again, with the current constraints and scripts
+$(addprefix synth-sta-,$(SYNTH_UNITS_default) top): synth-sta-%:
+	@dir=$(SYNTH_ROOT)/$(SYNTH_BUILD)/$*; \
+	results=$$dir/flow/results/asap7/ebc_$(SYNTH_BUILD)_$*/base; \
+	rm -rf $$dir/tree/syn; cp -r syn $$dir/tree/; \
 	echo "synth: static timing of $* at the slow corner, log in $$dir/sta.log"; \
 	EBC_NETLIST=$$results/1_2_yosys.v EBC_SDC=$$dir/tree/syn/constraint.sdc \
 	  EBC_REPORT=$$dir/report.txt EBC_FAILING=$$dir/failing_paths.tsv EBC_UNBUFFERED_RESET=1 \
