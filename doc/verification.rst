@@ -329,6 +329,85 @@ the copy in the shadow bank.
 
 ``dv/known_failures.txt`` lists the ring tests that fail and what was seen.
 
+Single-node cover points
+------------------------
+
+The class ``ebc_tb_coverage`` holds plain covergroups with plain coverpoints
+and crosses, one instance per node. Verilator samples them when the testbench
+is built with ``--coverage-user`` and writes them to its coverage data file,
+which ``make coverage`` reads. The tests cannot read them back, because
+``get_coverage()`` returns 0 in Verilator. The table gives every point once,
+with the test that is meant to hit it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group and point
+     - Bins
+     - Test
+   * - ``arm_cg.result``, reason 0 (accepted)
+     - 1
+     - ``top_random_d``
+   * - ``arm_cg.result``, reason 1 (``UNLOCKED``)
+     - 1
+     - None at the top level. No test arms before the lock.
+   * - ``arm_cg.result``, reasons 2, 3, 6, 7, 8 and 9 (no target, past, beam
+       off 8,192, off the grid, no arm to cancel, cancel too late)
+     - 6
+     - ``top_arm_past``
+   * - ``arm_cg.result``, reasons 4 and 5 (busy target, duplicate count)
+     - 2
+     - ``top_arm_duplicate``
+   * - ``arm_cg.result``, reason 10 (``RELOCK``)
+     - 1
+     - None at the top level. Relock is tested in ``test-ingest`` and
+       ``test-control``.
+   * - ``arm_cg.kind``, arm and cancel
+     - 2
+     - ``top_arm_past``
+   * - ``change_cg.from_length``, ``to_length`` and their cross
+     - 6, 6 and 36
+     - ``top_lengths`` and ``top_random_d`` and ``_e``. The CI seeds hit a
+       part of the 36 pairs, and the long forms more.
+   * - ``change_cg.enable``, start, stop and change
+     - 3
+     - ``top_fmt4``
+   * - ``packet_cg.length`` and ``format_length``
+     - 6 and 12
+     - ``top_lengths`` for every length in 8+8, ``top_random_d`` and ``_e``
+       for 4+4
+   * - ``packet_cg`` flags refill, fill, delay and overflow, each set and clear
+     - 8
+     - ``top_counters``
+   * - ``reset_cg.domain``, core and ingest reset in traffic
+     - 2
+     - ``top_core_reset`` and ``top_ingest_reset``
+   * - ``impairment_cg.kind``, gap, latency step, held beat, random
+       backpressure, long stall
+     - 5
+     - ``top_random_a``
+   * - ``table_cg.refused``, gain, resampler and prototype
+     - 3
+     - ``top_table_refused``
+   * - ``crossing_cg.direction``, up and down
+     - 2
+     - ``top_interp_cross``
+   * - ``corner_cg.kind``, a delay crossing an integer sample inside a frame,
+       upward and downward
+     - 2
+     - ``top_interp_cross``, and ``top_random_d`` from the model's count of
+       slips away from a frame boundary
+   * - ``corner_cg.kind``, a packet gap inside a frame
+     - 1
+     - ``top_random_d``
+   * - ``corner_cg.kind``, an arm in the past
+     - 1
+     - ``top_random_d``
+   * - ``corner_cg.kind``, drops under output backpressure
+     - 1
+     - ``top_random_d``, which samples it when the chunks missing at the sink
+       grow during a backpressure step
+
 Deliberate test bugs
 --------------------
 

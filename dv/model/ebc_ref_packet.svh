@@ -27,6 +27,10 @@ class ebc_ref_packet;
       left_out;
   longint unsigned timestamp;
 
+  // Words that a double-bit error may leave in a dump packet, frames_kept sets of payload words
+  int unsigned frames_kept = 0;
+  bit [63:0] damaged_words[$];
+
   // The 8+8 channels of an antenna chunk, and the contributions to a beam chunk
   bit [15:0] local_c8[];
   ebc_ref_part_t parts[$];
@@ -178,6 +182,57 @@ class ebc_ref_packet;
         );
     end
     return $sformatf("payload beat %0d differs", beat);
+  endfunction
+
+  // Dump comparison where each word is exact, or marked incomplete with the sum from a later frame
+  function bit compare_damaged(ebc_ref_packet seen, output string why, output int unsigned damaged);
+    bit [511:0] header;
+    bit any_incomplete;
+    int unsigned words;
+    damaged = 0;
+    why = "";
+    if (seen == null || seen.beats.size() != beats.size() || frames_kept == 0) begin
+      why = "no damage allowed for this packet";
+      return 1'b0;
+    end
+    words = (beats.size() - 1) * ebc_pkg::SpecWordsPerBeat;
+    any_incomplete = 1'b0;
+    for (int unsigned w = 0; w < words; w++) begin
+      bit [63:0] want;
+      bit [63:0] got;
+      bit found;
+      want = beats[1+w/ebc_pkg::SpecWordsPerBeat][64*(w%ebc_pkg::SpecWordsPerBeat)+:64];
+      got  = seen.beats[1+w/ebc_pkg::SpecWordsPerBeat][64*(w%ebc_pkg::SpecWordsPerBeat)+:64];
+      if (got == want) continue;
+      found = 1'b0;
+      for (int unsigned f = 0; f < frames_kept; f++)
+        if (got == damaged_words[f*words+w]) found = 1'b1;
+      if (!found) begin
+        why = $sformatf("word %0d is 0x%016h, expected 0x%016h or a later partial sum", w, got,
+                        want);
+        return 1'b0;
+      end
+      damaged++;
+      any_incomplete = 1'b1;
+    end
+
+    // The header differs at most in flag bit 4, which an incomplete word sets
+    header = seen.beats[0];
+    if (any_incomplete) begin
+      ebc_pkg::out_hdr_t fields;
+      fields = header;
+      if (fields.flags[4] != 1'b1) begin
+        why = "incomplete words without flag bit 4";
+        return 1'b0;
+      end
+      fields.flags[4] = flags[4];
+      header = fields;
+    end
+    if (header != beats[0]) begin
+      why = {"header ", header_difference(beats[0], seen.beats[0])};
+      return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   // Bit-exact comparison, why names the first difference

@@ -21,6 +21,14 @@ class ebc_ref_spectrometer;
   int unsigned left_out;
   bit [4:0] left_flags;
 
+  // Frames of every integration are kept when keep_frames is set, and dumps of integrations
+  // that overlap damage_from to damage_to may carry words restarted by a double-bit error
+  bit keep_frames = 1'b0;
+  longint unsigned damage_from = '1;
+  longint unsigned damage_to = 0;
+  bit [31:0] frame_power[$][];
+  bit frame_saturated[$][];
+
   // Predicted dump packets and totals since construction
   ebc_ref_packet dumps[$];
   longint unsigned dump_count;
@@ -87,6 +95,8 @@ class ebc_ref_spectrometer;
       accumulated = 0;
       left_out = 0;
       left_flags = '0;
+      frame_power.delete();
+      frame_saturated.delete();
     end else if (cfg.log2n != log2n || length_in_force(cfg) != length) begin
       fail($sformatf("frame %0d changes the integration of frame %0d", start, first_count));
     end
@@ -109,9 +119,56 @@ class ebc_ref_spectrometer;
           saturated_channels++;
         end
       end
+      keep_frame(kept, c8, saturated);
     end
 
     if (frames_seen == length || cut) dump(frames_seen < length);
+  endfunction
+
+  // Keep the contribution of an accumulated frame while damage is allowed
+  local function void keep_frame(int unsigned kept, bit [15:0] c8[], bit saturated[]);
+    bit [31:0] power_row[];
+    bit saturated_row[];
+    if (!keep_frames) return;
+    power_row = new[kept];
+    saturated_row = new[kept];
+    for (int unsigned c = 0; c < kept; c++) begin
+      int re;
+      int im;
+      re = int'($signed(c8[c][7:0]));
+      im = int'($signed(c8[c][15:8]));
+      power_row[c] = 32'(re * re + im * im);
+      saturated_row[c] = saturated[c];
+    end
+    frame_power.push_back(power_row);
+    frame_saturated.push_back(saturated_row);
+  endfunction
+
+  // A word whose read in frame f fails restarts there, so it holds the sum of frames f to the end
+  local function void add_damage(ebc_ref_packet packet, int unsigned first_word,
+                                 int unsigned words);
+    bit [31:0] power_sum[];
+    bit [15:0] saturation_sum[];
+    int unsigned frames;
+    frames = frame_power.size();
+    if (damage_from == '1 || first_count + (longint'(length) << log2n) < damage_from ||
+        first_count > damage_to || frames != accumulated)
+      return;
+    power_sum = new[words];
+    saturation_sum = new[words];
+    foreach (power_sum[i]) begin
+      power_sum[i] = '0;
+      saturation_sum[i] = '0;
+    end
+    packet.frames_kept = frames;
+    for (int unsigned k = 0; k < frames * words; k++) packet.damaged_words.push_back('0);
+    for (int f = int'(frames) - 1; f >= 0; f--) begin
+      for (int unsigned i = 0; i < words; i++) begin
+        power_sum[i] += frame_power[f][first_word+i];
+        if (frame_saturated[f][first_word+i]) saturation_sum[i] += 16'd1;
+        packet.damaged_words[f*words+i] = {15'h0, 1'b1, saturation_sum[i], power_sum[i]};
+      end
+    end
   endfunction
 
   // Send every word of the integration's length and clear it
@@ -155,6 +212,7 @@ class ebc_ref_spectrometer;
         end
         packet.beats.push_back(beat);
       end
+      add_damage(packet, j * per_packet, per_packet);
       dumps.push_back(packet);
       packet_count++;
     end

@@ -117,6 +117,9 @@ class ebc_ref_stream;
 
   longint unsigned clamp_count, jump_count, overflow_frames, requant_sat;
 
+  // Integer slips of one sample away from a frame boundary, up and down
+  longint unsigned crossings_up, crossings_down;
+
   function new(int unsigned id, int unsigned max_log2n, int unsigned node_id,
                ebc_ref_input input_buffer);
     this.id = id;
@@ -291,6 +294,12 @@ class ebc_ref_stream;
       clamped = 1'b1;
     end
     if (clamped) clamp_count++;
+
+    // Count slips inside a frame
+    if (previous_valid && n % (64'd1 << cfg.log2n) != 0) begin
+      if (dint == previous_dint + 1) crossings_up++;
+      if (dint == previous_dint - 1) crossings_down++;
+    end
 
     // Detect a jump and zero the refill outputs
     if (previous_valid && (dint - previous_dint > 1 || previous_dint - dint > 1)) begin

@@ -53,6 +53,9 @@ class ebc_tb_cp;
   int unsigned arms_accepted = 0;
   int unsigned arms_refused = 0;
 
+  // Clear while a test arms before the node has locked
+  bit time_locked = 1'b1;
+
   // Table writes sent since the last wait for the write buffer
   bit posted = 1'b0;
   ebc_tb_coverage coverage;
@@ -335,11 +338,11 @@ class ebc_tb_cp;
     write(RegArmTargets, {6'h0, beams, 12'h0, streams});
     write(RegArmCountLo, at[31:0]);
     write(RegArmCountHi, at[63:32]);
-    expect_before = commit.check(streams, beams, at, time_before, 1'b1);
+    expect_before = commit.check(streams, beams, at, time_before, time_locked);
     write(RegArmCmd, 32'h1);
     read(RegArmResult, result);
     read_time(time_after);
-    expect_after = commit.check(streams, beams, at, time_after, 1'b1);
+    expect_after = commit.check(streams, beams, at, time_after, time_locked);
     reason = int'(result[3:0]);
     if (coverage != null) coverage.sample_arm(reason, 1'b0);
     if (result[4]) ebc_tb_log::error($sformatf("%s: ARM_RESULT of an arm has cancel set", name));
@@ -422,7 +425,12 @@ class ebc_tb_cp;
     if (!result[4])
       ebc_tb_log::error($sformatf("%s: ARM_RESULT of a cancel has cancel clear", name));
     if (!predict(reason, expect_before, expect_after, $sformatf("cancel at %0d", at))) return;
-    if (reason != ebc_ref_commit::ReasonOk) return;
+
+    // ARM_REJECT counts refused cancels as well
+    if (reason != ebc_ref_commit::ReasonOk) begin
+      arms_refused++;
+      return;
+    end
     arm = commit.take_cancel(at);
     for (int s = 0; s < num_streams; s++) begin
       if (!arm.streams[s]) continue;
@@ -553,12 +561,18 @@ class ebc_tb_cp;
     posted = 1'b0;
   endtask
 
-  // Choose a landing count on a grid, far enough ahead for the guard
+  // Choose a landing count on a grid, far enough ahead for the guard and held by no other arm
   task next_landing(longint unsigned grid, output longint unsigned at);
     longint unsigned now;
+    bit held;
     drain_posted();
     read_time(now);
     at = next_multiple(now + ebc_ref_commit::Guard + ArmMargin, grid);
+    do begin
+      held = 1'b0;
+      foreach (commit.arms[i]) if (commit.arms[i].count == at) held = 1'b1;
+      if (held) at += grid;
+    end while (held);
   endtask
 
   // Start streams whose shadow banks are written, together at one count

@@ -48,6 +48,10 @@ class ebc_tb_scoreboard;
   ebc_tb_seen spec_seen[4][$];
   int unsigned spec_matched[4];
   int unsigned spec_missing[4];
+
+  // Dump packets that matched with words a double-bit error restarted, and those words
+  int unsigned spec_damaged[4];
+  int unsigned damaged_words = 0;
   int unsigned spec_mismatches = 0;
 
   // Latency in core cycles from the ingest beat to the output header
@@ -77,6 +81,7 @@ class ebc_tb_scoreboard;
     for (int s = 0; s < 4; s++) begin
       spec_matched[s] = 0;
       spec_missing[s] = 0;
+      spec_damaged[s] = 0;
     end
   endfunction
 
@@ -447,6 +452,7 @@ class ebc_tb_scoreboard;
         ebc_ref_packet want;
         ebc_ref_packet got;
         string why;
+        int unsigned damaged;
         want = spec_expected[s][0];
         got  = spec_seen[s][0].packet;
         if (dump_key(want) < dump_key(got)) begin
@@ -470,7 +476,11 @@ class ebc_tb_scoreboard;
           void'(spec_seen[s].pop_front());
           continue;
         end
-        if (!want.compare(got, why)) begin
+        if (!want.compare(got, why) && want.frames_kept > 0 &&
+            want.compare_damaged(got, why, damaged)) begin
+          spec_damaged[s]++;
+          damaged_words += damaged;
+        end else if (why != "") begin
           spec_mismatches++;
           ebc_tb_log::error($sformatf(
                             "%s: stream %0d dump %0d packet %0d differs: %s",

@@ -24,6 +24,9 @@ class ebc_tb_test;
     // Two runs, or whole tables loaded through the window
     if (name == "top_reconfig" || name == "top_table_refused" || name.substr(0, 9) == "top_random")
       watchdog_cycles = 64'd1_500_000;
+
+    // Long forms of a test run more steps and raise the watchdog with them
+    void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
   endfunction
 
   function void add_env(ebc_tb_env env);
@@ -84,13 +87,16 @@ class ebc_tb_test;
       "top_interp_cross": test_interp_cross();
       "top_table_refused": test_table_refused();
       "top_random_a", "top_random_b", "top_random_c": test_random();
+      "top_random_d", "top_random_e", "top_random_f":
+      ebc_tb_test_random::run_random(this, name, seed, envs, num_streams, max_log2n);
       "ring_basic", "ring_skew_ded_crc", "ring_late", "ring_stopped_member", "ring_link_outage", "ring_nonmember", "ring_five_beams_256", "ring_membership",
           "ring_length_membership", "ring_middle_reset", "ring_six_beams_256",
           "ring_seven_beams_256", "ring_tail_ram_error", "ring_middle_reset_midpacket", "throughput":
       ebc_tb_test_ring::run_named(name, seed, envs, num_streams, max_log2n);
       "ring_random_a", "ring_random_b", "ring_random_c":
       ebc_tb_test_ring_random::run_random(name, seed, envs, num_streams, max_log2n);
-      "top_spectrometer_basic", "top_spectrometer_length_cut", "top_spectrometer_backpressure":
+      "top_spectrometer_basic", "top_spectrometer_length_cut", "top_spectrometer_backpressure",
+          "top_spectrometer_ecc":
       ebc_tb_test_spectrometer::run_named(name, seed, envs, num_streams, max_log2n);
       "top_scrub": ebc_tb_test_scrub::run_named(name, seed, envs, num_streams, max_log2n);
       default: ebc_tb_log::error($sformatf("no test named %s", name));

@@ -7,6 +7,12 @@ class ebc_tb_test_spectrometer;
   localparam bit [15:0] CntSpecDump = 16'h0000;
   localparam bit [15:0] CntSpecDrop = 16'h0004;
 
+  localparam bit [15:0] RegEccInject = 16'(EBC_ECC_INJECT);
+  localparam bit [15:0] RegEccCapture = 16'(EBC_ECC_CAPTURE);
+  localparam bit [15:0] RegRamCntBase = 16'h0300;
+  localparam bit [15:0] RamCntStride = 16'h0008;
+  localparam int unsigned SpecGroup = 10;
+
   // Dump packets take every other turn of the output, and four streams can dump at once, so an
   // antenna header can wait for up to four of them
   localparam int unsigned LatencySpread = 8 + 4 * (ebc_pkg::SpecBeatsFull + 1);
@@ -47,6 +53,7 @@ class ebc_tb_test_spectrometer;
       "top_spectrometer_basic": test_basic();
       "top_spectrometer_length_cut": test_length_cut();
       "top_spectrometer_backpressure": test_backpressure();
+      "top_spectrometer_ecc": test_accumulator_ecc();
       default: ebc_tb_log::error($sformatf("no spectrometer test named %s", name));
     endcase
   endtask
@@ -322,6 +329,107 @@ class ebc_tb_test_spectrometer;
     count_integrations(3, total, shorts);
     if (shorts != 1)
       ebc_tb_log::error($sformatf("stream 3 had %0d short integrations, not 1", shorts));
+  endtask
+
+  task read_spec_errors(output longint unsigned sec, output longint unsigned ded);
+    env.cp.read_counter(RegRamCntBase + RamCntStride * 16'(SpecGroup), sec);
+    env.cp.read_counter(RegRamCntBase + RamCntStride * 16'(SpecGroup) + 16'h4, ded);
+  endtask
+
+  // Turn the injection into the accumulators on for a number of cycles
+  task inject_accumulators(bit double_bit, int unsigned cycles);
+    env.cp.write(RegEccInject, (32'd20 << 16) | (32'd3 << 6) | (32'(double_bit) << 5) |
+                 (32'(SpecGroup) << 1) | 32'h1);
+    repeat (cycles) @(posedge env.nif.clk_core);
+    env.cp.write(RegEccInject, 32'h0);
+  endtask
+
+  // Single-bit errors are corrected in every dump, double-bit errors restart their words
+  task test_accumulator_ecc();
+    int unsigned streams[$];
+    longint unsigned start;
+    longint unsigned now;
+    longint unsigned sec;
+    longint unsigned ded;
+    longint unsigned margin;
+    bit [31:0] status;
+    bit [31:0] capture;
+    // Lengths of 1,024 points at most, and short tables in the full-size build
+    if (max_log2n > 10) begin
+      env.first_tap = 7;
+      env.last_tap = 7;
+      env.branches = 2048;
+      env.gain_channels = 1024;
+    end
+    bring_up();
+    for (int s = 0; s < num_streams; s++) env.model.streams[s].spectrometer.keep_frames = 1'b1;
+    write_settings(0, spec_cfg(0, 10, ebc_pkg::FmtC8, 16'h1400, 8));
+    write_settings(1, spec_cfg(1, 8, ebc_pkg::FmtC8, 16'h1401, 0));
+    write_settings(2, spec_cfg(2, 9, ebc_pkg::FmtC8, 16'h1402, 20));
+    write_settings(3, spec_cfg(3, 10, ebc_pkg::FmtC4, 16'h1403, 10));
+    for (int s = 0; s < num_streams; s++) streams.push_back(s);
+    env.cp.start_streams(streams, start);
+    env.wait_count(start + 8 * 1024 + 2 * ebc_pkg::SpecMinSamples);
+    env.cp.write(RegStatus, 32'h0000_0FFF);
+    read_spec_errors(sec, ded);
+    if (sec != 0 || ded != 0)
+      ebc_tb_log::error($sformatf("group 10 counts %0d SEC and %0d DED before any injection", sec,
+                                  ded));
+
+    // Single-bit errors on every word written for 20,000 cycles must leave the dumps exact
+    ebc_tb_log::info("single-bit errors on every accumulator write for 20000 cycles");
+    inject_accumulators(1'b0, 20000);
+    env.wait_count(env.tracker.time_base_estimate() + 2 * ebc_pkg::SpecMinSamples);
+    read_spec_errors(sec, ded);
+    env.cp.read(RegStatus, status);
+    env.cp.read(RegEccCapture, capture);
+    ebc_tb_log::info($sformatf("group 10 counts %0d SEC and %0d DED", sec, ded));
+    if (sec == 0) ebc_tb_log::error("no single-bit error was corrected");
+    if (ded != 0) ebc_tb_log::error($sformatf("single-bit errors counted %0d DED", ded));
+    if (!status[EBC_STATUS_RAM_SEC_SHIFT] || status[EBC_STATUS_RAM_DED_SHIFT])
+      ebc_tb_log::error($sformatf("STATUS reads 0x%08h after single-bit errors", status));
+    if (capture[31]) ebc_tb_log::error($sformatf("ECC_CAPTURE reads 0x%08h", capture));
+    if (env.scoreboard.damaged_words != 0)
+      ebc_tb_log::error("a dump was damaged by single-bit errors");
+    env.cp.write(RegRamCntBase + RamCntStride * 16'(SpecGroup), 32'h0);
+
+    // Double-bit errors for 3,000 cycles, a part of one frame of each stream
+    margin = 2 * 1024 + 2 * ebc_pkg::ChunkSamples;
+    env.cp.read_time(now);
+    for (int s = 0; s < num_streams; s++) begin
+      env.model.streams[s].spectrometer.damage_from = now - margin;
+      env.model.streams[s].spectrometer.damage_to = '1;
+    end
+    ebc_tb_log::info("double-bit errors on every accumulator write for 3000 cycles");
+    inject_accumulators(1'b1, 3000);
+    env.cp.read_time(now);
+    for (int s = 0; s < num_streams; s++) env.model.streams[s].spectrometer.damage_to = now + margin;
+    env.wait_count(env.tracker.time_base_estimate() + 3 * ebc_pkg::SpecMinSamples);
+    env.finish(4, LatencySpread);
+    check_spectrometer(4, 1'b0);
+
+    // Every restarted word must be counted and the capture must name the spectrometer
+    read_spec_errors(sec, ded);
+    env.cp.read(RegStatus, status);
+    env.cp.read(RegEccCapture, capture);
+    ebc_tb_log::info($sformatf(
+                     "%0d damaged words in %0d dump packets, group 10 counts %0d SEC and %0d DED, ECC_CAPTURE 0x%08h",
+                     env.scoreboard.damaged_words,
+                     env.scoreboard.spec_damaged.sum(),
+                     sec,
+                     ded,
+                     capture
+                     ));
+    if (env.scoreboard.damaged_words == 0)
+      ebc_tb_log::error("no dump carried a word restarted by a double-bit error");
+    if (ded < env.scoreboard.damaged_words)
+      ebc_tb_log::error($sformatf(
+                        "%0d restarted words but only %0d DED", env.scoreboard.damaged_words, ded));
+    if (sec != 0) ebc_tb_log::error($sformatf("double-bit errors counted %0d SEC", sec));
+    if (!status[EBC_STATUS_RAM_DED_SHIFT])
+      ebc_tb_log::error($sformatf("STATUS reads 0x%08h after double-bit errors", status));
+    if (!capture[31] || capture[23:20] != 4'(SpecGroup))
+      ebc_tb_log::error($sformatf("ECC_CAPTURE reads 0x%08h, expected group 10", capture));
   endtask
 
   // Shortest integrations under two long stalls and random backpressure

@@ -123,6 +123,7 @@ class ebc_tb_coverage;
   int unsigned impairment;
   int unsigned refused_table;
   bit crossing_up;
+  int unsigned corner;
 
   covergroup arm_cg;
     result: coverpoint reason {bins code[] = {[0 : 10]};}
@@ -164,6 +165,11 @@ class ebc_tb_coverage;
     direction: coverpoint crossing_up;
   endgroup
 
+  // Crossing up, crossing down, gap inside a frame, arm in the past, drops under backpressure
+  covergroup corner_cg;
+    kind: coverpoint corner {bins kind[] = {[0 : 4]};}
+  endgroup
+
   function new();
     arm_cg = new();
     change_cg = new();
@@ -172,6 +178,7 @@ class ebc_tb_coverage;
     impairment_cg = new();
     table_cg = new();
     crossing_cg = new();
+    corner_cg = new();
   endfunction
 
   function void sample_arm(int unsigned code, bit is_cancel);
@@ -212,6 +219,12 @@ class ebc_tb_coverage;
   function void sample_crossing(bit up);
     crossing_up = up;
     crossing_cg.sample();
+    sample_corner(up ? 0 : 1);
+  endfunction
+
+  function void sample_corner(int unsigned kind);
+    corner = kind;
+    corner_cg.sample();
   endfunction
 endclass
 

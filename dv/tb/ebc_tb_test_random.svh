@@ -1,0 +1,626 @@
+// Single-node random tests
+
+typedef class ebc_tb_test;
+
+// Stream settings over every phase and up to the largest delay rate
+class ebc_tb_rand_wide_stream extends ebc_tb_rand_stream;
+  rand bit cross_soon;
+  rand int delay_curve;
+
+  // Start close to an integer, moving toward it, so that short runs still cross one
+  constraint c_cross {
+    cross_soon dist {
+      1 := 1,
+      0 := 1
+    };
+    cross_soon -> (delay_rate > 16384 && delay_frac >= 960) ||
+        (delay_rate < -16384 && delay_frac < 64);
+  }
+
+  function new();
+    first_phase = 0;
+    phase_span = ebc_pkg::ResamplerPhases;
+    rate_limit = 65535;
+  endfunction
+
+  // Second difference in units of 2^-72 samples per step squared, inside +-2^-40
+  function ebc_pkg::stream_cfg_t wide_cfg();
+    ebc_pkg::stream_cfg_t value;
+    value = cfg();
+    value.delay_diff[2] = ebc_pkg::diff_t'(longint'(delay_curve) <<< 15);
+    return value;
+  endfunction
+endclass
+
+// One step of a single-node random test
+class ebc_tb_rand_node_action;
+  typedef enum int {
+    ActChange,
+    ActSegment,
+    ActPast,
+    ActMisaligned,
+    ActDuplicate,
+    ActBusy,
+    ActCancel,
+    ActCancelLate,
+    ActStopStart,
+    ActGap,
+    ActLatency,
+    ActStale,
+    ActBackpressure,
+    ActTable,
+    ActRegisters,
+    ActIngestReset,
+    ActCoreReset
+  } action_e;
+
+  rand action_e action;
+  rand int unsigned stream;
+  rand int unsigned other;
+  rand int unsigned lead_frames;
+  rand int unsigned wait_chunks;
+  rand int unsigned reset_cycles;
+  rand int unsigned gap_offset;
+  rand int unsigned gap_length;
+  rand int unsigned latency;
+  int unsigned num_streams = 4;
+  int unsigned max_latency = 12;
+  int unsigned core_weight = 1;
+
+  // The first steps of a run take every kind once, in a random order
+  bit forced = 1'b0;
+  action_e forced_action;
+
+  constraint c_forced {forced -> action == forced_action;}
+
+  constraint c_action {
+    action dist {
+      ActChange := 5,
+      ActSegment := 2,
+      ActPast := 1,
+      ActMisaligned := 1,
+      ActDuplicate := 1,
+      ActBusy := 1,
+      ActCancel := 1,
+      ActCancelLate := 1,
+      ActStopStart := 2,
+      ActGap := 2,
+      ActLatency := 1,
+      ActStale := 1,
+      ActBackpressure := 2,
+      ActTable := 1,
+      ActRegisters := 1,
+      ActIngestReset := 1,
+      ActCoreReset := core_weight
+    };
+  }
+  constraint c_streams {
+    stream < num_streams;
+    other < num_streams;
+    other != stream;
+  }
+  constraint c_times {
+    lead_frames inside {[0 : 3]};
+    wait_chunks inside {[4 : 24]};
+    reset_cycles inside {[20 : 200]};
+  }
+
+  // Short gaps and gaps past the loss-of-lock limit, off the chunk grid
+  constraint c_gap {
+    gap_offset inside {[1 : 1023]};
+    gap_length dist {
+      [1 : 200] := 2,
+      [ebc_pkg::LossOfLockDefault + 1 : 600] := 1
+    };
+  }
+  constraint c_latency {latency inside {[1 : max_latency]};}
+endclass
+
+class ebc_tb_test_random;
+  localparam bit [15:0] RegStreamIngestBase = 16'h0380;
+  localparam bit [15:0] StreamIngestStride = 16'h0010;
+
+  ebc_tb_test test;
+  ebc_tb_env env;
+  string name;
+  longint unsigned seed;
+  int unsigned num_streams;
+  int unsigned max_log2n;
+  int unsigned steps = 17;
+  int unsigned playout;
+  ebc_tb_rand_node_action::action_e kinds[$];
+
+  ebc_tb_rand_wide_stream stream_rand;
+  ebc_tb_rand_backpressure backpressure;
+  ebc_tb_rand_node_action step;
+
+  // Drops of each stream since the last core reset
+  longint unsigned stale_by_stream[4];
+  longint unsigned window_by_stream[4];
+  longint unsigned stale_total;
+  longint unsigned window_total;
+
+  function new(ebc_tb_test test, string name, longint unsigned seed, ebc_tb_env env,
+               int unsigned num_streams, int unsigned max_log2n);
+    this.test = test;
+    this.name = name;
+    this.seed = seed;
+    this.env = env;
+    this.num_streams = num_streams;
+    this.max_log2n = max_log2n;
+  endfunction
+
+  static task run_random(ebc_tb_test test, string name, longint unsigned seed,
+                         ebc_tb_env envs[$], int unsigned num_streams, int unsigned max_log2n);
+    ebc_tb_test_random random_test;
+    if (envs.size() != 1) begin
+      ebc_tb_log::error($sformatf("%s needs the single-node harness", name));
+      return;
+    end
+    random_test = new(test, name, seed, envs[0], num_streams, max_log2n);
+    random_test.body();
+  endtask
+
+  function longint unsigned nmax();
+    return longint'(1) << max_log2n;
+  endfunction
+
+  task body();
+    longint unsigned start;
+    void'($value$plusargs("STEPS=%d", steps));
+    process::self().srandom(int'(seed));
+    stream_rand = new();
+    stream_rand.max_log2n = max_log2n;
+    backpressure = new();
+    step = new();
+    step.num_streams = num_streams;
+    env.scoreboard.allow_drops = 1'b1;
+
+    // Playouts below 12 leave no room for the tracker's guard of 8 samples on either side
+    playout = 12 + int'(mix64(seed ^ 64'h700) % 37);
+    step.max_latency = playout > 13 ? playout - 12 : 1;
+    ebc_tb_log::info($sformatf("%s: %0d steps, playout %0d", name, steps, playout));
+
+    // Load every resampler phase once, so that any fractional delay is exact
+    env.first_phase = 0;
+    env.last_phase = ebc_pkg::ResamplerPhases - 1;
+    if (max_log2n > 10) begin
+      env.first_tap = 7;
+      env.last_tap = 7;
+      env.branches = 2048;
+      env.gain_channels = 1024;
+    end
+    power_up();
+    forget_counts();
+    start_all(start);
+
+    // Draw every kind of step once first, then free draws
+    kinds.delete();
+    for (int k = 0; k <= int'(ebc_tb_rand_node_action::ActCoreReset); k++)
+      kinds.push_back(ebc_tb_rand_node_action::action_e'(k));
+    kinds.shuffle();
+    if (steps < kinds.size())
+      ebc_tb_log::info($sformatf("%0d steps leave %0d kinds of step out", steps,
+                                 kinds.size() - steps));
+
+    for (int unsigned index = 1; index <= steps; index++) begin
+      longint unsigned stale_before;
+      longint unsigned window_before;
+      bit [3:0] steady_before;
+      step.forced = index <= kinds.size();
+      if (step.forced) step.forced_action = kinds[index-1];
+      if (step.randomize() != 1) ebc_tb_log::error("step randomize failed");
+      ebc_tb_log::info($sformatf(
+                       "random step %0d of %0d: %s on stream %0d",
+                       index,
+                       steps,
+                       step.action.name(),
+                       step.stream
+                       ));
+      stale_before  = env.tracker.stale;
+      window_before = env.tracker.out_of_window;
+      steady_before = running_mask();
+      case (step.action)
+        ebc_tb_rand_node_action::ActChange: change(1'b0);
+        ebc_tb_rand_node_action::ActSegment: change(1'b1);
+        ebc_tb_rand_node_action::ActPast: arm_past();
+        ebc_tb_rand_node_action::ActMisaligned: arm_misaligned();
+        ebc_tb_rand_node_action::ActDuplicate: arm_duplicate();
+        ebc_tb_rand_node_action::ActBusy: arm_busy();
+        ebc_tb_rand_node_action::ActCancel: cancel_in_time();
+        ebc_tb_rand_node_action::ActCancelLate: cancel_late();
+        ebc_tb_rand_node_action::ActStopStart: stop_start();
+        ebc_tb_rand_node_action::ActGap: gap();
+        ebc_tb_rand_node_action::ActLatency: latency_step(1'b0);
+        ebc_tb_rand_node_action::ActStale: latency_step(1'b1);
+        ebc_tb_rand_node_action::ActBackpressure: output_backpressure();
+        ebc_tb_rand_node_action::ActTable: table_traffic();
+        ebc_tb_rand_node_action::ActRegisters: register_traffic();
+        ebc_tb_rand_node_action::ActIngestReset: begin
+          settle_all();
+          steady_before = running_mask();
+          env.ingest_reset(step.reset_cycles);
+        end
+        ebc_tb_rand_node_action::ActCoreReset: core_reset();
+        default: ;
+      endcase
+      env.wait_count(env.tracker.time_base_estimate() + step.wait_chunks * ebc_pkg::ChunkSamples);
+      if (step.action != ebc_tb_rand_node_action::ActCoreReset)
+        attribute_drops(stale_before, window_before, steady_before);
+    end
+
+    env.wait_count(env.tracker.time_base_estimate() + 2 * nmax());
+    env.finish(2, 0);
+    sample_corners();
+    compare_all_counters();
+  endtask
+
+  // Reset the node, write the playout before the first lock and load the tables
+  task power_up();
+    $assertoff;
+    #1;
+    env.assert_resets();
+    repeat (4) @(posedge env.nif.clk_core);
+    $asserton;
+    env.sink.armed = 1'b1;
+    env.tracker.playout = playout;
+    env.power_on();
+    env.restore_playout();
+    env.bring_up();
+  endtask
+
+  // Start every stream with fresh random settings
+  task start_all(output longint unsigned start);
+    int unsigned streams[$];
+    for (int s = 0; s < num_streams; s++) begin
+      if (stream_rand.randomize() != 1) ebc_tb_log::error("stream randomize failed");
+      env.cp.write_stream(s, stream_rand.wide_cfg());
+      streams.push_back(s);
+    end
+    env.cp.start_streams(streams, start);
+  endtask
+
+  // Streams that run with no arm that changes their enable
+  function bit [3:0] running_mask();
+    bit [3:0] mask;
+    mask = '0;
+    for (int s = 0; s < num_streams; s++)
+      if (env.cp.cfg[s].enable && env.cp.commit.active_cfg(s).enable) mask[s] = 1'b1;
+    return mask;
+  endfunction
+
+  task settle_all();
+    for (int s = 0; s < num_streams; s++) env.cp.wait_released(s);
+  endtask
+
+  // Charge the drops of a step to the streams that ran through all of it
+  function void attribute_drops(longint unsigned stale_before, longint unsigned window_before,
+                                bit [3:0] steady_before);
+    longint unsigned stale;
+    longint unsigned window;
+    bit [3:0] steady_after;
+    stale = env.tracker.stale - stale_before;
+    window = env.tracker.out_of_window - window_before;
+    steady_after = running_mask();
+    if (stale == 0 && window == 0) return;
+    for (int s = 0; s < num_streams; s++) begin
+      if (steady_before[s] && steady_after[s]) begin
+        stale_by_stream[s] += stale;
+        window_by_stream[s] += window;
+      end else if (steady_before[s] != steady_after[s]) begin
+        ebc_tb_log::error($sformatf(
+                          "stream %0d started or stopped during %0d stale and %0d early beats",
+                          s,
+                          stale,
+                          window
+                          ));
+      end
+    end
+  endfunction
+
+  // Start counting again from the core reset, which clears every counter of the node
+  function void forget_counts();
+    env.cp.arms_refused = 0;
+    for (int s = 0; s < 4; s++) begin
+      env.scoreboard.missing[s] = 0;
+      stale_by_stream[s] = 0;
+      window_by_stream[s] = 0;
+    end
+  endfunction
+
+  // New settings for one stream, with a new segment or with the model running on
+  task change(bit segment);
+    ebc_pkg::stream_cfg_t cfg;
+    ebc_pkg::stream_cfg_t old_cfg;
+    longint unsigned at;
+    longint unsigned grid;
+    int unsigned reason;
+    env.cp.wait_released(step.stream);
+    old_cfg = env.cp.cfg[step.stream];
+    if (stream_rand.randomize() != 1) ebc_tb_log::error("stream randomize failed");
+    if (segment) begin
+      cfg = old_cfg;
+      cfg.delay_diff = stream_rand.wide_cfg().delay_diff;
+      cfg.phase_diff = stream_rand.wide_cfg().phase_diff;
+      cfg.epoch = stream_rand.epoch;
+      cfg.model_load = 1'b1;
+    end else begin
+      cfg = stream_rand.wide_cfg();
+      cfg.enable = old_cfg.enable;
+      cfg.model_load = stream_rand.dither;
+    end
+    grid = env.cp.landing_grid(old_cfg.log2n, cfg.log2n);
+    env.cp.next_landing(grid, at);
+    at += step.lead_frames * grid;
+    env.cp.change_stream(step.stream, cfg, at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, segment ? "segment load" : "settings change");
+  endtask
+
+  // An arm in the past, refused and changing nothing
+  task arm_past();
+    longint unsigned now;
+    int unsigned reason;
+    env.cp.wait_released(step.stream);
+    env.cp.read_time(now);
+    env.cp.arm(4'(1 << step.stream), '0, next_multiple(now, 8192) - 8192 * (1 + step.lead_frames),
+               reason);
+    expect_reason(reason, ebc_ref_commit::ReasonPast, "arm in the past");
+  endtask
+
+  // An arm off the chunk grid, and an arm that names no target
+  task arm_misaligned();
+    longint unsigned at;
+    int unsigned reason;
+    env.cp.wait_released(step.stream);
+    env.cp.next_landing(8192, at);
+    env.cp.arm(4'(1 << step.stream), '0, at + 256, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonStreamAlign, "misaligned arm");
+    env.cp.arm('0, '0, at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonTargets, "arm without targets");
+  endtask
+
+  // Two streams asking for one count, the second refused
+  task arm_duplicate();
+    ebc_pkg::stream_cfg_t cfg;
+    longint unsigned at;
+    int unsigned reason;
+    env.cp.wait_released(step.stream);
+    env.cp.wait_released(step.other);
+    cfg = env.cp.cfg[step.stream];
+    cfg.epoch = cfg.epoch + 16'h0101;
+    cfg.model_load = 1'b0;
+    env.cp.write_stream(step.stream, cfg);
+    env.cp.next_landing(8192, at);
+    env.cp.arm(4'(1 << step.stream), '0, at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "first arm");
+    env.cp.arm(4'(1 << step.other), '0, at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonDuplicate, "second arm at the same count");
+  endtask
+
+  // A second arm of a stream whose first arm is still pending
+  task arm_busy();
+    ebc_pkg::stream_cfg_t cfg;
+    longint unsigned at;
+    int unsigned reason;
+    env.cp.wait_released(step.stream);
+    cfg = env.cp.cfg[step.stream];
+    cfg.epoch = cfg.epoch + 16'h0011;
+    cfg.model_load = 1'b0;
+    env.cp.write_stream(step.stream, cfg);
+    env.cp.next_landing(8192, at);
+    env.cp.arm(4'(1 << step.stream), '0, at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "first arm");
+    env.cp.arm(4'(1 << step.stream), '0, at + 8192, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonBusy, "arm of a locked stream");
+  endtask
+
+  // An arm that is cancelled in time, then a cancel that finds no arm
+  task cancel_in_time();
+    ebc_pkg::stream_cfg_t cfg;
+    longint unsigned at;
+    int unsigned reason;
+    env.cp.wait_released(step.stream);
+    if (stream_rand.randomize() != 1) ebc_tb_log::error("stream randomize failed");
+    cfg = stream_rand.wide_cfg();
+    cfg.enable = env.cp.cfg[step.stream].enable;
+    env.cp.write_stream(step.stream, cfg);
+    env.cp.next_landing(8192, at);
+    at += 8192;
+    env.cp.arm(4'(1 << step.stream), '0, at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "arm to cancel");
+    env.cp.cancel(at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "cancel");
+    env.cp.cancel(at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonNoArm, "second cancel");
+  endtask
+
+  // A cancel within 256 samples of the landing, refused, and the arm lands
+  task cancel_late();
+    ebc_pkg::stream_cfg_t cfg;
+    longint unsigned at;
+    int unsigned reason;
+    env.cp.wait_released(step.stream);
+    cfg = env.cp.cfg[step.stream];
+    cfg.epoch = cfg.epoch + 16'h0021;
+    cfg.model_load = 1'b0;
+    env.cp.write_stream(step.stream, cfg);
+    env.cp.next_landing(8192, at);
+    env.cp.arm(4'(1 << step.stream), '0, at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "arm to cancel late");
+    env.wait_count(at - 128);
+    env.cp.cancel(at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonTooLate, "late cancel");
+  endtask
+
+  // Stop a stream and start it again with new settings
+  task stop_start();
+    longint unsigned stop;
+    longint unsigned start;
+    if (!env.cp.cfg[step.stream].enable) begin
+      if (stream_rand.randomize() != 1) ebc_tb_log::error("stream randomize failed");
+      env.cp.start_stream(step.stream, stream_rand.wide_cfg(), start);
+      return;
+    end
+    env.cp.stop_stream(step.stream, stop);
+    if (stop == '1) return;
+    env.wait_count(stop + ebc_pkg::ChunkSamples * (1 + step.lead_frames));
+    if (stream_rand.randomize() != 1) ebc_tb_log::error("stream randomize failed");
+    env.cp.start_stream(step.stream, stream_rand.wide_cfg(), start);
+  endtask
+
+  // Leave out counts from inside a chunk, sometimes past the loss-of-lock limit
+  task gap();
+    longint unsigned from;
+    from = env.gateway.due() + 256 + step.gap_offset;
+    if (from % 256 == 0) from++;
+    env.gateway.skip(from, from + step.gap_length);
+    env.coverage.sample_impairment(0);
+    env.coverage.sample_corner(2);
+    ebc_tb_log::info($sformatf("gap of counts %0d to %0d", from, from + step.gap_length - 1));
+    env.wait_count(from + step.gap_length + 64);
+  endtask
+
+  // A latency step that the playout absorbs, or one that makes beats stale for a while
+  task latency_step(bit stale);
+    int unsigned latency;
+    if (stale) settle_all();
+    latency = stale ? playout + 20 : step.latency;
+    env.coverage.sample_impairment(1);
+    ebc_tb_log::info($sformatf("gateway latency steps to %0d samples", latency));
+    env.gateway.latency = latency;
+    env.wait_count(env.tracker.time_base_estimate() + (stale ? 100 : nmax()));
+    env.gateway.latency = 0;
+    env.wait_count(env.tracker.time_base_estimate() + 600);
+  endtask
+
+  task output_backpressure();
+    int unsigned missing_before;
+    if (backpressure.randomize() != 1) ebc_tb_log::error("backpressure randomize failed");
+    ebc_tb_log::info($sformatf(
+                     "backpressure %0d%% for %0d cycles, stall %0d",
+                     backpressure.low_percent,
+                     backpressure.duration,
+                     backpressure.stall
+                     ));
+    missing_before = env.total_missing();
+    env.coverage.sample_impairment(backpressure.stall > 0 ? 4 : 3);
+    env.sink.low_percent = backpressure.low_percent;
+    if (backpressure.stall > 0) env.sink.stall(backpressure.stall);
+    repeat (backpressure.duration + backpressure.stall) @(posedge env.nif.clk_core);
+    env.sink.low_percent = 0;
+
+    // Drops show once a later packet of the stream arrives
+    env.wait_count(env.tracker.time_base_estimate() + 2 * nmax() + 2048);
+    if (env.total_missing() > missing_before) env.coverage.sample_corner(4);
+  endtask
+
+  // Table traffic: the free gain bank is accepted, the static tables of a running stream refused
+  task table_traffic();
+    bit free_bank;
+    int unsigned phase;
+    free_bank = !env.cp.commit.active_cfg(step.stream).gain_bank;
+    env.cp.load_gains(4'(1 << step.stream), free_bank, mix64(seed ^ 64'(step.gap_offset)),
+                      env.gain_channels);
+    phase = step.gap_offset;
+    env.cp.load_resampler(4'(1 << step.stream), phase, phase);
+    env.cp.load_prototype(4'(1 << step.stream), step.lead_frames, step.lead_frames, 8);
+    if (env.cp.commit.static_table_refused(step.stream)) begin
+      env.coverage.sample_refused(1);
+      env.coverage.sample_refused(2);
+    end
+  endtask
+
+  // Register traffic while the streams run, each read compared with the mirror
+  task register_traffic();
+    bit [31:0] value;
+    bit [31:0] written;
+    bit [31:0] banks;
+    env.cp.read(RegNodeId, value);
+    if (value != env.node) ebc_tb_log::error($sformatf("NODE_ID reads %0d", value));
+    written = 32'(mix64(seed ^ 64'(step.gap_offset))) & 32'h0000_0FFF;
+    env.cp.write(RegIrqMask, written);
+    env.cp.read(RegIrqMask, value);
+    if (value != written)
+      ebc_tb_log::error($sformatf("IRQ_MASK reads 0x%08h, written 0x%08h", value, written));
+    env.cp.write(RegIrqMask, 32'h0);
+    env.cp.write_expect_error(RegIrqMask, 32'hFFFF_FFFF, 4'b0111);
+    env.cp.read(RegIrqMask, value);
+    if (value != 0) ebc_tb_log::error($sformatf("IRQ_MASK reads 0x%08h after a refused write", value));
+    for (int s = 0; s < num_streams; s++) begin
+      if (env.cp.commit.stream_locked(s)) continue;
+      env.cp.check_shadow(s, "while the streams run");
+    end
+    env.cp.read(RegActiveBanks, banks);
+    for (int s = 0; s < num_streams; s++)
+      if (!env.cp.commit.stream_locked(s) && banks[s] != env.cp.commit.active[s])
+        ebc_tb_log::error($sformatf("ACTIVE_BANKS bit %0d is %b", s, banks[s]));
+    env.check_time();
+  endtask
+
+  // Core reset in traffic, an arm before the lock, then the bring-up again with the whole table
+  task core_reset();
+    longint unsigned start;
+    int unsigned reason;
+
+    // Start no packet after the current one, so that the node stays unlocked after the reset
+    env.gateway.pause_at(env.gateway.due() + 16);
+    env.core_reset(step.reset_cycles);
+    forget_counts();
+    env.cp.poll(RegLock, 32'h2, 32'h2, 20000, "RAMs ready");
+    env.cp.time_locked = 1'b0;
+    env.cp.arm(4'(1 << step.stream), '0, 64'd65536, reason);
+    env.cp.time_locked = 1'b1;
+    expect_reason(reason, ebc_ref_commit::ReasonUnlocked, "arm before the lock");
+    env.gateway.resume_at(env.gateway.due() + 1);
+    env.bring_up();
+    start_all(start);
+  endtask
+
+  // Integer crossings inside frames, from the model's own count
+  function void sample_corners();
+    for (int s = 0; s < num_streams; s++) begin
+      ebc_tb_log::info($sformatf(
+                       "stream %0d crossed %0d integers up and %0d down inside frames",
+                       s,
+                       env.model.streams[s].crossings_up,
+                       env.model.streams[s].crossings_down
+                       ));
+      if (env.model.streams[s].crossings_up > 0) env.coverage.sample_corner(0);
+      if (env.model.streams[s].crossings_down > 0) env.coverage.sample_corner(1);
+    end
+  endfunction
+
+  // Every counter of the node against the model, the tracker and the mirrors
+  task compare_all_counters();
+    longint unsigned lost_lock;
+    lost_lock = env.tracker.long_fill_runs(ebc_pkg::LossOfLockDefault);
+    test.predict_counters(env, 0, 0, lost_lock);
+    for (int s = 0; s < num_streams; s++) begin
+      bit [15:0] base;
+      longint unsigned fills;
+      fills = 0;
+      foreach (env.cp.runs[s][i])
+        fills += env.tracker.fills_below(env.cp.runs[s][i].stop) -
+            env.tracker.fills_below(env.cp.runs[s][i].start);
+      base = RegStreamIngestBase + StreamIngestStride * 16'(s);
+      test.predicted[base] = fills;
+      test.predicted[base+16'h4] = stale_by_stream[s];
+      test.predicted[base+16'h8] = window_by_stream[s];
+    end
+    ebc_tb_log::info($sformatf(
+                     "predicted %0d fills, %0d stale, %0d early, %0d loss of lock, %0d refused",
+                     env.tracker.fills_below('1),
+                     env.tracker.stale,
+                     env.tracker.out_of_window,
+                     lost_lock,
+                     env.cp.arms_refused
+                     ));
+    test.compare_counters(env, 1'b0, "at the end");
+  endtask
+
+  function void expect_reason(int unsigned seen, int unsigned expected, string what);
+    if (seen != expected)
+      ebc_tb_log::error($sformatf("%s returned reason %0d, expected %0d", what, seen, expected));
+    if (seen == ebc_ref_commit::ReasonPast) env.coverage.sample_corner(3);
+  endfunction
+endclass
