@@ -23,7 +23,7 @@ UNIT_TESTS :=
 # Verilator creates only the last level of -Mdir
 $(shell mkdir -p $(BUILD))
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab mutants clean \
+.PHONY: all lint lint-verilator lint-slang lint-format test elab mutants mutants-cases clean \
   $(addprefix lint-verilator-,$(ALL_BUILDS)) $(addprefix lint-slang-,$(ALL_BUILDS)) \
   $(addprefix elab-,$(ALL_BUILDS))
 
@@ -75,9 +75,18 @@ $(addprefix elab-,$(ALL_BUILDS)): elab-%:
 	  && echo "TEST elab_$* PASS" \
 	  || { echo "TEST elab_$* FAIL"; tail -20 $(BUILD)/elab/$*.log; exit 1; }
 
-# Run the deliberate test bugs of dv/mutants/table.tsv on copies of the tree
+# Run the deliberate test bugs of dv/mutants on copies of the tree, and the
+# short equivalence proofs of the survivors beside them
 mutants:
-	@$(PYTHON) scripts/mutant_run.py $(MUTANT_JOBS)
+	@$(PYTHON) dv/mutants/eqy/run_eqy.py --build $(BUILD) --jobs 1 --parallel 2 \
+	  --time-limit $(EQY_TIME_LIMIT) $(addprefix --control ,$(EQY_CONTROLS)) $(EQY_CI) & proofs=$$!; \
+	status=0; $(PYTHON) scripts/mutant_run.py $(MUTANT_JOBS) || status=1; \
+	wait $$proofs || status=1; \
+	exit $$status
+
+# Check that every named case of dv/mutants/cases.tsv passes on the unchanged tree
+mutants-cases:
+	@$(PYTHON) scripts/mutant_run.py $(MUTANT_JOBS) --product
 
 clean:
 	rm -rf $(BUILD)

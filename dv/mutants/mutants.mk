@@ -4,16 +4,20 @@ PYTHON ?= python3
 BUILD ?= build
 JOBS ?= 2
 
-EQY_MUTANTS ?= M16 M21 M26 M27 M31 M40 M52 M67
+EQY_MUTANTS ?= M16 M21 M26 M27 M31 M40 M67 M80
+
+# Proofs that take a few minutes at most, run by make mutants
+EQY_CI ?= M16 M21 M26 M27 M40 M67 M80
 
 # Wall-clock seconds for each proof, past which it counts as not proved
 EQY_TIME_LIMIT ?= 1800
 
-# Set EQY_RESUME=1 to continue the proofs left in the build folder
+# Set EQY_RESUME=1 to continue the eqy proofs left in the build folder
 EQY_RESUME ?=
 
-# M20 is a known non-equivalent fault in the same file as M21, so eqy must refute it
-EQY_CONTROLS ?= M20:M21
+# Faults that the tests catch, each proved under a survivor's configuration,
+# which the proof must refute so that a setup that cannot fail is noticed
+EQY_CONTROLS ?= M20:M21 M18:M16 M66:M67 M51:M80
 
 .PHONY: mutants-eqy
 

@@ -95,7 +95,8 @@ def equiv_script(config):
         ]
         # Turn each RAM wrapper into ports, so that both sides share its outputs
         script += [f"expose -evert t:{name}" for name in settings["blackbox"]]
-        script += ["opt -full", f"rename {top} {side}", f"design -stash {side}"]
+        # Map register arrays to flops, because the SAT models take no memories
+        script += ["memory_map", "opt -full", f"rename {top} {side}", f"design -stash {side}"]
     script += [
         "design -copy-from gold -as gold gold",
         "design -copy-from gate -as gate gate",
