@@ -79,7 +79,7 @@ $(addprefix elab-,$(ALL_BUILDS)): elab-%:
 # short equivalence proofs of the survivors beside them
 mutants:
 	@$(PYTHON) dv/mutants/eqy/run_eqy.py --build $(BUILD) --jobs 1 --parallel 2 \
-	  --time-limit $(EQY_TIME_LIMIT) $(addprefix --control ,$(EQY_CONTROLS)) $(EQY_CI) & proofs=$$!; \
+	  --time-limit $(EQY_TIME_LIMIT) $(addprefix --control ,$(EQY_CI_CONTROLS)) $(EQY_CI) & proofs=$$!; \
 	status=0; $(PYTHON) scripts/mutant_run.py $(MUTANT_JOBS) || status=1; \
 	wait $$proofs || status=1; \
 	exit $$status

@@ -333,12 +333,24 @@ Deliberate test bugs
 --------------------
 
 ``dv/mutants/table.tsv`` holds one-line faults drawn with ``shuf`` across the
-units, half of them in control logic. These are deliberate test bugs. Each is
-applied to a copy of the tree and run against the test named in its row, and
-``make mutants`` fails if any survives. The runner keeps each row's log as
-``build/mutants/<row>.log`` and deletes the row's copy after its run, so that
-the copies do not fill the disk; an error of the runner itself fails the row.
-A case listed in ``dv/known_failures.txt`` fails without any fault, so its
-failure is not taken as a kill.
-``dv/mutants/survivors.rst`` records
-what happened to every survivor.
+units, half of them in control logic. These are deliberate test bugs, and
+rows are only ever added. Each is applied to its own copy of the tree, where
+only the unit testbench that the row needs is built and the row's named case
+from ``dv/mutants/cases.tsv`` is run. A unit testbench runs one case when you
+give ``CASE=<name>`` to its make target, and a name that matches no case fails.
+Units with several builds also take ``CONTROL_CONFIGS``, ``COMMIT_CONFIGS`` or
+``COUNTERS_CONFIGS``. When the named case does not catch the bug, the runner
+says so and runs the whole unit test. The scrubber's testbench checks its
+activity across all of its phases, so it runs whole for its rows.
+
+``make mutants`` fails if any row is not killed. It prints one count line for
+the drawn rows and one for the hand-placed rows of ``dv/mutants/hand.tsv``,
+which are faults placed against the top-level invariants and never counted
+with the drawn ones. The runner keeps each row's logs as
+``build/mutants/<row>.log`` (and ``<row>.suite.log`` for the whole unit) and
+deletes the row's copy after its run. An error of the runner, a build error or
+a wall-clock time-out is never taken as a kill, and neither is the failure of
+a case listed in ``dv/known_failures.txt``. ``make mutants-cases`` checks that
+every named case passes on the unchanged tree.
+``dv/mutants/survivors.rst`` records what happened to every survivor, which
+rows were placed again after their lines moved, and the equivalence proofs.

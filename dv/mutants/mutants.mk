@@ -17,7 +17,10 @@ EQY_RESUME ?=
 
 # Faults that the tests catch, each proved under a survivor's configuration,
 # which the proof must refute so that a setup that cannot fail is noticed
-EQY_CONTROLS ?= M20:M21 M18:M16 M66:M67 M51:M80
+EQY_CONTROLS ?= M20:M21 M18:M16 M66:M67 M51:M80 M42:M40 M25:M27
+
+# Controls short enough for make mutants
+EQY_CI_CONTROLS ?= M20:M21 M18:M16
 
 .PHONY: mutants-eqy
 

@@ -136,6 +136,70 @@ def prove_equiv(config, work, limit):
     return process.returncode, output
 
 
+def induct_script(config, control):
+    """Yosys script that proves the assertions of a checker on the product by induction."""
+    settings = {"files": [], "blackbox": [], "options": [], "top": [], "control": []}
+    with open(config) as handle:
+        for line in handle:
+            fields = line.split("#")[0].split()
+            if fields:
+                settings[fields[0]] += fields[1:]
+    files = [name for name in settings["files"]]
+    if control:
+        # Swap the checker for the control, the last file of the list
+        files[-1] = settings["control"][0]
+    top = settings["top"][0]
+    sources = " ".join(f"gold/{name}" for name in files)
+    blackbox = " ".join(f"--blackboxed-module {name}" for name in settings["blackbox"])
+    script = [
+        f"read_slang -D SYNTHESIS --unroll-limit=100000 -F gold/common.f {sources} --top {top} "
+        f"{' '.join(settings['options'])} {blackbox}",
+        f"prep -top {top}",
+        "flatten",
+    ]
+    script += [f"expose -evert t:{name}" for name in settings["blackbox"]]
+    script += [
+        "memory_map",
+        "opt -full",
+        "async2sync",
+        "select -assert-min 1 t:$assert",
+        "sat -tempinduct -prove-asserts -set-init-zero -maxsteps 4 -verify",
+    ]
+    return "\n".join(script) + "\n"
+
+
+def run_induct(name, config, root, limit, control):
+    """Prove a checker on an unchanged copy; a control checker must fail instead."""
+    work = os.path.join(root, name)
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    shutil.copytree("rtl", os.path.join(work, "gold", "rtl"))
+    shutil.copytree(CONFIG_DIR, os.path.join(work, "gold", CONFIG_DIR))
+    shutil.copy2("rtl/common.f", os.path.join(work, "gold", "common.f"))
+    with open(os.path.join(work, "induct.ys"), "w") as handle:
+        handle.write(induct_script(config, control))
+    start = time.monotonic()
+    command = ["yosys", "-q", "-l", "induct.log", "induct.ys"]
+    try:
+        process = subprocess.run(command, cwd=work, capture_output=True, text=True, timeout=limit)
+    except FileNotFoundError:
+        return "yosys is not installed", False
+    except subprocess.TimeoutExpired:
+        return f"no answer within {limit} s, which is not a proof", False
+    with open(os.path.join(work, "induct.log")) as handle:
+        output = handle.read()
+    seconds = f"{time.monotonic() - start:.0f} s"
+    proved = process.returncode == 0 and "Induction step proven: SUCCESS!" in output
+    failed = process.returncode != 0 and "proof failed" in output
+    if control:
+        if failed:
+            return f"the control checker failed as it must, in {seconds}", True
+        return f"the control checker was not refuted, see {work}/induct.log", False
+    if proved:
+        return f"proved by induction in {seconds}", True
+    return f"not proved, see {work}/induct.log", False
+
+
 def run_one(name, ident, config, root, jobs, limit, resume, expect_equivalent):
     row = find_row(ident)
     if row is None:
@@ -200,6 +264,13 @@ def main():
         ids = []
     runs = [(f"eqy_{ident}", ident, config_of(ident), True)
             for ident in ids]
+
+    # Add the assertion proofs of rows whose bug reaches only an assertion
+    for ident in ids:
+        induct = os.path.join(CONFIG_DIR, f"{ident}.induct")
+        if os.path.isfile(induct):
+            runs.append((f"eqy_{ident}_assertion", ident, induct, True))
+            runs.append((f"eqy_control_{ident}_assertion", ident, induct, False))
     for control in args.control:
         fault, config = control.split(":")
         runs.append((f"eqy_control_{fault}", fault, config_of(config),
@@ -212,6 +283,8 @@ def main():
     def run(entry):
         name, ident, config, expect_equivalent = entry
         print(f"eqy: {name} starting with {os.path.basename(config)}", flush=True)
+        if config.endswith(".induct"):
+            return name, run_induct(name, config, root, args.time_limit, not expect_equivalent)
         return name, run_one(name, ident, config, root, args.jobs, args.time_limit,
                              args.resume, expect_equivalent)
 
