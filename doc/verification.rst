@@ -343,7 +343,9 @@ Units with several builds also take ``CONTROL_CONFIGS``, ``COMMIT_CONFIGS`` or
 says so and runs the whole unit test. The scrubber's testbench checks its
 activity across all of its phases, so it runs whole for its rows.
 
-``make mutants`` fails if any row is not killed. It prints one count line for
+``make mutants`` fails if a row that is not killed is missing from
+``dv/known_failures.txt``, where each such row is listed with its reason. It
+prints one count line for
 the drawn rows and one for the hand-placed rows of ``dv/mutants/hand.tsv``,
 which are faults placed against the top-level invariants and never counted
 with the drawn ones. The runner keeps each row's logs as

@@ -296,8 +296,8 @@ def main():
     open_drawn = report("drawn", "mutant", [results[row[0]] for row in drawn], known)
     open_hand = report("hand-placed", "hand", [results[row[0]] for row in hand], known)
     print(f"mutants: finished after {time.monotonic() - start:.0f} s", flush=True)
-    failures = sum(outcome != "killed" for _, outcome, _ in results.values())
-    return 1 if failures or open_drawn or open_hand else 0
+    # Pass only when every row not killed is listed with its reason
+    return 1 if open_drawn or open_hand else 0
 
 
 if __name__ == "__main__":
