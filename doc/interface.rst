@@ -456,7 +456,8 @@ PSLVERR. Its reason is given in ARM_RESULT.
      - write
    * - CTRL.log2n below 8 or above MaxLog2N
      - write
-   * - Beam DEADLINE above ``min(15,000, 16 SkewRows - 1,800)``
+   * - Beam LAUNCH_DELAY or DEADLINE above the delay limit of the build (ring
+       specification, Limits)
      - write
    * - TBL_DATA with TBL_SEL.table 3 (beam). It is not built in this release.
      - read or write

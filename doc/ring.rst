@@ -55,12 +55,10 @@ t, both chosen by comparing t with the switch count as every other unit does.
    * - phase, per stream
      - phase of kept channel 0, 32 bits, turns
 
-Both the launch delay and the deadline are counted in samples of the time base.
-The deadline resets to 12,000 samples (48 us), or to the limit if that is lower,
-and is limited to ``min(15,000, 16 SkewRows - 1,800)`` samples, which is 14,584
-(58.3 us) in the default build and 2,296 in the reduced build. A write above
-the limit returns PSLVERR. The limit keeps a unit's skew rows in the buffer
-while its job waits behind other flows (see Limits).
+Both the launch delay and the deadline are counted in samples of the time base
+and share one limit, which depends on the build (see Limits). A write of either
+above the limit returns PSLVERR. The deadline resets to 12,000 samples (48 us),
+or to the limit if that is lower, and the launch delay resets to 0.
 
 Timing of a unit
 ----------------
@@ -377,11 +375,12 @@ decision order.
      - Decide or replay, write ``next``, free or keep the receive entry,
        queue the job
 
-Received packets are picked before the scan, one per cycle in arrival order.
-Otherwise the scan visits one flow per cycle, beam by beam and stream by
-stream within a beam. A scan candidate is not picked while another candidate
-of the same flow is in the pipeline, and a received packet is not picked while
-a scan candidate of its flow is. A received packet that follows another
+Received packets are picked in arrival order, and the scan visits one flow per
+cycle, beam by beam and stream by stream within a beam. When both wait, they
+take turns: after a received packet is picked, the next pick goes to the scan.
+A scan step does not pick a flow while another candidate of the same flow is
+in the pipeline, and a received packet is not picked while a scan candidate of
+its flow is. A received packet that follows another
 received packet of its flow in the pipeline carries ``next`` as the packet
 ahead will leave it if that one is accepted in sequence (its p + 512). Stage 5
 checks the value against the flow table, and a packet whose value was wrong is
@@ -567,26 +566,48 @@ read, so the three banks let the row path start a data job every 33 cycles,
 the rate of a full link. With two banks it would fall behind a link loaded
 with back-to-back data packets.
 
-The deadline limit leaves 776 samples, plus the channel stage's latency beyond
-2 Nmax, from the deadline of a unit to the overwrite of its first skew row. The
-wait for the row path is bounded by the jobs ahead of the unit. When every flow
-of five beams in one direction comes due at one count behind a full job queue,
-the last of the 20 jobs starts about 924 cycles (528 samples) after the
-deadline. Received packets are picked before the scan, so after a fault a long
-run of catch-ups on other flows can hold a due unit back for longer. If its
-rows are overwritten by then, the tag check finds it, and the rows are blanked
-and counted as tag misses, so no newer data is summed.
+The launch delay and the deadline are limited to
 
-The engine reads the beam and stream settings of unit t until
-``ready(t) + deadline``, which for the last unit before an arm's count C is
-``C + 2 Nmax + 512 + deadline``. The old bank of an arm is kept until
-C + 8 Nmax (see the interface specification), so this holds while the deadline
-is below 6 Nmax - 512. The default build (48,640 against a deadline limit of
-14,584) and the reduced build (5,632 against 2,296) keep to it. A build with a
-small Nmax and a large skew buffer does not: the four-node test build, with
-Nmax 1,024 and 1,024 skew rows, allows deadlines up to 14,584, and a unit
-decided after the release there takes the new settings (``ring_random_b`` in
-the known failures).
+.. code-block:: text
+
+   min(15,000, 16 SkewRows - 1,800, 6 Nmax - 2,228)
+
+samples, which is 14,584 (58.3 us) in the default build, 2,296 in the reduced
+build and 3,916 in the four-node test build (Nmax 1,024 with 1,024 skew rows).
+The second term keeps the skew rows of a unit in the buffer while its job
+waits behind other flows, and the third keeps the old bank of an arm until the
+engine has read it for the last time.
+
+A due unit waits a bounded time for its decision and its job. The scan reaches
+every flow within NumFlows steps (40 at four streams), and at most one received
+packet is picked between two steps, so at most 40 received packets and 39
+scan candidates are decided ahead of a unit that has fallen due. With the
+eight jobs that can be queued at its deadline, each holding the row path for
+at most 33 cycles, the job of a due unit starts within 3,000 cycles (1,715
+samples) of its deadline. The scan passes a flow whose own received packet is
+in the pipeline, and that packet decides the unit unless it is dropped, so the
+bound holds unless dropped packets of the same flow meet the scan at every
+visit. When every flow of five
+beams in one direction comes due at one count behind a full job queue, the
+last of the 20 jobs starts about 924 cycles (528 samples) after the deadline.
+
+The second term leaves 776 samples, plus the channel stage's latency beyond
+2 Nmax, from the deadline of a unit to the overwrite of its first skew row.
+That is less than the wait bound, so a unit whose deadline is within about
+940 samples of the second term (above 13,644 in the default build and 1,356
+in the reduced build) can still lose rows when a long run of catch-ups that
+carry data comes ahead of it. The tag check then blanks the rows and counts
+them as tag misses, so no newer data is summed. In the four-node test build
+the third term keeps every deadline clear of this.
+
+The engine reads the beam and stream settings of unit t until it decides the
+unit, which is at most 1,715 samples after ``ready(t)`` plus the launch delay
+or deadline. For the last unit before an arm's count C that is
+``C + 2 Nmax + 512 + delay + 1,715``. The old bank of an arm is kept until
+C + 8 Nmax (see the interface specification), so the third term keeps the
+last read before the release. The beam bank checks this ordering when the
+design is elaborated. A build with beams and Nmax 256, or with fewer than 128
+skew rows, would have no room for a delay and does not elaborate.
 
 The pipeline model (``ring_pipe``) keeps one received packet in the pipeline
 at a time and does not cover the guessed ``next`` and the replay of this
@@ -659,7 +680,7 @@ Pipeline model
 streams of one beam), stepped cycle by cycle as the direction engine section
 describes it: a decision pipeline of five stages that holds a candidate while
 one of its flow is in flight, one received packet in the pipeline at a time
-and picked before the scan, a catch-up of one lost unit per pass, a job queue
+and taking turns with the scan, a catch-up of one lost unit per pass, a job queue
 that holds candidates back when it is full, a row path that reads one skew row
 per payload flit, and a link that sends a packet once it is complete. The
 receive queue holds two packets and the job queue four, where the RTL has 16

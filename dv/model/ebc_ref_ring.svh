@@ -1,5 +1,24 @@
 // Beam and ring model
 
+// Largest launch delay and deadline, min(15,000, 16 SkewRows - 1,800,
+// 6 Nmax - 2,228), from the ring specification (Limits). The testbench
+// builds the default skew buffer of 1,024 rows.
+function automatic int unsigned ebc_ref_delay_limit(int unsigned max_log2n,
+                                                    int unsigned skew_rows = 1024);
+  longint limit;
+  limit = 15000;
+  if (16 * longint'(skew_rows) - 1800 < limit) limit = 16 * longint'(skew_rows) - 1800;
+  if (6 * (longint'(1) << max_log2n) - 2228 < limit) limit = 6 * (longint'(1) << max_log2n) - 2228;
+  return int'(limit);
+endfunction
+
+// DEADLINE after reset, 12,000 or the limit if that is lower
+function automatic int unsigned ebc_ref_deadline_reset(int unsigned max_log2n);
+  int unsigned limit;
+  limit = ebc_ref_delay_limit(max_log2n);
+  return limit < 12000 ? limit : 12000;
+endfunction
+
 // Beam weights, requantization and the link CRC
 class ebc_ref_ring_math;
   static int sine[1024];
@@ -318,7 +337,7 @@ class ebc_ref_ring_node;
     this.max_log2n = max_log2n;
     nmax = longint'(1) << max_log2n;
     off = '0;
-    off.deadline = 16'(ebc_pkg::DeadlineDefault);
+    off.deadline = 16'(ebc_ref_deadline_reset(max_log2n));
     for (int b = 0; b < ebc_pkg::NumBeams; b++) set_beam(b, 0, off);
     for (int s = 0; s < 4; s++) set_stream(s, 0, 1'b0, 0, max_log2n);
     foreach (drops[d, c]) drops[d][c] = 0;
@@ -354,7 +373,7 @@ class ebc_ref_ring_node;
     locked = 1'b0;
     hop_limit = ebc_pkg::HopLimitDefault;
     off = '0;
-    off.deadline = 16'(ebc_pkg::DeadlineDefault);
+    off.deadline = 16'(ebc_ref_deadline_reset(max_log2n));
     for (int b = 0; b < ebc_pkg::NumBeams; b++) begin
       beam_settings[b].delete();
       set_beam(b, 0, off);

@@ -87,6 +87,7 @@ var
   -- flow table and decision pipeline
   next: array [flow_t] of next_t;
   scan: flow_t;
+  scan_turn: boolean;
   pipe: array [stage_t] of decision_t;
 
   -- writer and transmit queue
@@ -267,9 +268,10 @@ begin
   -- Hold every candidate while the job queue could not take it
   if writer_count + decisions_in_flight() >= WRITER_SLOTS then return; endif;
 
-  -- Receive first, one packet in the pipeline at a time
+  -- Take turns with the scan, one received packet in the pipeline at a time
   slot := oldest_complete();
-  if slot < RX_SLOTS & !receive_in_flight() & !in_flight(rx[slot].flow) then
+  if slot < RX_SLOTS & !scan_turn & !receive_in_flight() & !in_flight(rx[slot].flow) then
+    scan_turn := true;
     f := rx[slot].flow;
     t := rx[slot].ts;
     if !rx[slot].crc_ok | t < next[f] | now < ready(t) then
@@ -288,9 +290,10 @@ begin
     return;
   endif;
 
-  -- Scan one flow per cycle for a passed deadline
+  -- Scan one flow per cycle for a passed deadline, passing a flow in flight
   f := scan;
   scan := (scan + 1) % FLOWS;
+  scan_turn := false;
   if in_flight(f) | next[f] >= UNITS then return; endif;
   t := next[f];
   if now >= ready(t) + DEADLINE then
@@ -370,6 +373,7 @@ startstate "reset"
   rx_in := RX_SLOTS;
   rx_dropping := false;
   scan := 0;
+  scan_turn := false;
   for s: stage_t do
     undefine pipe[s];
     pipe[s].valid := false;

@@ -336,7 +336,7 @@ class ebc_tb_ring;
       envs[n].model.ring = ring.nodes[n];
       for (int b = 0; b < ebc_pkg::NumBeams; b++) begin
         beam_cfg[n][b] = '0;
-        beam_cfg[n][b].deadline = 16'(ebc_pkg::DeadlineDefault);
+        beam_cfg[n][b].deadline = 16'(ebc_ref_deadline_reset(max_log2n));
       end
       for (int d = 0; d < 2; d++) begin
         ebc_tb_link_agent agent;
@@ -383,7 +383,7 @@ class ebc_tb_ring;
     ring.nodes[node].reset();
     for (int b = 0; b < ebc_pkg::NumBeams; b++) begin
       beam_cfg[node][b] = '0;
-      beam_cfg[node][b].deadline = 16'(ebc_pkg::DeadlineDefault);
+      beam_cfg[node][b].deadline = 16'(ebc_ref_deadline_reset(max_log2n));
     end
   endfunction
 
@@ -408,6 +408,36 @@ class ebc_tb_ring;
     for (int s = 0; s < 4; s++) begin
       cp.write(bank + BeamPhaseStep + 16'(8 * s), cfg.phase_step[s]);
       cp.write(bank + BeamPhase + 16'(8 * s), cfg.phase[s]);
+    end
+  endtask
+
+  // Write the delay limit of the build and one above it to the shadow bank of
+  // beam 0 on every node, expecting PSLVERR above it, then restore the bank
+  task check_delay_limit();
+    int unsigned limit;
+    limit = ebc_ref_delay_limit(max_log2n);
+    ebc_tb_log::info($sformatf("ring: launch delay and deadline limit %0d at Nmax %0d", limit,
+                               1 << max_log2n));
+    foreach (envs[n]) begin
+      bit [15:0] shadow;
+      bit [31:0] data;
+      ebc_tb_cp cp;
+      cp = envs[n].cp;
+      shadow = beam_bank(0, !cp.commit.beam_active[0]);
+      cp.write_checked(shadow + BeamDeadline, 32'(limit + 1), 1'b1, "DEADLINE above the limit");
+      cp.write_checked(shadow + BeamLaunch, 32'(limit + 1), 1'b1, "LAUNCH_DELAY above the limit");
+      cp.write_checked(shadow + BeamDeadline, 32'(limit), 1'b0, "DEADLINE at the limit");
+      cp.write_checked(shadow + BeamLaunch, 32'(limit), 1'b0, "LAUNCH_DELAY at the limit");
+      cp.read(shadow + BeamDeadline, data);
+      if (data != 32'(limit))
+        ebc_tb_log::error($sformatf("node%0d: DEADLINE reads %0d after a write of the limit %0d", n,
+                                    data, limit));
+      cp.read(shadow + BeamLaunch, data);
+      if (data != 32'(limit))
+        ebc_tb_log::error($sformatf("node%0d: LAUNCH_DELAY reads %0d after a write of the limit %0d",
+                                    n, data, limit));
+      cp.write(shadow + BeamDeadline, 32'(beam_cfg[n][0].deadline));
+      cp.write(shadow + BeamLaunch, 32'(beam_cfg[n][0].launch_delay));
     end
   endtask
 
@@ -547,7 +577,7 @@ class ebc_tb_ring;
     foreach (envs[n]) envs[n].wait_count(last_arm + 8 * ring.nodes[0].nmax + 64);
     foreach (off[n, b]) begin
       off[n][b] = '0;
-      off[n][b].deadline = 16'(ebc_pkg::DeadlineDefault);
+      off[n][b].deadline = 16'(ebc_ref_deadline_reset(max_log2n));
     end
     land_beams(off, 10'h3FF, 0, at);
     end_unit = at;

@@ -15,11 +15,11 @@ class ebc_tb_test_ring;
   int unsigned dirs[ebc_pkg::NumBeams];
   int unsigned formats[ebc_pkg::NumBeams];
   int unsigned launches[ebc_pkg::NumBeams];
-  // Deadline cap of the default skew buffer, min(15,000, 16 SkewRows - 1,800)
-  localparam int unsigned DeadlineLimit = 14584;
+  // Largest launch delay and deadline of the build
+  int unsigned delay_limit;
 
-  int unsigned deadline_base = 1500;
-  int unsigned deadline_step = 1500;
+  int unsigned deadline_base = 1000;
+  int unsigned deadline_step = 800;
   ebc_pkg::beam_cfg_t plan[4][ebc_pkg::NumBeams];
   bit [9:0] planned = '0;
 
@@ -37,6 +37,7 @@ class ebc_tb_test_ring;
     this.num_streams = num_streams;
     this.max_log2n = max_log2n;
     this.log2n = max_log2n;
+    delay_limit = ebc_ref_delay_limit(max_log2n);
     prng = new(mix64(seed ^ 64'h7269_6E67));
   endfunction
 
@@ -71,6 +72,7 @@ class ebc_tb_test_ring;
       "ring_middle_reset": test_middle_reset();
       "ring_tail_ram_error": test_tail_ram_error();
       "ring_middle_reset_midpacket": test_middle_reset_midpacket();
+      "ring_outage_five_beams": test_outage_five_beams();
       "throughput": test_throughput();
       default: ebc_tb_log::error($sformatf("no ring test named %s", name));
     endcase
@@ -96,7 +98,7 @@ class ebc_tb_test_ring;
         ebc_pkg::beam_cfg_t cfg;
         int unsigned distance;
         cfg = '0;
-        cfg.deadline = 16'(ebc_pkg::DeadlineDefault);
+        cfg.deadline = 16'(ebc_ref_deadline_reset(max_log2n));
         if (planned[b]) begin
           case (roles[b][n])
             "H": cfg.role = ebc_pkg::RoleHead;
@@ -111,9 +113,9 @@ class ebc_tb_test_ring;
           cfg.launch_delay = 16'(launches[b]);
           cfg.deadline = 16'(launches[b] + deadline_base +
                              deadline_step * (distance > 0 ? distance - 1 : 0));
-          if (cfg.deadline > DeadlineLimit)
-            ebc_tb_log::error($sformatf("beam %0d: the plan gives node %0d a deadline of %0d, above %0d",
-                                        b, n, cfg.deadline, DeadlineLimit));
+          if (cfg.deadline > delay_limit || cfg.launch_delay > delay_limit)
+            ebc_tb_log::error($sformatf("beam %0d: the plan gives node %0d a deadline of %0d and a launch delay of %0d, above %0d",
+                                        b, n, cfg.deadline, cfg.launch_delay, delay_limit));
           for (int s = 0; s < 4; s++) begin
             cfg.phase_step[s] = 32'(prng.next64());
             cfg.phase[s] = 32'(prng.next64());
@@ -202,6 +204,7 @@ class ebc_tb_test_ring;
         wait fork;
       end
     join
+    ring.check_delay_limit();
   endtask
 
   // Start every stream of every node with the same epochs, then land the beams
@@ -329,20 +332,21 @@ class ebc_tb_test_ring;
     bring_up();
 
     // Beam 0: node 1 gives up on the head long before the head launches
-    add_beam(0, "HMMT", 0, 0, 3000);
+    add_beam(0, "HMMT", 0, 0, 2000);
     add_beam(1, "HMMT", 0, 0, 150);
     add_beam(5, "TMMH", 1, 0, 150);
     make_plan(16'h0F00);
-    plan[1][0].deadline = 1000;
-    plan[2][0].deadline = 5000;
-    plan[3][0].deadline = 7000;
+    plan[1][0].deadline = 700;
+    plan[2][0].deadline = 3000;
+    plan[3][0].deadline = 3800;
     start();
     wait_units(8);
 
     // Then the link from node 1 to node 2 gets slower than node 2 waits for
+    // beam 1, and beam 0 still arrives in time
     link = ring.link(1, 0);
-    link.latency = 6000;
-    ebc_tb_log::info("link 1E latency steps to 6000 cycles");
+    link.latency = 3400;
+    ebc_tb_log::info("link 1E latency steps to 3400 cycles");
     wait_units(24);
     finish(0);
     if (ring.ring.nodes[1].drops[0][ebc_pkg::DropLate] == 0 ||
@@ -397,8 +401,8 @@ class ebc_tb_test_ring;
     // Node 1 has four units outstanding when the link returns, so its catch-up
     // sends three skip packets per flow. More than five back to back would
     // overflow the receive queue of node 2, which the model does not predict.
-    deadline_base = 2300;
-    deadline_step = 3000;
+    deadline_base = 2100;
+    deadline_step = 700;
     make_plan(16'h1100);
     start();
     wait_units(8);
@@ -425,6 +429,39 @@ class ebc_tb_test_ring;
       ebc_tb_log::error("node 1 sent no skip packet after the outage");
     wait_units(80);
     finish(40);
+  endtask
+
+  // Five beams each way at the largest length, and link 0E down for 100 us, so
+  // that node 1 catches up every east flow while its other units fall due. The
+  // model predicts no tag miss, so every unit whose rows were in the buffer at
+  // its deadline must be summed.
+  task test_outage_five_beams();
+    virtual ebc_tb_link_if link;
+    bring_up();
+    for (int b = 0; b < 5; b++) add_beam(b, "HMMT", 0, b % 2, 150 + 100 * b);
+    for (int b = 5; b < 10; b++) add_beam(b, "TMMH", 1, b % 2, 150 + 100 * (b - 5));
+    make_plan(16'h1C00);
+    start();
+    wait_units(8);
+
+    // Cut the link from node 0 to node 1 for 100 us (43,750 core cycles)
+    link = ring.link(0, 0);
+    link.outage = 1'b1;
+    ebc_tb_log::info("link 0E outage for 43750 cycles");
+    repeat (43750) @(posedge envs[0].nif.clk_core);
+    link.outage = 1'b0;
+    wait_units(80);
+    finish(40);
+
+    // Report the rows lost, which the counters compare with the model
+    foreach (ring.ring.nodes[n]) begin
+      longint unsigned misses;
+      misses = 0;
+      for (int s = 0; s < num_streams; s++) misses += ring.ring.nodes[n].tag_misses[s];
+      ebc_tb_log::info($sformatf("node%0d: %0d tag misses predicted, %0d skips sent east", n, misses,
+                                 ring.ring.nodes[n].skips_sent[0]));
+    end
+    if (ring.ring.nodes[1].skips_sent[0] == 0) ebc_tb_log::error("node 1 sent no skip packet after the outage");
   endtask
 
   task test_nonmember();
@@ -630,7 +667,7 @@ class ebc_tb_test_ring;
           ebc_tb_log::error($sformatf("node1: beam %0d bank %0d CTRL reads 0x%08h after a core reset", b,
                                       bank, data));
         envs[1].cp.read(ring.beam_bank(b, bank[0]) + BeamDeadline, data);
-        if (data != ebc_pkg::DeadlineDefault)
+        if (data != ebc_ref_deadline_reset(max_log2n))
           ebc_tb_log::error($sformatf("node1: beam %0d bank %0d DEADLINE reads %0d after a core reset", b,
                                       bank, data));
       end
@@ -1014,15 +1051,15 @@ class ebc_tb_test_ring;
       watch_east_units();
     join_none
 
-    // Beams 5 and 6 leave after 32 units. The other five then wait 2,800 samples past
-    // the launch at node 1 and 1,000 more at each node after it, so that the backlog
+    // Beams 5 and 6 leave after 32 units. The other five then wait 2,300 samples past
+    // the launch at node 1 and 700 more at each node after it, so that the backlog
     // left by the overload drains before their deadlines.
     change = plan;
     foreach (envs[n]) begin
       change[n][5].role = ebc_pkg::RoleOff;
       change[n][6].role = ebc_pkg::RoleOff;
       for (int b = 0; b < 5; b++)
-        if (n > 0) change[n][b].deadline = 16'(change[n][b].launch_delay + 1800 + 1000 * n);
+        if (n > 0) change[n][b].deadline = 16'(change[n][b].launch_delay + 1600 + 700 * n);
     end
     ring.land_beams(change, 10'h07F, beams_at + StartGrid, leave_at);
     foreach (ring.ring.nodes[n]) ring.ring.nodes[n].claim_to = leave_at;

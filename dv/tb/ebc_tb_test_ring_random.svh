@@ -2,7 +2,11 @@
 
 // Layout and timing of one beam
 class ebc_tb_rand_beam;
-  localparam int unsigned DeadlineLimit = 14584;
+  // Longest deadline of a layout at launch period 0
+  localparam int unsigned LongestAtZero = 3151;
+
+  int unsigned delay_limit;
+  int unsigned max_periods;
 
   rand int unsigned head;
   rand int unsigned dir;
@@ -38,15 +42,28 @@ class ebc_tb_rand_beam;
     };
   }
   constraint c_launch {
-    launch_periods inside {[0 : 9]};
+    launch_periods inside {[0 : max_periods]};
     launch_jitter inside {[0 : 30]};
   }
   constraint c_wait {first_wait inside {[1 : 2]};}
   constraint c_spare {
-    spare_deadline inside {[0 : DeadlineLimit]};
+    spare_deadline inside {[0 : delay_limit]};
     head_deadline inside {[0 : 4000]};
+    head_deadline <= delay_limit;
     spare_launch inside {[0 : 3000]};
+    spare_launch <= delay_limit;
   }
+
+  // Keep every deadline of the layout within the build's limit, at most
+  // nine periods of launch delay
+  function new(int unsigned delay_limit);
+    this.delay_limit = delay_limit;
+    max_periods = 9;
+    if (delay_limit < LongestAtZero)
+      ebc_tb_log::error($sformatf("the delay limit %0d leaves no room for a layout", delay_limit));
+    else if ((delay_limit - LongestAtZero) / 512 < max_periods)
+      max_periods = (delay_limit - LongestAtZero) / 512;
+  endfunction
 
   // Position of a node along the beam's direction, 0 at the head
   function int unsigned position(int unsigned node);
@@ -154,7 +171,7 @@ class ebc_tb_test_ring_random extends ebc_tb_test_ring;
       bit seen[byte];
       east = 0;
       for (int b = 0; b < ebc_pkg::NumBeams; b++) begin
-        if (layouts[b] == null) layouts[b] = new();
+        if (layouts[b] == null) layouts[b] = new(delay_limit);
         if (layouts[b].randomize() != 1) ebc_tb_log::error("beam randomize failed");
         if (layouts[b].dir == 0) east++;
         for (int n = 0; n < 4; n++) seen[layouts[b].letter(n)] = 1'b1;
@@ -209,9 +226,9 @@ class ebc_tb_test_ring_random extends ebc_tb_test_ring;
           if (layout.letter(node_at(layout, where)) == "M") wait_units++;
         cfg.deadline = 16'(launches[beam] + HeadLatency + HopLatency * (layout.position(node) - 1) +
                            ArrivalSlack + 512 * wait_units);
-        if (cfg.deadline > DeadlineLimit)
+        if (cfg.deadline > delay_limit)
           ebc_tb_log::error($sformatf("beam %0d: node %0d deadline %0d above the limit %0d", beam,
-                                      node, cfg.deadline, DeadlineLimit));
+                                      node, cfg.deadline, delay_limit));
       end
       default: cfg.role = ebc_pkg::RoleOff;
     endcase
@@ -420,7 +437,7 @@ class ebc_tb_test_ring_random extends ebc_tb_test_ring;
       for (int attempt = 0; attempt < 50; attempt++) begin
         ebc_tb_rand_beam fresh;
         bit differs;
-        fresh = new();
+        fresh = new(delay_limit);
         if (fresh.randomize() != 1) ebc_tb_log::error("beam randomize failed");
         fresh.dir = layouts[beam].dir;
 

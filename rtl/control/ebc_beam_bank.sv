@@ -2,6 +2,7 @@
 
 module ebc_beam_bank #(
     parameter int unsigned NumStreams = 4,
+    parameter int unsigned MaxLog2N   = 13,
     parameter int unsigned SkewRows   = 1024
 ) (
     input  logic                     clk_i,
@@ -26,9 +27,13 @@ module ebc_beam_bank #(
 
   import ebc_pkg::*;
 
-  localparam int unsigned RowLimit = RowSamples * SkewRows - DeadlineRowMargin;
-  localparam int unsigned DeadlineLimit = (RowLimit < DeadlineCap) ? RowLimit : DeadlineCap;
-  localparam int unsigned DeadlineReset = (DeadlineLimit < DeadlineDefault) ? DeadlineLimit : DeadlineDefault;
+  localparam int unsigned DelayLimit = ring_delay_limit(MaxLog2N, SkewRows);
+  localparam int unsigned DeadlineReset = (DelayLimit < DeadlineDefault) ? DelayLimit : DeadlineDefault;
+
+  // Last settings read of the unit before an arm's count, and the release
+  localparam longint unsigned LastRead = 2 * (longint'(1) << MaxLog2N) + RingReadyMargin -
+      ChunkSamples + DelayLimit + RingWaitSamples;
+  localparam longint unsigned Release = ReleaseLengths * (longint'(1) << MaxLog2N);
 
   localparam logic [4:0] WordCtrl = 5'd0;
   localparam logic [4:0] WordEpoch = 5'd1;
@@ -44,7 +49,7 @@ module ebc_beam_bank #(
   logic            is_phase;
   logic      [1:0] phase_stream;
   logic            is_phase_value;
-  logic            deadline_bad;
+  logic            delay_bad;
   logic            do_write;
   logic            unused_draining;
 
@@ -74,9 +79,10 @@ module ebc_beam_bank #(
     endcase
   end
 
-  // Refuse the active bank, a locked shadow and a deadline above the limit
-  assign deadline_bad = word == WordDeadline && 32'(wdata_i[15:0]) > DeadlineLimit;
-  assign error_o = write_i && hit_o && (bank_sel == active_i || locked_i || deadline_bad);
+  // Refuse the active bank, a locked shadow and a delay above the limit
+  assign delay_bad = (word == WordDeadline || word == WordLaunch) &&
+      32'(wdata_i[15:0]) > DelayLimit;
+  assign error_o = write_i && hit_o && (bank_sel == active_i || locked_i || delay_bad);
   assign do_write = commit_i && write_i;
 
   // Copy the new active bank into the released one, or write the shadow
@@ -116,12 +122,18 @@ module ebc_beam_bank #(
   assign sw_o.next = bank_q[!active_i];
   assign unused_draining = draining_i;
 
-  `EBC_ASSERT_INIT(DeadlineFits, DeadlineLimit < 65536)
+  `EBC_ASSERT_INIT(DeadlineFits, DelayLimit < 65536)
+  `EBC_ASSERT_INIT(RowsCoverDelay, RowSamples * SkewRows > DeadlineRowMargin)
+  `EBC_ASSERT_INIT(
+      BankLimitPositive,
+      (ReleaseLengths - 2) * (1 << MaxLog2N) > RingReadyMargin - ChunkSamples + RingWaitSamples + 1)
+  `EBC_ASSERT_INIT(ReadBeforeRelease, LastRead < Release)
   `EBC_ASSERT(WriteHits, do_write |-> hit_o, clk_i, rst_ni)
   `EBC_ASSERT(WriteOnlyShadow, do_write |-> bank_sel != active_i && !locked_i && !release_i, clk_i,
               rst_ni)
   `EBC_ASSERT(ReleaseWhileDraining, release_i |-> armed_i && draining_i, clk_i, rst_ni)
-  `EBC_ASSERT(DeadlineInRange, 32'(sw_o.cur.deadline) <= DeadlineLimit, clk_i, rst_ni)
+  `EBC_ASSERT(DeadlineInRange, 32'(sw_o.cur.deadline) <= DelayLimit, clk_i, rst_ni)
+  `EBC_ASSERT(LaunchInRange, 32'(sw_o.cur.launch_delay) <= DelayLimit, clk_i, rst_ni)
   `EBC_ASSERT(BeamOnFrame, armed_i |-> at_i[Log2NLimit-1:0] == '0, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(SwKnown, sw_o, clk_i, rst_ni)
 

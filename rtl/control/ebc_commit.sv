@@ -38,7 +38,7 @@ module ebc_commit #(
   localparam int unsigned HalfWidth = CountWidth / 2;
   localparam logic [HalfWidth-1:0] ArmGuard = HalfWidth'(1024);
   localparam logic [HalfWidth-1:0] CancelMargin = HalfWidth'(256);
-  localparam logic [HalfWidth-1:0] DrainSamples = HalfWidth'(8) << MaxLog2N;
+  localparam logic [HalfWidth-1:0] DrainSamples = HalfWidth'(ReleaseLengths) << MaxLog2N;
   localparam int unsigned ChunkLog2 = 9;
   localparam int unsigned BeamAlignLog2 = Log2NLimit;
 

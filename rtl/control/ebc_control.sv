@@ -783,6 +783,7 @@ module ebc_control #(
 
       ebc_beam_bank #(
           .NumStreams(NumStreams),
+          .MaxLog2N  (MaxLog2N),
           .SkewRows  (SkewRows)
       ) u_bank (
           .clk_i     (clk_i),

@@ -76,6 +76,30 @@ package ebc_pkg;
   // unit's first skew row, for the row path's backlog behind other flows
   localparam int unsigned DeadlineRowMargin = 1800;
 
+  // Old bank of an arm kept until C + ReleaseLengths Nmax
+  localparam int unsigned ReleaseLengths = 8;
+
+  // Longest wait of a due unit from its deadline to the start of its job,
+  // behind 40 received packets, 39 scan candidates and 8 queued jobs of 33
+  // cycles. The delay limit keeps this wait before the release of the old bank.
+  localparam int unsigned RingWaitCycles = 3000;
+  localparam int unsigned RingWaitSamples = (RingWaitCycles * SlotsPerPeriod + SlotCycles - 1) /
+      SlotCycles;
+
+  // Largest launch delay and deadline of a build
+  function automatic int unsigned ring_delay_limit(int unsigned max_log2n, int unsigned skew_rows);
+    int unsigned row_limit;
+    int unsigned bank_limit;
+    int unsigned limit;
+    row_limit = RowSamples * skew_rows - DeadlineRowMargin;
+    bank_limit = (ReleaseLengths - 2) * (1 << max_log2n) - (RingReadyMargin - ChunkSamples) -
+        RingWaitSamples - 1;
+    limit = DeadlineCap;
+    if (row_limit < limit) limit = row_limit;
+    if (bank_limit < limit) limit = bank_limit;
+    return limit;
+  endfunction
+
   // Scrubber step interval is 2^rate cycles, 0 stops it
   localparam int unsigned ScrubRateDefault = 10;
 

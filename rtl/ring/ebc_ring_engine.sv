@@ -156,6 +156,8 @@ module ebc_ring_engine #(
   logic                             scan_busy;
   logic                             squash;
   logic                             space_ok;
+  logic                             scan_want;
+  logic                             scan_turn_q;
   logic          [  SpaceWidth-1:0] inflight;
   logic                             pick_rx;
   logic                             pick_scan;
@@ -276,12 +278,25 @@ module ebc_ring_engine #(
     end
   end
 
-  // Pick a received packet first, then the scan
+  // Alternate received packets and scan steps while both wait, so that the
+  // scan reaches a due unit within one round whatever the links bring
   assign space_ok = job_space_i > inflight;
-  assign pick_rx = head_valid_i && !head_busy && space_ok && !arm_q && init_q == '0 && !squash;
+  assign scan_want = tracking_q && space_ok && !arm_q && init_q == '0;
+  assign pick_rx = head_valid_i && !head_busy && space_ok && !arm_q && init_q == '0 && !squash &&
+      !(scan_turn_q && scan_want);
   assign pick_o = pick_rx;
-  assign scan_step = tracking_q && space_ok && !pick_rx && !arm_q && init_q == '0;
+  assign scan_step = scan_want && !pick_rx;
   assign pick_scan = scan_step && !scan_busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_turn_q <= 1'b0;
+    end else if (scan_step) begin
+      scan_turn_q <= 1'b0;
+    end else if (pick_rx && scan_want) begin
+      scan_turn_q <= 1'b1;
+    end
+  end
 
   always_comb begin
     pick = '0;

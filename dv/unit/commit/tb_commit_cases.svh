@@ -39,13 +39,20 @@ task automatic test_bank_rules();
   write_ctrl(0, stream_ctrl(0, MaxLog2N, 0, 0));
   if (BeamEnable) begin
     int limit;
+
+    // Check the limit min(15,000, 16 SkewRows - 1,800, 6 Nmax - 2,228)
     limit = 16 * SkewRows - 1800;
     if (limit > 15000) limit = 15000;
+    if (limit > 6 * (1 << MaxLog2N) - 2228) limit = 6 * (1 << MaxLog2N) - 2228;
+    $display("  delay limit %0d at Nmax %0d and %0d skew rows", limit, 1 << MaxLog2N, SkewRows);
     check(beam_reg(0, 0, 12), 32'(limit < 12000 ? limit : 12000), "DEADLINE reset");
     check(beam_reg(9, 1, 12), 32'(limit < 12000 ? limit : 12000), "DEADLINE reset");
     wr(beam_reg(2, 1, 12), 32'(limit + 1), 1'b1);
     wr(beam_reg(2, 1, 12), 32'(limit));
     check(beam_reg(2, 1, 12), 32'(limit), "DEADLINE at the limit");
+    wr(beam_reg(2, 1, 8), 32'(limit + 1), 1'b1);
+    wr(beam_reg(2, 1, 8), 32'(limit));
+    check(beam_reg(2, 1, 8), 32'(limit), "LAUNCH_DELAY at the limit");
     wr(beam_reg(2, 0, 12), 32'd100, 1'b1);
     wr(beam_reg(3, 0, 0), 32'h1, 1'b1);
   end

@@ -20,8 +20,14 @@ module tb_ring;
   localparam longint FirstUnit = 63488;
   // Offset of a case whose units cross 2^32 in its middle
   localparam longint HighOffset = (longint'(1) << 32) - 65536;
-  // Largest DEADLINE, min(15,000, 16 SkewRows - 1,800)
+  // Largest DEADLINE of the default build, where 16 SkewRows - 1,800 sets it.
+  // The engine takes its settings as driven, so the cases can use it at this
+  // Nmax, where the limit of a build is lower.
   localparam int DeadlineLimit = 14584;
+  // Largest DEADLINE at this Nmax, 6 Nmax - 2,228
+  localparam int BuildLimit = 3916;
+  // Wait of a due unit for its job, 3,000 cycles, in samples
+  localparam longint WaitBound = 1715;
   localparam int Amplitude = 20000;
   localparam int MaxReports = 30;
   localparam longint Drain = 700;
@@ -615,6 +621,21 @@ module tb_ring;
     drive_links();
     for (int b = 0; b < NumBeams; b++) beam_sw[b] = model.beams[b];
     for (int s = 0; s < Streams; s++) stream_sw[s] = model.streams[s];
+
+    // Release the old banks at C + 8 Nmax as the control block does. The
+    // model keeps them, because the settings of a unit are those of its count.
+    for (int b = 0; b < NumBeams; b++) begin
+      if (beam_sw[b].pending && count >= longint'(beam_sw[b].at) + 8 * Nmax) begin
+        beam_sw[b].cur = beam_sw[b].next;
+        beam_sw[b].pending = 1'b0;
+      end
+    end
+    for (int s = 0; s < Streams; s++) begin
+      if (stream_sw[s].pending && count >= longint'(stream_sw[s].at) + 8 * Nmax) begin
+        stream_sw[s].cur = stream_sw[s].next;
+        stream_sw[s].pending = 1'b0;
+      end
+    end
     ring_cfg.hop_limit = 8'(model.hop_limit);
   endtask
 
@@ -1163,6 +1184,60 @@ module tb_ring;
       return ready_at(10) + 4000;
     endfunction
 
+    // Five beams in each direction leave the node at an arm's count C, and
+    // stream 0 stops there. Every unit before C is generated at the largest
+    // deadline of this Nmax, and the old banks are released at C + 8 Nmax,
+    // so the last old unit must be decided before the release.
+    function longint test_bank_release();
+      longint at;
+      at = unit_at(4);
+      for (int b = 0; b < 5; b++) set_beam(b, RoleMiddle, DirEast, BuildLimit);
+      for (int b = 5; b < 10; b++) set_beam(b, RoleMiddle, DirWest, BuildLimit);
+      for (int b = 0; b < NumBeams; b++) begin
+        model.beams[b].pending = 1'b1;
+        model.beams[b].at = count_t'(at);
+        if (b % 5 < 3) model.beams[b].next.role = RoleOff;
+      end
+      model.streams[0].pending = 1'b1;
+      model.streams[0].at = count_t'(at);
+      model.streams[0].next.enable = 1'b0;
+      return at + 8 * Nmax + 3000;
+    endfunction
+
+    // Five beams in each direction at 1,024 points and the largest deadline
+    // of this Nmax. The east input is down for 100 us, and its beams come
+    // back one unit period apart, each with every stream back to back and
+    // a catch-up of six or seven units, while the other east beams fall due.
+    // No row may be blanked, and no generated unit may wait longer than the
+    // bound of the pick order.
+    function longint test_outage_due();
+      int first;
+      int resume;
+      for (int s = 0; s < Streams; s++) begin
+        model.streams[s].cur.log2n = log2n_t'(MaxLog2);
+        model.streams[s].next = model.streams[s].cur;
+      end
+      for (int b = 0; b < 5; b++) set_beam(b, RoleMiddle, DirEast, BuildLimit);
+      for (int b = 5; b < 10; b++) set_beam(b, RoleMiddle, DirWest, BuildLimit);
+
+      // Keep the west input busy throughout
+      for (int index = -1; index < 70; index++) begin
+        for (int b = 5; b < 10; b++) send_unit(b, index, 300 + 4 * Spacing * (b - 5));
+      end
+
+      // Send the east beams up to unit 3, then nothing for 100 us (25,000 samples)
+      first = 4 + 25000 / ChunkSamples;
+      for (int index = -1; index < 4; index++) begin
+        for (int b = 0; b < 5; b++) send_unit(b, index, 300 + 4 * Spacing * b);
+      end
+      for (int b = 0; b < 5; b++) begin
+        resume = first + b;
+        send_unit(b, resume, 420, 0);
+        for (int index = resume + 1; index < 70; index++) send_unit(b, index, 300 + 4 * Spacing * b);
+      end
+      return ready_at(70) + 2000;
+    endfunction
+
     function longint test_random_reset();
       set_beam(0, RoleHead, DirEast, 1600);
       return LockCount + 2000;
@@ -1194,6 +1269,8 @@ module tb_ring;
         19: stop = head_launch(2);
         20: stop = head_launch(3);
         21: stop = head_launch(4);
+        22: stop = test_bank_release();
+        23: stop = test_outage_due();
         default: stop = test_random_reset();
       endcase
       return stop;
@@ -1201,7 +1278,7 @@ module tb_ring;
   endclass
 
   // Cases in the order they run, after the reset from random flop contents
-  localparam int NumCases = 22;
+  localparam int NumCases = 24;
   localparam string CaseNames[NumCases] = '{
       "roles",
       "crc",
@@ -1224,7 +1301,9 @@ module tb_ring;
       "head_launch_one",
       "head_launch_two",
       "head_launch_three",
-      "head_launch_four"
+      "head_launch_four",
+      "bank_release",
+      "outage_due"
   };
 
   // Check that a case reached the condition it was written for
@@ -1254,6 +1333,17 @@ module tb_ring;
     if (index >= 0 && CaseNames[index].substr(0, 10) == "head_launch") begin
       $display("  at most %0d of %0d receive data slots in use", most_slots,
                ebc_ring_pkg::RxDataSlots);
+    end
+    if (index >= 0 && CaseNames[index] == "outage_due") begin
+      // Allow 50 cycles from the job to the header and 33 for the packet to leave
+      $display("  generated units left at most %0d samples after their deadline, bound %0d + 48",
+               generate_lag, WaitBound);
+      if (generate_lag > WaitBound + 48 || model.generated[0] == 0) begin
+        $display("TEST ring_outage_due_bound FAIL");
+        failed_tests++;
+      end else begin
+        $display("TEST ring_outage_due_bound PASS");
+      end
     end
     if (index >= 0 && CaseNames[index] == "stage_ded") begin
       if (model.stage_ded_rows != Streams * ChunkRows) begin

@@ -173,15 +173,14 @@ Targets not met or not measured:
 Tests that fail and stay in (listed in `dv/known_failures.txt` with their
 cases):
 
-- `ring_random_b`: a middle node generates two units of a stream that stops
-  at the next arm, after the control block has released the stream's old
-  bank at C + 8 Nmax, so the units go out without local data. The ring reads
-  the settings of unit t until `ready(t) + deadline`, which stays before the
-  release only while the deadline is below 6 Nmax - 512. The default and
-  reduced builds keep to that, but the four-node test build (Nmax 1,024 with
-  1,024 skew rows) allows deadlines up to 14,584. Either the release must wait
-  for the longest deadline or the DEADLINE limit must include 6 Nmax - 512;
-  neither is built (`doc/ring.rst`, Limits).
+- `ring_random_b`: a middle node generated two units of a stream that stops
+  at the next arm after the control block had released the stream's old
+  bank at C + 8 Nmax, so the units went out without local data. The launch
+  delay and the deadline are now limited to
+  `min(15,000, 16 SkewRows - 1,800, 6 Nmax - 2,228)` (`doc/ring.rst`,
+  Limits), which is 3,916 in the four-node test build, and the random test
+  draws within that limit. The entry stays until the test passes in
+  `.ci/run`.
 - `ring_middle_reset_midpacket`: a core reset of a middle node inside
   packets with every link running. The receivers now ignore flits until
   LOCK.ram_ready, which this case asked for, but after the reset the next
@@ -215,9 +214,19 @@ Weaknesses found and not fixed:
   packets, so a run of more than 32 skip headers back to back on one engine
   while the antenna region is busy can still drop (counted), and one engine
   alone has half the room under backpressure that the shared region had.
-- Ring: received packets are taken ahead of the deadline scan, so a long
-  catch-up can hold a due unit back until its skew rows are overwritten. The
-  tag check then blanks and counts the rows, so no wrong data is summed.
+- Ring: received packets and scan steps take turns, so a due unit's job
+  starts within 3,000 cycles (1,715 samples) of its deadline. That is more
+  than the 776 samples (plus the channel stage's latency beyond 2 Nmax) that
+  the deadline limit leaves before a skew row is overwritten, so a deadline
+  within about 940 samples of `16 SkewRows - 1,800` (above 13,644 in the
+  default build, 1,356 in the reduced build) can still lose rows after a long
+  run of catch-ups. The tag check then blanks and counts them. The scan also
+  passes a flow whose own received packet is in the pipeline, so dropped
+  packets of that flow meeting the scan at every visit would hold it longer.
+- Ring: a late packet of a unit before an arm's count that arrives after the
+  release of the old bank is checked against the new settings, so it can be
+  forwarded or dropped as a mismatch instead of dropped as late. No test
+  sends one (found by reading the engine).
 - Ring: `ring_seven_beams_256` bounds the counters of the overload by the
   ring rules instead of predicting them, because the order in which queued
   packets are decided is left open. In `ring_tail_ram_error` every row of the
