@@ -284,15 +284,11 @@ the copy in the shadow bank.
        must give group 9, instance 0 and the staging-buffer address of the
        last lost row (bank from the count of data jobs since the reset, and
        row). Every other beam and antenna packet, and every ring counter, is
-       compared with the model. In the run of this test with
-       ``dv/tb/run_tests.sh`` (which ``make tb-run-ring_tail_ram_error``
-       calls) 45 rows were lost, the packets of streams 2 and 3 carried the
-       flag, CNT_DED read 45 and ECC_CAPTURE 0x8091005F, and the test passed.
-       Every row of those 8+8 beam packets requantizes to zero in the model,
-       though, because the sums stay far below 2^10, so a lost row could not
-       be told from a kept one. The test therefore does not yet show that a
-       lost row is sent as zeros. It needs channel values large enough that
-       the beam output is not zero.
+       compared with the model. The input noise is raised to 40 LSB and the
+       FFT runs with the schedule ``13'h1555``, so that every row of the held
+       beam packets has a value that requantizes to nonzero in the model, and
+       the test fails when a row of a held unit is zero in the model, because
+       a lost row there would look kept.
    * - ``ring_random_a`` to ``ring_random_c``
      - Constrained-random runs on seeds 51 to 53. Each seed draws ten beams,
        five per direction, each with a random head, one to three hops to its
@@ -323,6 +319,39 @@ the copy in the shadow bank.
        during a link outage without its local contribution
        (``dv/known_failures.txt``). Each seed simulates about 2.1 ms and took
        10 to 14 minutes on the shared 8-core machine, two seeds at a time.
+   * - ``ring_faults_a`` and ``ring_faults_b``
+     - Constrained-random runs on seeds 56 and 57 with the beams, roles,
+       directions, lengths and formats drawn as in ``ring_random_a``. On every
+       link that carries beams, all links at once, the link model puts in a
+       window of bit flips, cuts one data packet after a random flit, and
+       rewrites one header field of one data packet each, with the CRC made
+       good again. The rewrites give every drop cause except receive queue
+       full. They set the hop count above the hop limit, the kind to 2, the
+       beam to one outside the build, the stream to one outside the build,
+       the timestamp 16 samples off the unit grid, the beam to one that the
+       receiver heads or runs the other way, the timestamp one unit back
+       (late) or 30 units ahead (early), and change the beam epoch, the stream
+       epoch, the log2n or the chunk of a beam whose middle or tail node is
+       the receiver. Rewrites apply only to units at least two units after the
+       beams land, so that every unit they name has settings. One link is
+       then taken down for 1,500 to 6,000 cycles. Single-bit errors are
+       injected into RAM group 8 of one node for 2,000 cycles and into group
+       9 of one node for 1,000 cycles, and CNT_SEC of the group must rise
+       while CNT_DED stays. Because a RAM group keeps at most 15 events of a
+       kind, the corrected count is only bounded from below. ``ring_faults_a``
+       then resets the ingest domain of one node in traffic.
+       ``ring_faults_b`` instead injects double-bit errors into the skew
+       buffer of a middle or tail node between two gaps, as
+       ``ring_skew_ded_crc`` does, with 40 % of the packets on one of its
+       input links corrupted meanwhile, and that link takes no other fault.
+       Both then change the membership of one or two beams in the arm that
+       changes the length of one stream. Every packet is compared with the
+       model, and every ring counter of every node at the end, drops by
+       cause included, and the test fails when a link did not count CRC,
+       hop limit and mismatch drops at its receiver, or late and early drops
+       where the receiver is a middle or tail node of a beam on it.
+       ``+ROUNDS=N`` repeats the link faults N times, and the long forms with
+       four rounds are listed in ``dv/tests/cases/long_tests.txt``.
    * - ``throughput``
      - The throughput target at 8,192 points in the ``ring13`` build, outside
        CI (``make test-throughput``).

@@ -823,6 +823,13 @@ class ebc_ref_ring_node;
       count_drop(d, ebc_pkg::DropHops, packet.timestamp);
       return;
     end
+
+    // A kind, beam or stream outside the build, or a timestamp off the unit grid
+    if (packet.kind > 1 || packet.beam >= ebc_pkg::NumBeams || packet.stream >= num_streams ||
+        packet.timestamp % 512 != 0) begin
+      count_drop(d, ebc_pkg::DropMismatch, packet.timestamp);
+      return;
+    end
     p = packet.timestamp;
     flow = packet.beam * 4 + packet.stream;
     cfg = beam_at(packet.beam, p);

@@ -10,12 +10,24 @@ interface ebc_tb_link_if (
   int unsigned  junk_percent;
   logic         outage;
 
+  // One-shot faults on the next data packet of a beam (any beam when negative):
+  // a header rewrite with the CRC made good again, or a cut after a flit
+  logic         rewrite_pending;
+  int           rewrite_beam;
+  longint unsigned rewrite_from;
+  logic [479:0] rewrite_xor;
+  longint       rewrite_add;
+  logic         cut_pending;
+  int unsigned  cut_flit;
+
   // Flit taken at the last edge and its fate
   logic         trace_valid;
   logic         trace_sop;
   logic [511:0] trace_data;
   logic [1:0]   trace_fate;
   int unsigned  trace_bit;
+  logic         trace_rewritten;
+  logic [511:0] trace_header;
 
   // Flit leaving toward the receiver
   logic         out_valid;
@@ -56,6 +68,8 @@ module ebc_tb_link #(
   int unsigned     flip_flit;
   int unsigned     flit_index;
   int unsigned     state;
+  logic            cutting;
+  int unsigned     cut_at;
 
   // Step a private generator so that links stay independent of the test's own
   function automatic int unsigned step(ref int unsigned value);
@@ -63,6 +77,24 @@ module ebc_tb_link #(
     value ^= value >> 17;
     value ^= value << 5;
     return value;
+  endfunction
+
+  // Header with the rewrite applied and its CRC corrected. The CRC is linear, so the
+  // change of the check word is the CRC of the change with a zero start and no final
+  // inversion, run over the payload as zeros.
+  function automatic logic [511:0] rewritten(logic [511:0] header);
+    ebc_pkg::ring_hdr_t fields;
+    logic [511:0] changed;
+    logic [31:0] delta;
+    fields = header;
+    fields.timestamp = fields.timestamp + ebc_pkg::count_t'(ctl.rewrite_add);
+    changed = fields;
+    changed[479:0] = changed[479:0] ^ ctl.rewrite_xor;
+    delta = ebc_ref_pkg::ebc_ref_ring_math::crc_bits(32'h0, changed ^ header, 480);
+    for (int f = 1; f < ebc_pkg::RingPacketFlits; f++)
+      delta = ebc_ref_pkg::ebc_ref_ring_math::crc_bits(delta, '0, 512);
+    changed[511:480] = header[511:480] ^ delta;
+    return changed;
   endfunction
 
   initial begin
@@ -79,6 +111,17 @@ module ebc_tb_link #(
     ctl.drop_percent = 0;
     ctl.junk_percent = 0;
     ctl.outage = 1'b0;
+    ctl.rewrite_pending = 1'b0;
+    ctl.rewrite_beam = -1;
+    ctl.rewrite_from = 0;
+    ctl.rewrite_xor = '0;
+    ctl.rewrite_add = 0;
+    ctl.cut_pending = 1'b0;
+    ctl.cut_flit = 1;
+    ctl.trace_rewritten = 1'b0;
+    ctl.trace_header = '0;
+    cutting = 1'b0;
+    cut_at = 0;
     ctl.trace_valid = 1'b0;
     ctl.trace_sop = 1'b0;
     ctl.trace_data = '0;
@@ -95,6 +138,7 @@ module ebc_tb_link #(
     logic [511:0]    data;
     logic [1:0]      fate;
     int unsigned     flipped;
+    logic            rewrote;
     flit_t           entry;
 
     valid = valid_i === 1'b1;
@@ -102,6 +146,7 @@ module ebc_tb_link #(
     data = data_i;
     fate = FatePass;
     flipped = 0;
+    rewrote = 1'b0;
     cycle++;
 
     // Choose the fate of a packet at its header
@@ -110,14 +155,30 @@ module ebc_tb_link #(
       flip_pending = !dropping && (step(state) % 100) < ctl.flip_percent;
       flip_flit = step(state) % ebc_pkg::RingPacketFlits;
       flit_index = 0;
+      cutting = 1'b0;
       if (resync && !ctl.outage) resync = 1'b0;
+
+      // Apply a pending one-shot fault to a data packet that reaches the line
+      if (!dropping && !resync && !ctl.outage && data[7:0] == 8'd0) begin
+        if (ctl.cut_pending) begin
+          cutting = 1'b1;
+          cut_at = ctl.cut_flit;
+          ctl.cut_pending = 1'b0;
+        end else if (ctl.rewrite_pending &&
+                     (ctl.rewrite_beam < 0 || int'(data[15:8]) == ctl.rewrite_beam) &&
+                     data[87:24] >= ctl.rewrite_from) begin
+          data = rewritten(data);
+          rewrote = 1'b1;
+          ctl.rewrite_pending = 1'b0;
+        end
+      end
     end
 
     // An outage loses every flit until the first header after it ends
     if (ctl.outage) resync = 1'b1;
     if (valid && resync) begin
       fate = FateOutage;
-    end else if (valid && dropping) begin
+    end else if (valid && (dropping || (cutting && flit_index > cut_at))) begin
       fate = FateDrop;
     end else if (valid && flip_pending && flit_index == flip_flit) begin
       flipped = step(state) % 512;
@@ -132,6 +193,8 @@ module ebc_tb_link #(
     ctl.trace_data <= data_i;
     ctl.trace_fate <= fate;
     ctl.trace_bit <= flipped;
+    ctl.trace_rewritten <= rewrote;
+    if (rewrote) ctl.trace_header <= data;
 
     // Fill idle cycles with junk flits, which are not traced
     if (!valid && (step(state) % 100) < ctl.junk_percent) begin

@@ -40,6 +40,8 @@ class ebc_tb_flight;
   bit checked = 1'b0;
   bit arrived = 1'b0;
   bit handled = 1'b0;
+  bit rewritten = 1'b0;
+  bit [511:0] header_out;
   longint unsigned closed_cycle;
   longint unsigned arrival_count;
   ebc_ref_ring_packet model;
@@ -66,6 +68,7 @@ class ebc_tb_link_agent;
   int unsigned lost = 0;
   int unsigned corrupted = 0;
   int unsigned cut = 0;
+  int unsigned rewrites = 0;
   int unsigned arrivals = 0;
   int unsigned actions[string];
   longint unsigned flits_seen = 0;
@@ -108,6 +111,9 @@ class ebc_tb_link_agent;
       end
       open = new();
       header = vif.trace_data;
+      open.rewritten = vif.trace_rewritten === 1'b1;
+      open.header_out = vif.trace_header;
+      if (open.rewritten) rewrites++;
       open.length = header.kind == 8'd1 ? 1 : ebc_pkg::RingPacketFlits;
       flights.push_back(open);
       if (header.hops != 0) sent_forwarded++;
@@ -280,13 +286,35 @@ class ebc_tb_link_agent;
       if (!flight.arrived || !flight.checked || flight.handled) continue;
       flight.handled = 1'b1;
       if (flight.model == null) continue;
-      ring.nodes[receiver].receive(dir, flight.model,
+      ring.nodes[receiver].receive(dir, flight.rewritten ? as_delivered(flight) : flight.model,
                                    flight.delivered == flight.length && !flight.flipped,
                                    flight.arrival_count);
     end
     while (flights.size() > 0 && flights[0].closed && flights[0].checked &&
            (flights[0].handled || flights[0].delivered == 0))
       void'(flights.pop_front());
+  endfunction
+
+  // Model packet with the header fields that the link rewrote
+  local function ebc_ref_ring_packet as_delivered(ebc_tb_flight flight);
+    ebc_ref_ring_packet packet;
+    ebc_pkg::ring_hdr_t header;
+    header = flight.header_out;
+    packet = flight.model.copy();
+    packet.kind = header.kind;
+    packet.beam = header.beam;
+    packet.stream = header.stream;
+    packet.timestamp = header.timestamp;
+    packet.log2n = header.log2n;
+    packet.chunk = header.chunk;
+    packet.beam_epoch = header.beam_epoch;
+    packet.stream_epoch = header.stream_epoch;
+    packet.contributors = header.contributors;
+    packet.flags = header.flags;
+    packet.hops = header.hops;
+    packet.source_node = flight.model.source_node;
+    packet.action = {flight.model.action, ", rewritten"};
+    return packet;
   endfunction
 
   function void step();
@@ -322,6 +350,7 @@ class ebc_tb_ring;
 
   // Compare the ring counters with the model at the end
   bit check_counts = 1'b1;
+  ebc_tb_ring_coverage coverage;
 
   // Settings of every beam on every node once its last arm is released
   ebc_pkg::beam_cfg_t beam_cfg[4][ebc_pkg::NumBeams];
@@ -332,6 +361,7 @@ class ebc_tb_ring;
     this.num_streams = num_streams;
     this.max_log2n = max_log2n;
     ring = new(num_nodes, num_streams, max_log2n);
+    coverage = new();
     foreach (envs[n]) begin
       envs[n].model.ring = ring.nodes[n];
       for (int b = 0; b < ebc_pkg::NumBeams; b++) begin
@@ -564,11 +594,51 @@ class ebc_tb_ring;
     repeat (2000) @(posedge envs[0].nif.clk_core);
     check_leftovers();
     if (check_counts) check_counters();
+    sample_coverage(at);
     report();
     if (ring.error_count() > 0)
       ebc_tb_log::error($sformatf("ring: reference model reported %0d errors (%0d timing calls)",
                                   ring.error_count(), total_ambiguous()));
   endtask
+
+  // Sample the drops the model counted and the beam settings that ran before a count
+  function void sample_coverage(longint unsigned last_count);
+    foreach (ring.nodes[n]) begin
+      ebc_ref_ring_node node;
+      node = ring.nodes[n];
+      for (int d = 0; d < 2; d++)
+        for (int c = 0; c < ebc_pkg::NumDropCauses; c++)
+          if (node.drops[d][c] != 0) begin
+            coverage.sample_drop(2 * ring.upstream(n, d) + d, c);
+            ebc_tb_log::info($sformatf("cover: link %0d%s drop cause %0d, %0d drops at node %0d",
+                                       ring.upstream(n, d), d == 0 ? "E" : "W", c,
+                                       node.drops[d][c], n));
+          end
+
+      // A beam setting and a stream setting that held at one count before the end
+      for (int b = 0; b < ebc_pkg::NumBeams; b++) begin
+        foreach (node.beam_settings[b][i]) begin
+          ebc_pkg::beam_cfg_t cfg;
+          longint unsigned beam_from, beam_to;
+          cfg = node.beam_settings[b][i].cfg;
+          if (cfg.role == ebc_pkg::RoleOff) continue;
+          beam_from = node.beam_settings[b][i].at;
+          beam_to = i + 1 < node.beam_settings[b].size() ? node.beam_settings[b][i+1].at : last_count;
+          if (beam_to > last_count) beam_to = last_count;
+          for (int s = 0; s < num_streams; s++) begin
+            foreach (node.stream_settings[s][j]) begin
+              longint unsigned stream_from, stream_to;
+              if (!node.stream_settings[s][j].enable) continue;
+              stream_from = node.stream_settings[s][j].at;
+              stream_to = j + 1 < node.stream_settings[s].size() ? node.stream_settings[s][j+1].at : last_count;
+              if (stream_from < beam_to && beam_from < stream_to)
+                coverage.sample_layout(int'(cfg.role), int'(cfg.dir), node.stream_settings[s][j].log2n);
+            end
+          end
+        end
+      end
+    end
+  endfunction
 
   function int unsigned total_ambiguous();
     int unsigned total;

@@ -28,6 +28,9 @@ class ebc_tb_test_ring;
   int unsigned stream_epoch = 16'h0C00;
   int unsigned log2n;
 
+  // FFT schedule of every stream, or the length's default when negative
+  int fft_schedule = -1;
+
   function new(string name, longint unsigned seed, ebc_tb_env envs[$], int unsigned num_streams,
                int unsigned max_log2n);
     this.name = name;
@@ -212,7 +215,10 @@ class ebc_tb_test_ring;
       int unsigned streams[$];
       longint unsigned at;
       for (int s = 0; s < num_streams; s++) begin
-        envs[n].cp.write_stream(s, stream_cfg(n, s));
+        ebc_pkg::stream_cfg_t cfg;
+        cfg = stream_cfg(n, s);
+        if (fft_schedule >= 0) cfg.fft_scale = 13'(fft_schedule);
+        envs[n].cp.write_stream(s, cfg);
         streams.push_back(s);
       end
       envs[n].cp.start_streams(streams, at);
@@ -322,6 +328,9 @@ class ebc_tb_test_ring;
       ebc_tb_log::error("no CRC error reached node 1");
     if (ring.ring.nodes[1].blanks[0] + ring.ring.nodes[1].blanks[1] == 0)
       ebc_tb_log::error("no skew-buffer row was blanked on node 1");
+    if (ring.ring.nodes[1].drops[0][ebc_pkg::DropCrc] != 0 &&
+        ring.ring.nodes[1].blanks[0] + ring.ring.nodes[1].blanks[1] != 0)
+      ring.coverage.sample_ded_with_crc();
   endtask
 
   task test_late();
@@ -593,6 +602,7 @@ class ebc_tb_test_ring;
     ring.ring.nodes[1].in_reset = 1'b1;
     envs[1].core_reset_assert();
     envs[1].coverage.sample_reset(1'b1);
+    ring.coverage.sample_reset(1, 1'b1);
     reset_count = ring.now(1);
     for (int d = 0; d < 2; d++) generated_at_reset[d] = ring.ring.nodes[2 - 2 * d].generated[d];
     ebc_tb_log::info($sformatf("node1: core reset near count %0d, links 0E and 2W down", reset_count));
@@ -1408,6 +1418,9 @@ class ebc_tb_test_ring;
   int unsigned last_lost_job = 0;
   int unsigned last_lost_row = 0;
   int unsigned last_row_reach = 0;
+  int unsigned zero_rows = 0;
+  int unsigned tail_sigma = 40;
+  bit [12:0] tail_scale = 13'h1555;
   bit watching = 1'b0;
   int unsigned stray_flits = 0;
 
@@ -1428,6 +1441,14 @@ class ebc_tb_test_ring;
     add_beam(1, "HMT-", 0, 1, 400);
     add_beam(5, "TMH-", 1, 0, 300);
     make_plan(16'h1A00);
+
+    // Raise the noise and scale fewer FFT stages, so that every row of a beam
+    // packet holds a value that requantizes to nonzero and a lost row shows
+    void'($value$plusargs("RING_SIGMA=%d", tail_sigma));
+    void'($value$plusargs("RING_SCALE=%h", tail_scale));
+    foreach (envs[n])
+      for (int s = 0; s < 4; s++) envs[n].signal.sigma[s] = real'(tail_sigma);
+    fft_schedule = int'(tail_scale);
     start();
     fork
       count_cycles();
@@ -1481,6 +1502,11 @@ class ebc_tb_test_ring;
                                lossy_checked, lost_rows, lost_units, unclear_rows));
     if (lossy_checked != num_streams)
       ebc_tb_log::error($sformatf("node3: %0d of %0d held units were checked", lossy_checked, num_streams));
+    ebc_tb_log::info($sformatf("node3: %0d rows of the held units requantize to zero in the model (noise %0d, FFT schedule 0x%04h)",
+                               zero_rows, tail_sigma, tail_scale));
+    if (zero_rows != 0)
+      ebc_tb_log::error($sformatf("node3: %0d rows of the held units are zero in the model, so a lost row there looks kept",
+                                  zero_rows));
     if (lost_rows == 0) ebc_tb_log::error("node3: no staging row was lost");
 
     // Check the capture of the last lost row
@@ -1609,12 +1635,16 @@ class ebc_tb_test_ring;
     for (int r = 0; r < ebc_pkg::ChunkRows; r++) begin
       bit exact;
       bit zero;
+      bit model_zero;
       exact = 1'b1;
       zero = 1'b1;
+      model_zero = 1'b1;
       for (int i = 0; i < ebc_pkg::BeamLanes; i++) begin
         if (beam_value(got, 14 * r + i) != beam_value(full, 14 * r + i)) exact = 1'b0;
         if (beam_value(got, 14 * r + i) != 0) zero = 1'b0;
+        if (beam_value(full, 14 * r + i) != 0) model_zero = 1'b0;
       end
+      if (model_zero) zero_rows++;
       if (zero && !exact) lost[r] = 1'b1;
       else if (zero) maybe[r] = 1'b1;
       else if (!exact) wrong[r] = 1'b1;
@@ -1873,6 +1903,7 @@ class ebc_tb_test_ring;
     ring.ring.nodes[1].in_reset = 1'b1;
     envs[1].core_reset_assert();
     envs[1].coverage.sample_reset(1'b1);
+    ring.coverage.sample_reset(1, 1'b1);
     reset_cycle = cycles_run;
     reset_count = ring.now(1);
     for (int d = 0; d < 2; d++) begin
