@@ -81,7 +81,7 @@ class ebc_tb_test_ring_faults extends ebc_tb_test_ring_random;
       for (int attempt = 0; attempt < 50; attempt++) begin
         ebc_tb_rand_beam fresh;
         bit differs;
-        fresh = new();
+        fresh = new(delay_limit);
         if (fresh.randomize() != 1) ebc_tb_log::error("beam randomize failed");
         fresh.dir = layouts[beam].dir;
         fresh.launch_periods = layouts[beam].launch_periods;
