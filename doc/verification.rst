@@ -284,15 +284,11 @@ the copy in the shadow bank.
        must give group 9, instance 0 and the staging-buffer address of the
        last lost row (bank from the count of data jobs since the reset, and
        row). Every other beam and antenna packet, and every ring counter, is
-       compared with the model. In the run of this test with
-       ``dv/tb/run_tests.sh`` (which ``make tb-run-ring_tail_ram_error``
-       calls) 45 rows were lost, the packets of streams 2 and 3 carried the
-       flag, CNT_DED read 45 and ECC_CAPTURE 0x8091005F, and the test passed.
-       Every row of those 8+8 beam packets requantizes to zero in the model,
-       though, because the sums stay far below 2^10, so a lost row could not
-       be told from a kept one. The test therefore does not yet show that a
-       lost row is sent as zeros. It needs channel values large enough that
-       the beam output is not zero.
+       compared with the model. The input noise is raised to 40 LSB and the
+       FFT runs with the schedule ``13'h1555``, so that every row of the held
+       beam packets has a value that requantizes to nonzero in the model, and
+       the test fails when a row of a held unit is zero in the model, because
+       a lost row there would look kept.
    * - ``ring_random_a`` to ``ring_random_c``
      - Constrained-random runs on seeds 51 to 53. Each seed draws ten beams,
        five per direction, each with a random head, one to three hops to its
@@ -323,22 +319,148 @@ the copy in the shadow bank.
        during a link outage without its local contribution
        (``dv/known_failures.txt``). Each seed simulates about 2.1 ms and took
        10 to 14 minutes on the shared 8-core machine, two seeds at a time.
+   * - ``ring_faults_a`` and ``ring_faults_b``
+     - Constrained-random runs on seeds 56 and 57 with the beams, roles,
+       directions, lengths and formats drawn as in ``ring_random_a``. On every
+       link that carries beams, all links at once, the link model puts in a
+       window of bit flips, cuts one data packet after a random flit, and
+       rewrites one header field of one data packet each, with the CRC made
+       good again. The rewrites give every drop cause except receive queue
+       full. They set the hop count above the hop limit, the kind to 2, the
+       beam to one outside the build, the stream to one outside the build,
+       the timestamp 16 samples off the unit grid, the beam to one that the
+       receiver heads or runs the other way, the timestamp one unit back
+       (late) or 30 units ahead (early), and change the beam epoch, the stream
+       epoch, the log2n or the chunk of a beam whose middle or tail node is
+       the receiver. Rewrites apply only to units at least two units after the
+       beams land, so that every unit they name has settings. One link is
+       then taken down for 1,500 to 6,000 cycles. Single-bit errors are
+       injected into RAM group 8 of one node for 2,000 cycles and into group
+       9 of one node for 1,000 cycles, and CNT_SEC of the group must rise
+       while CNT_DED stays. Because a RAM group keeps at most 15 events of a
+       kind, the corrected count is only bounded from below. ``ring_faults_a``
+       then resets the ingest domain of one node in traffic.
+       ``ring_faults_b`` instead injects double-bit errors into the skew
+       buffer of a middle or tail node between two gaps, as
+       ``ring_skew_ded_crc`` does, with 40 % of the packets on one of its
+       input links corrupted meanwhile, and that link takes no other fault.
+       Both then change the membership of one or two beams in the arm that
+       changes the length of one stream. Every packet is compared with the
+       model, and every ring counter of every node at the end, drops by
+       cause included, and the test fails when a link did not count CRC,
+       hop limit and mismatch drops at its receiver, or late and early drops
+       where the receiver is a middle or tail node of a beam on it.
+       ``+ROUNDS=N`` repeats the link faults N times, and the long forms with
+       four rounds are listed in ``dv/tests/cases/long_tests.txt``.
    * - ``throughput``
      - The throughput target at 8,192 points in the ``ring13`` build, outside
        CI (``make test-throughput``).
 
 ``dv/known_failures.txt`` lists the ring tests that fail and what was seen.
 
+Single-node cover points
+------------------------
+
+The class ``ebc_tb_coverage`` holds plain covergroups with plain coverpoints
+and crosses, one instance per node. Verilator samples them when the testbench
+is built with ``--coverage-user`` and writes them to its coverage data file,
+which ``make coverage`` reads. The tests cannot read them back, because
+``get_coverage()`` returns 0 in Verilator. The table gives every point once,
+with the test that is meant to hit it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group and point
+     - Bins
+     - Test
+   * - ``arm_cg.result``, reason 0 (accepted)
+     - 1
+     - ``top_random_d``
+   * - ``arm_cg.result``, reason 1 (``UNLOCKED``)
+     - 1
+     - None at the top level. No test arms before the lock.
+   * - ``arm_cg.result``, reasons 2, 3, 6, 7, 8 and 9 (no target, past, beam
+       off 8,192, off the grid, no arm to cancel, cancel too late)
+     - 6
+     - ``top_arm_past``
+   * - ``arm_cg.result``, reasons 4 and 5 (busy target, duplicate count)
+     - 2
+     - ``top_arm_duplicate``
+   * - ``arm_cg.result``, reason 10 (``RELOCK``)
+     - 1
+     - None at the top level. Relock is tested in ``test-ingest`` and
+       ``test-control``.
+   * - ``arm_cg.kind``, arm and cancel
+     - 2
+     - ``top_arm_past``
+   * - ``change_cg.from_length``, ``to_length`` and their cross
+     - 6, 6 and 36
+     - ``top_lengths`` and ``top_random_d`` and ``_e``. The CI seeds hit a
+       part of the 36 pairs, and the long forms more.
+   * - ``change_cg.enable``, start, stop and change
+     - 3
+     - ``top_fmt4``
+   * - ``packet_cg.length`` and ``format_length``
+     - 6 and 12
+     - ``top_lengths`` for every length in 8+8, ``top_random_d`` and ``_e``
+       for 4+4
+   * - ``packet_cg`` flags refill, fill, delay and overflow, each set and clear
+     - 8
+     - ``top_counters``
+   * - ``reset_cg.domain``, core and ingest reset in traffic
+     - 2
+     - ``top_core_reset`` and ``top_ingest_reset``
+   * - ``impairment_cg.kind``, gap, latency step, held beat, random
+       backpressure, long stall
+     - 5
+     - ``top_random_a``
+   * - ``table_cg.refused``, gain, resampler and prototype
+     - 3
+     - ``top_table_refused``
+   * - ``crossing_cg.direction``, up and down
+     - 2
+     - ``top_interp_cross``
+   * - ``corner_cg.kind``, a delay crossing an integer sample inside a frame,
+       upward and downward
+     - 2
+     - ``top_interp_cross``, and ``top_random_d`` from the model's count of
+       slips away from a frame boundary
+   * - ``corner_cg.kind``, a packet gap inside a frame
+     - 1
+     - ``top_random_d``
+   * - ``corner_cg.kind``, an arm in the past
+     - 1
+     - ``top_random_d``
+   * - ``corner_cg.kind``, drops under output backpressure
+     - 1
+     - ``top_random_d``, which samples it when the chunks missing at the sink
+       grow during a backpressure step
+
 Deliberate test bugs
 --------------------
 
 ``dv/mutants/table.tsv`` holds one-line faults drawn with ``shuf`` across the
-units, half of them in control logic. These are deliberate test bugs. Each is
-applied to a copy of the tree and run against the test named in its row, and
-``make mutants`` fails if any survives. The runner keeps each row's log as
-``build/mutants/<row>.log`` and deletes the row's copy after its run, so that
-the copies do not fill the disk; an error of the runner itself fails the row.
-A case listed in ``dv/known_failures.txt`` fails without any fault, so its
-failure is not taken as a kill.
-``dv/mutants/survivors.rst`` records
-what happened to every survivor.
+units, half of them in control logic. These are deliberate test bugs, and
+rows are only ever added. Each is applied to its own copy of the tree, where
+only the unit testbench that the row needs is built and the row's named case
+from ``dv/mutants/cases.tsv`` is run. A unit testbench runs one case when you
+give ``CASE=<name>`` to its make target, and a name that matches no case fails.
+Units with several builds also take ``CONTROL_CONFIGS``, ``COMMIT_CONFIGS`` or
+``COUNTERS_CONFIGS``. When the named case does not catch the bug, the runner
+says so and runs the whole unit test. The scrubber's testbench checks its
+activity across all of its phases, so it runs whole for its rows.
+
+``make mutants`` fails if a row that is not killed is missing from
+``dv/known_failures.txt``, where each such row is listed with its reason. It
+prints one count line for
+the drawn rows and one for the hand-placed rows of ``dv/mutants/hand.tsv``,
+which are faults placed against the top-level invariants and never counted
+with the drawn ones. The runner keeps each row's logs as
+``build/mutants/<row>.log`` (and ``<row>.suite.log`` for the whole unit) and
+deletes the row's copy after its run. An error of the runner, a build error or
+a wall-clock time-out is never taken as a kill, and neither is the failure of
+a case listed in ``dv/known_failures.txt``. ``make mutants-cases`` checks that
+every named case passes on the unchanged tree.
+``dv/mutants/survivors.rst`` records what happened to every survivor, which
+rows were placed again after their lines moved, and the equivalence proofs.

@@ -12,10 +12,13 @@ package ebc_tb_pkg;
   `include "ebc_tb_tracker.svh"
   `include "ebc_tb_scoreboard.svh"
   `include "ebc_tb_env.svh"
+  `include "ebc_tb_ring_coverage.svh"
   `include "ebc_tb_ring.svh"
   `include "ebc_tb_test_ring.svh"
   `include "ebc_tb_test_ring_random.svh"
+  `include "ebc_tb_test_ring_faults.svh"
   `include "ebc_tb_test_spectrometer.svh"
   `include "ebc_tb_test_scrub.svh"
+  `include "ebc_tb_test_random.svh"
   `include "ebc_tb_test.svh"
 endpackage

@@ -39,13 +39,20 @@ task automatic test_bank_rules();
   write_ctrl(0, stream_ctrl(0, MaxLog2N, 0, 0));
   if (BeamEnable) begin
     int limit;
+
+    // Check the limit min(15,000, 16 SkewRows - 1,800, 6 Nmax - 2,228)
     limit = 16 * SkewRows - 1800;
     if (limit > 15000) limit = 15000;
+    if (limit > 6 * (1 << MaxLog2N) - 2228) limit = 6 * (1 << MaxLog2N) - 2228;
+    $display("  delay limit %0d at Nmax %0d and %0d skew rows", limit, 1 << MaxLog2N, SkewRows);
     check(beam_reg(0, 0, 12), 32'(limit < 12000 ? limit : 12000), "DEADLINE reset");
     check(beam_reg(9, 1, 12), 32'(limit < 12000 ? limit : 12000), "DEADLINE reset");
     wr(beam_reg(2, 1, 12), 32'(limit + 1), 1'b1);
     wr(beam_reg(2, 1, 12), 32'(limit));
     check(beam_reg(2, 1, 12), 32'(limit), "DEADLINE at the limit");
+    wr(beam_reg(2, 1, 8), 32'(limit + 1), 1'b1);
+    wr(beam_reg(2, 1, 8), 32'(limit));
+    check(beam_reg(2, 1, 8), 32'(limit), "LAUNCH_DELAY at the limit");
     wr(beam_reg(2, 0, 12), 32'd100, 1'b1);
     wr(beam_reg(3, 0, 0), 32'h1, 1'b1);
   end
@@ -573,19 +580,19 @@ task automatic test_landing_counts();
 endtask
 
 task automatic run_cases();
-  test_bank_rules();
-  test_reasons();
-  test_landings();
+  if (case_on("bank_rules")) test_bank_rules();
+  if (case_on("reasons")) test_reasons();
+  if (case_on("landings")) test_landings();
   if (NumStreams >= 4) begin
-    test_lock();
-    test_same_cycle();
-    test_cancel_race();
+    if (case_on("lock")) test_lock();
+    if (case_on("same_cycle")) test_same_cycle();
+    if (case_on("cancel_race")) test_cancel_race();
   end
-  test_beam_length();
-  test_relock();
-  test_table();
+  if (case_on("beam_length")) test_beam_length();
+  if (case_on("relock")) test_relock();
+  if (case_on("table")) test_table();
   if (NumStreams >= 4) begin
-    test_reset_pending();
+    if (case_on("reset_pending")) test_reset_pending();
   end
-  test_landing_counts();
+  if (case_on("landing_counts")) test_landing_counts();
 endtask

@@ -27,7 +27,27 @@ $(COUNTERS_DIR)/%/regs.txt: scripts/gen_regs.py
 	@mkdir -p $(@D)
 	$(PYTHON) scripts/gen_regs.py --tb-table $@ $(COUNTERS_TABLE_$*)
 
-test-counters: $(addprefix test-counters-,$(COUNTERS_CONFIGS))
+# A build of 9 streams puts the ingest counters over the link counters, so
+# the counters must stop it at time 0
+COUNTERS_FIT_DIR := $(COUNTERS_DIR)/fit
+COUNTERS_RUNS := $(if $(filter addresses_fit,$(CASE)),addresses_fit,$(COUNTERS_CONFIGS) $(if $(CASE),,addresses_fit))
+
+$(COUNTERS_FIT_DIR)/Vtb_counters_fit: $(SIM_DEPS) dv/unit/counters/tb_counters_fit.sv
+	$(call verilate,$@,tb_counters_fit,$(VFLAGS_MAIN) -Wno-lint -Wno-style -Irtl/include -GNumStreams=9 \
+	  $(COUNTERS_RTL) dv/unit/counters/tb_counters_fit.sv,OPT_FAST=-O1 OPT_SLOW=-O0)
+
+.PHONY: test-counters-addresses_fit
+test-counters-addresses_fit: $(COUNTERS_FIT_DIR)/Vtb_counters_fit
+	@echo "counters: running 9 streams, which the address check must refuse"
+	@if $< > $(COUNTERS_FIT_DIR)/run.log 2>&1; then \
+	  cat $(COUNTERS_FIT_DIR)/run.log; echo "TEST counters_addresses_fit FAIL (9 streams accepted)"; exit 1; \
+	elif grep -q 'AddressesFit' $(COUNTERS_FIT_DIR)/run.log; then \
+	  echo "TEST counters_addresses_fit PASS"; \
+	else \
+	  cat $(COUNTERS_FIT_DIR)/run.log; echo "TEST counters_addresses_fit FAIL (stopped by another check)"; exit 1; \
+	fi
+
+test-counters: $(addprefix test-counters-,$(COUNTERS_RUNS))
 
 # Run one build's counters against its register table
 $(addprefix test-counters-,$(COUNTERS_BUILDS)): test-counters-%: $(COUNTERS_DIR)/%/Vtb_counters \
