@@ -94,7 +94,7 @@ exist yet.
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Verible,
 Python 3, NumPy and SciPy, and ccache if you want repeated builds to be fast.
-CI runs six make targets:
+CI runs six make targets in five commands:
 
 ```
 make lint elab
@@ -123,14 +123,25 @@ are listed first, because the four-node build and the longest ring test make
 the longest chain of `make test`.
 
 The top-level tests are listed in `dv/tests/cases/top_tests.txt`, one a line
-as name, build, seed and plusargs of the simulation (for example `+UNITS=40`).
-You run one with `make tb-run-<name>`. Each run has a wall-clock limit of
-1,800 s. A random test runs in CI on its seed for a few minutes, and its long
-form is listed in `dv/tests/cases/long_tests.txt` in the same format.
+as name, build, seed and plusargs of the simulation (for example `+ROUNDS=4`).
+You run one with `make tb-run-<name>`. Each simulation run, unit or top-level,
+has a wall-clock limit of 1,800 s. A random test runs in CI with plusargs that
+keep it to a few minutes, and its long form is listed in
+`dv/tests/cases/long_tests.txt` in the same format. `make test-long` runs every
+long form with a wall-clock limit of four hours, and `make tb-long-<name>` runs
+one. `ring_random_a` to `_c` and `top_random_a` to `_c` read no plusarg that
+shortens them yet, so they run at full length in CI.
+
+A unit test runs one of its cases alone when you name it, for example
+`make test-ingest CASE=gap` or `make test-control CASE=table
+CONTROL_CONFIGS=default`. `make mutants` uses this to run each deliberate test
+bug against the case that kills it.
 
 `.ci/run` installs what is missing, runs the five make commands above on every
 core (`nproc`), prints the time of each, and ends with a line
-`N passed, N failed`.
+`N passed, N failed`. It keeps one ccache folder (`build/ccache`) for the
+builds of `make test` and the copies of `make mutants`, whose simulators differ
+from the tree's in one file.
 
 ### Known failures
 
@@ -152,10 +163,11 @@ does not install:
 
 | Target | What it runs | Last passed |
 |---|---|---|
-| `make test-long` | the long forms of `dv/tests/cases/long_tests.txt`, with a wall-clock limit of four hours each | not run as a whole |
-| `make test-throughput` | four nodes at 8,192 points with ten beams, 200,000 samples per stream (the `throughput` line of the long list) | on the RTL before the changes named under Measured results |
+| `make test-throughput` (`tb-long-throughput`) | four nodes at 8,192 points with ten beams, 200,000 samples per stream | on the RTL before the changes named under Measured results |
+| `make tb-long-top_random_d`, `make tb-long-top_random_e` | the tb13 random tests with `+STEPS=60` | not recorded |
+| `make tb-long-ring_faults_a`, `make tb-long-ring_faults_b` | the four-node fault tests with `+ROUNDS=4` | not recorded |
 | `make test-model-eval-long` | model evaluator over 10 s segments of two geometries and both delay limits | on the RTL of the figure under Measured results |
-| `make model` | the two Murphi models of the ring (Debian package rumur) | |
+| `make model` | the two Murphi models of the ring (Debian package rumur) | not recorded |
 | `make synth` | the OpenROAD flow's synthesis of a build (`SYNTH_BUILD`) on ASAP7 and static timing at the slow corner | reduced build only, see Measured results |
 | `make mutants-eqy` | the eqy equivalence proofs of surviving deliberate test bugs | see `dv/mutants/survivors.rst` |
 
