@@ -24,3 +24,8 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	  grep -E 'summary|ERROR' $(FORMAL_BUILD)/$*.log | tail -8; \
 	  echo "formal: $* not proved (rc $$rc after $$elapsed s)"; echo "TEST formal_$* FAIL"; exit 1; \
 	fi
+
+# Check that each proof fails on its deliberate test bug, outside CI
+.PHONY: formal-faults
+formal-faults:
+	@$(PYTHON) dv/formal/fault_check.py
