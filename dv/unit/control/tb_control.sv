@@ -1444,7 +1444,15 @@ module tb_control #(
     load_table();
     reset_mirror();
     idle(4);
-    if (case_on("first_access")) test_first_access();
+    if (case_on("first_access")) begin
+      test_first_access();
+    end else begin
+      // Release the reset here when a later case runs alone
+      rst_n = 1'b0;
+      idle(3);
+      rst_n = 1'b1;
+      idle(2);
+    end
     if (case_on("reset_values")) test_reset_values();
     if (case_on("access_types")) test_access_types();
     if (case_on("unmapped")) test_unmapped();

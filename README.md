@@ -189,25 +189,22 @@ cases):
   expects it generated from local data. Whether the RTL or the model applies
   the catch-up rule wrongly has not been decided.
 
-Deliberate test bugs that survive (listed in `dv/known_failures.txt`):
+Deliberate test bugs that are not killed (listed in `dv/known_failures.txt`,
+details in `dv/mutants/survivors.rst`):
 
-- M05 and M08 are waived. Each reads one element past a packed port, which
-  gives X in four-state simulation and 0 in the two-state testbench. The
-  text of M08 now stands four times in its file, so the runner cannot place it.
-- M21, M26, M27, M40, M52 and M67 are proved equivalent by eqy, M31 only at the
-  reduced build's sizes (the default sizes ran out of memory), and M16 only
-  on the cycles where the reorder output is valid. For M26, M40 and M52 the
-  changed line is an elaboration check or feeds only an assertion, which
-  synthesis leaves out. The proofs run in `make mutants-eqy`, outside CI (see
+- M05 and M70 are waived, the two waivers that the table allows. Each reads
+  one element past a packed port, which gives X in four-state simulation and
+  0 in Verilator. M70 is the fault of M08 placed again.
+- M16, M21, M26, M27, M40, M67 and M80 are proved equivalent by yosys
+  equivalence checks that run in `make mutants`, M16 only on the cycles where
+  the reorder output is valid. For M40 a second proof by induction shows that
+  the channel-order assertion never sees the changed reset value. M31 is
+  proved by `make mutants-eqy` outside CI (figures in
   `dv/mutants/survivors.rst`).
-- M46 and M66 (the same fault, drawn again in the shared multiply-add
-  pipeline) do not build, which is not a kill. The lines of M09, M33, M41
-  and M50 are gone from the RTL, so the runner cannot apply them. M22, M23,
-  M24, M43 and M58 moved to the packetizer's shared region and space files,
-  and M14, M45 and M46 to the shared multiply-add pipeline
-  (`rtl/common/ebc_mac_tree.sv`). Each of these was applied by hand on a copy
-  at its new place: all were killed except M46, which still does not build
-  in `make test-resampler`. Rows M56 to M69 were drawn for the new files.
+- M08, M09, M14, M22, M23, M24, M33, M41, M43, M45, M46, M50 and M58 can no
+  longer be placed, because their lines were rewritten or moved to shared
+  files. Each fault runs again as a new row on the line that now does its
+  job (M63, M66 and M70 to M80), and the old rows stay in the table.
 
 Weaknesses found and not fixed:
 
