@@ -190,7 +190,8 @@ def apply_and_run(row, target, cases, known):
         case_name = " ".join([case_target, *arguments])
         if killed:
             return "killed", f"{reason} in {case_name}"
-        if case_target == suite:
+        # A hand-placed row's case is its whole test already
+        if case_target == suite and not any(item.startswith("CASE=") for item in arguments):
             return "survived" if killed is False else "undecided", f"{reason} in {case_name}"
         print(f"mutants: {ident} {reason} in its named case ({case_name}), "
               f"running the whole of {suite}", flush=True)
