@@ -151,13 +151,17 @@ cause mismatch right after the hop check. While
 the time base is unlocked no unit is ready, so a packet that reaches the late
 check is dropped as early.
 
-A packet that passes every check is accepted. If p is above ``next``, the
-units from ``next`` to p - 512 were lost upstream. Of those in which the node
-is a member in this direction, the first is generated from local data and each
-of the others is sent as a skip packet. Then the accepted packet is combined
-with the local contribution, or forwarded if the local contribution is
-missing, and ``next`` becomes p + 512. A skip packet that is accepted is
-forwarded as it is, with hops plus one.
+A packet that passes every check is accepted. If p is above ``next``, the units
+from ``next`` to p - 512 were lost upstream. Of those in which the node is a
+member in this direction, the first is generated from local data and each of
+the others is sent as a skip packet. A unit whose deadline has already passed
+when the packet is decided is an exception. The scan visits the flows in turn,
+so such a unit can still be ``next``, and it is generated from local data as
+its deadline requires. The first lost unit is then the first one whose deadline
+has not passed. Then the accepted packet is combined with the local
+contribution, or forwarded if the local contribution is missing, and ``next``
+becomes p + 512. A skip packet that is accepted is forwarded as it is, with
+hops plus one.
 
 This bounds the burst after an outage to one packet plus one flit for each
 skipped unit of each flow, and lets a single packet lost to a CRC error cost
@@ -378,23 +382,24 @@ decision order.
 Received packets are picked in arrival order, and the scan visits one flow per
 cycle, beam by beam and stream by stream within a beam. When both wait, they
 take turns: after a received packet is picked, the next pick goes to the scan.
-A scan step does not pick a flow while another candidate of the same flow is
-in the pipeline, and a received packet is not picked while a scan candidate of
-its flow is. A received packet that follows another
-received packet of its flow in the pipeline carries ``next`` as the packet
-ahead will leave it if that one is accepted in sequence (its p + 512). Stage 5
-checks the value against the flow table, and a packet whose value was wrong is
-replayed: nothing is counted or sent, and it is picked again. Every decision
-therefore sees ``next`` as the previous decision on its flow wrote it. A
-candidate is also held back unless the job queue has room for it and every
-candidate ahead of it.
+A scan step does not pick a flow while another candidate of the same flow is in
+the pipeline, and a received packet is not picked while a scan candidate of its
+flow is. A received packet that follows another received packet of its flow in
+the pipeline carries ``next`` as the packet ahead will leave it if that one is
+accepted in sequence (its p + 512). Stage 5 checks the value against the flow
+table, and a packet whose value was wrong is replayed: nothing is counted or
+sent, and it is picked again. Every decision therefore sees ``next`` as the
+previous decision on its flow wrote it. A candidate is also held back unless
+the job queue has room for it and every candidate ahead of it.
 
 A catch-up is decided one lost unit per pass. The packet stays at the head of
-the receive queue, each pass generates or skips one unit and advances
-``next``, and the packet itself is decided in the pass that finds p equal to
-``next``. When a received packet leaves stage 5 without being popped (a
-catch-up pass or a replay), every received packet behind it in the pipeline is
-removed, and picking restarts from the head of the queue in the next cycle.
+the receive queue, each pass generates or skips one unit and advances ``next``,
+and the packet itself is decided in the pass that finds p equal to ``next``. A
+pass that finds ``next`` past its deadline generates the unit and leaves the
+first generation of the catch-up to a later pass. When a received packet leaves
+stage 5 without being popped (a catch-up pass or a replay), every received
+packet behind it in the pipeline is removed, and picking restarts from the head
+of the queue in the next cycle.
 
 After a reset, and after every relock or loss of lock, the engine stops the
 scan. At the first locked cycle with an empty pipeline it captures T, computes
@@ -580,16 +585,21 @@ engine has read it for the last time.
 
 A due unit waits a bounded time for its decision and its job. The scan reaches
 every flow within NumFlows steps (40 at four streams), and at most one received
-packet is picked between two steps, so at most 40 received packets and 39
-scan candidates are decided ahead of a unit that has fallen due. With the
-eight jobs that can be queued at its deadline, each holding the row path for
-at most 33 cycles, the job of a due unit starts within 3,000 cycles (1,715
-samples) of its deadline. The scan passes a flow whose own received packet is
-in the pipeline, and that packet decides the unit unless it is dropped, so the
-bound holds unless dropped packets of the same flow meet the scan at every
-visit. When every flow of five
-beams in one direction comes due at one count behind a full job queue, the
-last of the 20 jobs starts about 924 cycles (528 samples) after the deadline.
+packet is picked between two steps, so at most 40 received packets and 39 scan
+candidates are decided ahead of a unit that has fallen due. With the eight jobs
+that can be queued at its deadline, each holding the row path for at most 33
+cycles, the job of a due unit starts within 3,000 cycles (1,715 samples) of its
+deadline. The scan passes a flow whose own received packet is in the pipeline,
+and that packet decides the unit unless it is dropped, so the bound holds
+unless dropped packets of the same flow meet the scan at every visit. When
+every flow of five beams in one direction comes due at one count behind a full
+job queue, the last of the 20 jobs starts about 924 cycles (528 samples) after
+the deadline.
+
+In the ``outage_due`` case of ``make test-ring-unit`` (a 100 us outage of one
+input at five beams per direction, with the beams coming back one unit period
+apart), a generated unit leaves the node at most 478 samples after its
+deadline, and no row is blanked.
 
 The second term leaves 776 samples, plus the channel stage's latency beyond
 2 Nmax, from the deadline of a unit to the overwrite of its first skew row.
@@ -635,14 +645,15 @@ under the build folder.
    * - ``ring_msg``
      - no error
      - 1,510,021
-     - 199 s
+     - 447 s
    * - ``ring_pipe``
      - no error
-     - 1,035,425
-     - 31 s
+     - 1,168,140
+     - 91 s
 
 The figures were measured with ``make model`` (two threads) on a heavily loaded
-8-core machine, so the times are only a guide.
+8-core machine, so the times are only a guide. The ``ring_msg`` run needed
+``MODEL_TIMEOUT=1800``, because it passed the default limit of 300 s there.
 
 Message model
 ~~~~~~~~~~~~~

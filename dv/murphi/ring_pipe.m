@@ -279,10 +279,15 @@ begin
       return;
     endif;
 
-    -- A catch-up handles one lost unit per pass, the first one generated
+    -- A catch-up handles one lost unit per pass. A unit past its deadline and
+    -- the first one after it are generated, the others skipped.
     if t > next[f] then
-      start(f, next[f], next[f] + 1, rx[slot].first_done, true, RX_SLOTS);
-      rx[slot].first_done := true;
+      if now >= ready(next[f]) + DEADLINE then
+        start(f, next[f], next[f] + 1, false, true, RX_SLOTS);
+      else
+        start(f, next[f], next[f] + 1, rx[slot].first_done, true, RX_SLOTS);
+        rx[slot].first_done := true;
+      endif;
       return;
     endif;
     rx[slot].state := DECIDED;

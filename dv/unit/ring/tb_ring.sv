@@ -146,6 +146,7 @@ module tb_ring;
   bit                         bank_unsure     [      2];
   int                         most_slots;
   longint                     generate_lag;
+  int                         due_catch_ups;
   int                         errors;
   int                         failed_tests;
 
@@ -590,6 +591,10 @@ module tb_ring;
       record_queue_error();
     end
     slots = $countones(dut.g_engine[0].u_rx.used_q);
+    if (dut.g_engine[0].u_engine.valid_q[5] && dut.g_engine[0].u_engine.s5_q.rx &&
+        dut.g_engine[0].u_engine.commit && !dut.g_engine[0].u_engine.s5_same_q &&
+        dut.g_engine[0].u_engine.s5_due_q)
+      due_catch_ups++;
     if (slots > most_slots) most_slots = slots;
   endfunction
 
@@ -673,6 +678,7 @@ module tb_ring;
     tail_start = '{-1000, -1000};
     bank_unsure = '{0, 0};
     most_slots = 0;
+    due_catch_ups = 0;
     generate_lag = 0;
     errors = 0;
     locked = 0;
@@ -1238,6 +1244,23 @@ module tb_ring;
       return ready_at(70) + 2000;
     endfunction
 
+    // Every east flow loses unit 2, so twenty units fall due at one count and
+    // fill the job queue. Beam 4 also loses unit 3, and its unit 4 arrives
+    // right after that count, so its catch-up is decided before the scan
+    // reaches it and finds unit 2 past its deadline. Unit 2 is generated as
+    // the deadline requires, and unit 3 is the first of the catch-up.
+    function longint test_late_catch_up();
+      for (int b = 0; b < 5; b++) set_beam(b, RoleMiddle, DirEast, 1600);
+      for (int index = -1; index < 8; index++) begin
+        for (int b = 0; b < 5; b++) begin
+          if (index == 2 || (b == 4 && index == 3)) continue;
+          if (b == 4 && index == 4) send_unit(b, index, 1600 - 2 * ChunkSamples + 5, 0);
+          else send_unit(b, index, 300 + 4 * Spacing * b);
+        end
+      end
+      return ready_at(8) + 3000;
+    endfunction
+
     function longint test_random_reset();
       set_beam(0, RoleHead, DirEast, 1600);
       return LockCount + 2000;
@@ -1271,6 +1294,7 @@ module tb_ring;
         21: stop = head_launch(4);
         22: stop = test_bank_release();
         23: stop = test_outage_due();
+        24: stop = test_late_catch_up();
         default: stop = test_random_reset();
       endcase
       return stop;
@@ -1278,7 +1302,7 @@ module tb_ring;
   endclass
 
   // Cases in the order they run, after the reset from random flop contents
-  localparam int NumCases = 24;
+  localparam int NumCases = 25;
   localparam string CaseNames[NumCases] = '{
       "roles",
       "crc",
@@ -1303,7 +1327,8 @@ module tb_ring;
       "head_launch_three",
       "head_launch_four",
       "bank_release",
-      "outage_due"
+      "outage_due",
+      "late_catch_up"
   };
 
   // Check that a case reached the condition it was written for
@@ -1343,6 +1368,15 @@ module tb_ring;
         failed_tests++;
       end else begin
         $display("TEST ring_outage_due_bound PASS");
+      end
+    end
+    if (index >= 0 && CaseNames[index] == "late_catch_up") begin
+      $display("  %0d catch-up passes found their unit past its deadline", due_catch_ups);
+      if (due_catch_ups == 0) begin
+        $display("TEST ring_late_catch_up_reached FAIL");
+        failed_tests++;
+      end else begin
+        $display("TEST ring_late_catch_up_reached PASS");
       end
     end
     if (index >= 0 && CaseNames[index] == "stage_ded") begin

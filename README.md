@@ -181,12 +181,14 @@ cases):
   Limits), which is 3,916 in the four-node test build, and the random test
   draws within that limit. The entry stays until the test passes in
   `.ci/run`.
-- `ring_middle_reset_midpacket`: a core reset of a middle node inside
-  packets with every link running. The receivers now ignore flits until
-  LOCK.ram_ready, which this case asked for, but after the reset the next
-  node sends one unit of the catch-up as a skip packet where the model
-  expects it generated from local data. Whether the RTL or the model applies
-  the catch-up rule wrongly has not been decided.
+- `ring_middle_reset_midpacket`: after a core reset of a middle node, the
+  next node decided a packet whose first lost unit was already past its
+  deadline, because the scan had not reached that unit yet, so it generated
+  that unit and sent the unit the model generates as a skip. A unit past its
+  deadline is now generated as its deadline requires, and the first
+  generation of the catch-up goes to the first unit whose deadline has not
+  passed (`doc/ring.rst`, Receive). The entry stays until the test passes in
+  `.ci/run`.
 
 Deliberate test bugs that survive (listed in `dv/known_failures.txt`):
 
@@ -227,6 +229,11 @@ Weaknesses found and not fixed:
   release of the old bank is checked against the new settings, so it can be
   forwarded or dropped as a mismatch instead of dropped as late. No test
   sends one (found by reading the engine).
+- Ring: a packet that arrives before the deadline of its flow's next unit but
+  is decided after it, behind a long receive queue, generates that unit and
+  the next one, where the reference model, which decides at arrival, skips
+  the second. The model flags arrivals within 64 samples of a deadline, not
+  longer queue waits.
 - Ring: `ring_seven_beams_256` bounds the counters of the overload by the
   ring rules instead of predicting them, because the order in which queued
   packets are decided is left open. In `ring_tail_ram_error` every row of the
