@@ -98,7 +98,11 @@ Test targets
      - The reference model against NumPy, exact closed forms and directed
        cases, so that a fault in the model itself is seen. The interpolator is
        checked against its equation, computed again in Python, on four streams
-       whose delays cover all 1,024 phases and cross integers both ways.
+       whose delays cover all 1,024 phases and cross integers both ways. The
+       case ``refmodel_ring_checks`` hands the ring model one packet at a time
+       with each field of the receive table of the ring document wrong, and
+       with two wrong at once where the order of the checks decides, and
+       checks the cause counted against that table.
    * - ``test-top``
      - The whole node against the reference model: basic traffic, a packet gap
        mid-frame, a delay crossing an integer sample inside a frame through the
@@ -288,7 +292,10 @@ the copy in the shadow bank.
        FFT runs with the schedule ``13'h1555``, so that every row of the held
        beam packets has a value that requantizes to nonzero in the model, and
        the test fails when a row of a held unit is zero in the model, because
-       a lost row there would look kept.
+       a lost row there would look kept. The test has not been run with this
+       data yet (see ``dv/known_failures.txt``). ``+RING_SIGMA=<n>`` and
+       ``+RING_SCALE=<hex>`` set the noise and the schedule for a run that
+       looks for other values.
    * - ``ring_random_a`` to ``ring_random_c``
      - Constrained-random runs on seeds 51 to 53. Each seed draws ten beams,
        five per direction, each with a random head, one to three hops to its
@@ -333,7 +340,11 @@ the copy in the shadow bank.
        (late) or 30 units ahead (early), and change the beam epoch, the stream
        epoch, the log2n or the chunk of a beam whose middle or tail node is
        the receiver. Rewrites apply only to units at least two units after the
-       beams land, so that every unit they name has settings. One link is
+       beams land, so that every unit they name has settings. Launches and
+       waits are drawn smaller where needed so that every deadline of a middle
+       or tail node stays below 6 Nmax - 512 (5,632 samples), the bound of
+       the ring document's Limits section, and no unit is decided after the
+       release of an old bank. One link is
        then taken down for 1,500 to 6,000 cycles. Single-bit errors are
        injected into RAM group 8 of one node for 2,000 cycles and into group
        9 of one node for 1,000 cycles, and CNT_SEC of the group must rise
@@ -352,11 +363,74 @@ the copy in the shadow bank.
        where the receiver is a middle or tail node of a beam on it.
        ``+ROUNDS=N`` repeats the link faults N times, and the long forms with
        four rounds are listed in ``dv/tests/cases/long_tests.txt``.
+       Neither test has been run yet, because the four-node harness could
+       not be built in the time the shared machine allowed, so both are in
+       ``dv/known_failures.txt`` until a run decides them.
    * - ``throughput``
      - The throughput target at 8,192 points in the ``ring13`` build, outside
        CI (``make test-throughput``).
 
 ``dv/known_failures.txt`` lists the ring tests that fail and what was seen.
+
+Ring cover points
+~~~~~~~~~~~~~~~~~
+
+``ebc_tb_ring_coverage`` (``ring.coverage`` of the four-node harness) holds
+the ring's cover points. At the end of every ring test it samples each drop
+cause that the model counted on each input link, because those counts are
+compared with the RTL's counters, and each role and direction of a beam
+setting together with each length of a stream setting that held at one count
+with it. The tests sample the other points when their case happens. As with
+``ebc_tb_coverage``, Verilator writes them to its coverage data file, and no
+test reads them back. The test named for a point is one that hits it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group and point
+     - Bins
+     - Test that hits it
+   * - ``drop_cg.link_cause``, CRC, hop limit and mismatch
+     - Each of the 8 input links
+     - ``ring_faults_a``, ``ring_faults_b`` (every link that the seed's beams use)
+   * - ``drop_cg.link_cause``, late and early
+     - Each of the 8 input links
+     - ``ring_faults_a``, ``ring_faults_b`` (links whose receiver is a middle or tail node of a beam on them)
+   * - ``drop_cg.link_cause``, receive queue full
+     - Each of the 8 input links
+     - none, see below
+   * - ``layout_cg.role_dir_length``
+     - Head, middle and tail, east and west, 256, 512 and 1,024 points
+     - ``ring_random_a`` to ``_c``, ``ring_faults_a``, ``ring_faults_b`` (drawn per seed)
+   * - ``rewrite_cg.header_field``
+     - Each of the 12 header rewrites of the link model
+     - ``ring_faults_a``, ``ring_faults_b``
+   * - ``reset_cg.node_domain``, core
+     - Nodes 0 to 3
+     - ``ring_middle_reset`` (node 1 only)
+   * - ``reset_cg.node_domain``, ingest
+     - Nodes 0 to 3
+     - ``ring_faults_a`` (one node drawn by the seed)
+   * - ``corner_cg.length_with_membership``
+     - A length change in the arm that changes the membership of a beam
+     - ``ring_faults_a``, ``ring_faults_b``
+   * - ``corner_cg.skew_ded_with_crc``
+     - Double-bit skew-buffer errors and CRC drops on a link into the same node
+     - ``ring_skew_ded_crc``, ``ring_faults_b``
+   * - ``ram_cg.group_kind``, group 8
+     - Single-bit and double-bit errors
+     - ``ring_faults_a`` (single), ``ring_skew_ded_crc`` (double)
+   * - ``ram_cg.group_kind``, group 9
+     - Single-bit and double-bit errors
+     - ``ring_faults_a`` (single), ``ring_tail_ram_error`` (double)
+
+No test makes a receive queue overflow, so the receive queue full bins and
+the core resets of nodes 0, 2 and 3 are not hit. The links that a seed's
+beams use, and the lengths that its streams run, are drawn, so which bins of
+``link_cause`` and ``role_dir_length`` a seed hits is known only from its
+log, where every sampled drop is printed as a ``cover:`` line. The four-node
+tests have not been run since these points were added, so no bin has been
+seen hit yet, and the table gives the test that is built to hit each point.
 
 Deliberate test bugs
 --------------------

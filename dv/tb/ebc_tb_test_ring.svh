@@ -331,6 +331,7 @@ class ebc_tb_test_ring;
     if (ring.ring.nodes[1].drops[0][ebc_pkg::DropCrc] != 0 &&
         ring.ring.nodes[1].blanks[0] + ring.ring.nodes[1].blanks[1] != 0)
       ring.coverage.sample_ded_with_crc();
+    ring.coverage.sample_ram(int'(ebc_pkg::RamSkew), 1'b1);
   endtask
 
   task test_late();
@@ -1508,6 +1509,7 @@ class ebc_tb_test_ring;
       ebc_tb_log::error($sformatf("node3: %0d rows of the held units are zero in the model, so a lost row there looks kept",
                                   zero_rows));
     if (lost_rows == 0) ebc_tb_log::error("node3: no staging row was lost");
+    else ring.coverage.sample_ram(int'(ebc_pkg::RamTxQueue), 1'b1);
 
     // Check the capture of the last lost row
     envs[3].cp.read(16'(EBC_ECC_CAPTURE), capture);

@@ -913,6 +913,139 @@ module tb_refmodel;
     finish_case("refmodel_headers");
   endtask
 
+  // Ring node 1 locked at a fixed count: beam 0 middle east, beam 1 head east,
+  // beam 2 middle west, the others off, every stream enabled at 1,024 points
+  localparam longint unsigned RingLockCount = 64'd1_000_000;
+  localparam longint unsigned RingUnit = (RingLockCount - 3072) / 512 * 512 + 512;
+
+  function automatic ebc_ref_ring_node ring_node();
+    ebc_ref_ring_node node;
+    beam_cfg_t cfg;
+    node = new(1, 4, 10);
+    cfg = '0;
+    cfg.epoch = 16'h1234;
+    cfg.deadline = 16'd4000;
+    cfg.role = RoleMiddle;
+    cfg.dir = ring_dir_e'(0);
+    node.set_beam(0, 0, cfg);
+    cfg.role = RoleHead;
+    node.set_beam(1, 0, cfg);
+    cfg.role = RoleMiddle;
+    cfg.dir = ring_dir_e'(1);
+    node.set_beam(2, 0, cfg);
+    for (int s = 0; s < 4; s++) node.set_stream(s, 0, 1'b1, 16'h0055, 10);
+    node.lock(RingLockCount);
+    return node;
+  endfunction
+
+  // Data packet of beam 0 stream 0 for the next unit, as the upstream node sends it
+  function automatic ebc_ref_ring_packet ring_packet();
+    ebc_ref_ring_packet packet;
+    packet = new();
+    packet.kind = 0;
+    packet.beam = 0;
+    packet.stream = 0;
+    packet.timestamp = RingUnit;
+    packet.log2n = 10;
+    packet.chunk = int'((RingUnit % 1024) / 512);
+    packet.beam_epoch = 16'h1234;
+    packet.stream_epoch = 16'h0055;
+    packet.contributors = 1;
+    packet.hops = 0;
+    return packet;
+  endfunction
+
+  // Deliver one packet east 100 samples after its unit is ready and check the cause
+  // counted, -1 for none
+  function automatic void ring_case(string what, ebc_ref_ring_packet packet, bit crc_good,
+                                    int expected);
+    ebc_ref_ring_node node;
+    int seen;
+    int drops;
+    node = ring_node();
+    node.receive(0, packet, crc_good, node.ready(RingUnit) + 100);
+    seen = -1;
+    drops = 0;
+    for (int c = 0; c < NumDropCauses; c++) begin
+      drops += int'(node.drops[0][c] + node.drops[1][c]);
+      if (node.drops[0][c] != 0) seen = c;
+    end
+    check(drops <= 1 && seen == expected,
+          $sformatf("%s: %0d drops, cause %0d, expected cause %0d", what, drops, seen, expected));
+    check(node.errors == 0, $sformatf("%s: model reported errors", what));
+  endfunction
+
+  // The receive checks of the ring document in their order, the first failing one deciding
+  task automatic test_ring_checks();
+    ebc_ref_ring_packet packet;
+    ebc_ref_ring_node node;
+
+    ring_case("CRC before the hop limit", ring_packet(), 1'b0, int'(DropCrc));
+    packet = ring_packet();
+    packet.hops = 15;
+    packet.kind = 2;
+    ring_case("hop limit before the kind", packet, 1'b1, int'(DropHops));
+    packet = ring_packet();
+    packet.kind = 2;
+    ring_case("kind 2", packet, 1'b1, int'(DropMismatch));
+    packet = ring_packet();
+    packet.beam = 12;
+    ring_case("beam outside the build", packet, 1'b1, int'(DropMismatch));
+    packet = ring_packet();
+    packet.stream = 5;
+    ring_case("stream outside the build", packet, 1'b1, int'(DropMismatch));
+    packet = ring_packet();
+    packet.timestamp += 16;
+    ring_case("timestamp off the grid", packet, 1'b1, int'(DropMismatch));
+    packet = ring_packet();
+    packet.beam = 1;
+    ring_case("beam headed here", packet, 1'b1, int'(DropMismatch));
+    packet = ring_packet();
+    packet.beam = 2;
+    ring_case("beam of the other direction", packet, 1'b1, int'(DropMismatch));
+    packet = ring_packet();
+    packet.beam = 3;
+    ring_case("beam off here", packet, 1'b1, -1);
+    packet = ring_packet();
+    packet.timestamp -= 512;
+    packet.beam_epoch ^= 16'h0001;
+    ring_case("late before the epochs", packet, 1'b1, int'(DropLate));
+    packet = ring_packet();
+    packet.timestamp += 30 * 512;
+    packet.chunk ^= 1;
+    ring_case("early before the chunk", packet, 1'b1, int'(DropEarly));
+    packet = ring_packet();
+    packet.beam_epoch ^= 16'h0100;
+    ring_case("beam epoch", packet, 1'b1, int'(DropMismatch));
+    packet = ring_packet();
+    packet.stream_epoch ^= 16'h0100;
+    ring_case("stream epoch", packet, 1'b1, int'(DropMismatch));
+    packet = ring_packet();
+    packet.log2n = 9;
+    ring_case("log2n", packet, 1'b1, int'(DropMismatch));
+    packet = ring_packet();
+    packet.chunk ^= 1;
+    ring_case("chunk", packet, 1'b1, int'(DropMismatch));
+    ring_case("packet that passes", ring_packet(), 1'b1, -1);
+
+    // A node that is off forwards with the hop count plus one, and the accepted packet
+    // goes on without a local contribution, because no chunk was given
+    node = ring_node();
+    packet = ring_packet();
+    packet.beam = 3;
+    node.receive(0, packet, 1'b1, node.ready(RingUnit) + 100);
+    check(node.sent[0][12].size() == 1 && node.sent[0][12][0].hops == 1,
+          "the packet of a beam that is off was not forwarded with one more hop");
+    node = ring_node();
+    node.receive(0, ring_packet(), 1'b1, node.ready(RingUnit) + 100);
+    check(node.sent[0][0].size() == 1 && node.sent[0][0][0].flags == 1 << RingFlagBlank &&
+          node.next[0][0] == RingUnit + 512,
+          "the accepted packet was not forwarded with the blank flag, or next did not advance");
+    node.receive(0, ring_packet(), 1'b1, node.ready(RingUnit) + 200);
+    check(node.drops[0][DropLate] == 1, "a second packet of the unit was not late");
+    finish_case("refmodel_ring_checks");
+  endtask
+
   initial begin
     failures = 0;
     case_errors = 0;
@@ -938,6 +1071,8 @@ module tb_refmodel;
     test_headers();
     $display("refmodel: tones");
     test_tone();
+    $display("refmodel: ring receive checks");
+    test_ring_checks();
     if (failures == 0) $display("refmodel: all model cases passed");
     else $display("refmodel: %0d model cases failed", failures);
     if (failures != 0) $fatal(1, "refmodel self-test failed");

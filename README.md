@@ -189,6 +189,14 @@ cases):
   expects it generated from local data. Whether the RTL or the model applies
   the catch-up rule wrongly has not been decided.
 
+- `ring_faults_a`, `ring_faults_b` and `ring_tail_ram_error`: not run. The
+  two fault tests are new, and `ring_tail_ram_error` has new data (noise of
+  40 LSB, FFT schedule `13'h1555`) and a check that no row of a held unit is
+  zero in the model. The four-node harness with these changes was not built
+  in the time the shared machine allowed, so they are listed as failing until
+  a run decides them. Their long forms (`+ROUNDS=4`) are listed in
+  `dv/tests/cases/long_tests.txt` for `make test-long`, outside CI.
+
 Deliberate test bugs that survive (listed in `dv/known_failures.txt`):
 
 - M05 and M08 are waived. Each reads one element past a packed port, which
@@ -220,11 +228,11 @@ Weaknesses found and not fixed:
   tag check then blanks and counts the rows, so no wrong data is summed.
 - Ring: `ring_seven_beams_256` bounds the counters of the overload by the
   ring rules instead of predicting them, because the order in which queued
-  packets are decided is left open. In `ring_tail_ram_error` every row of the
-  hit beam packets requantizes to zero in the model, so the flag and counters
-  of the lost rows are checked but a lost row is not told apart from a kept
-  one. `ring_random_a` to `_c` draw no late, early, mismatch or hop-limit
-  drops, resets or skew-buffer errors.
+  packets are decided is left open. `ring_random_a` to `_c` draw no late,
+  early, mismatch or hop-limit drops, resets or skew-buffer errors.
+  `ring_faults_a` and `_b` draw those, but no receive queue overflow, no core
+  reset and no double-bit error in the receive queue, staging buffer or
+  transmit queue, and they have not been run.
 - Scrubber: a double-bit error in one
   prototype tap hides a single-bit error in a lower tap of the same branch
   until the next pass.
