@@ -2,16 +2,19 @@
 
 SBY ?= sby
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 400
-FORMAL_PROOFS := fifo_async
+FORMAL_TIMEOUT ?= 900
+FORMAL_PROOFS := fifo_async commit
 
-.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
+# Harnesses whose proofs do not close yet, run only by name
+FORMAL_OPEN := ring_tx
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_OPEN))
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
 # Run one proof. Anything but a pass, an undecided proof or a time-out
 # included, fails the target.
-$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+$(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_OPEN)): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
 	@echo "formal: proving $*"
 	@start=$$(date +%s); \

@@ -481,4 +481,87 @@ module ebc_commit #(
   `EBC_ASSERT_KNOWN(ArmedKnown, armed_q, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(BusyKnown, busy_o, clk_i, rst_ni)
 
+  // Proved properties, also run in simulation
+`ifndef SYNTHESIS
+  logic                     record_cancel_q;
+  logic    [NumTargets-1:0] record_targets_q;
+  count_t                   record_count_q;
+  count_t                   record_time_q;
+  logic                     record_locked_q;
+  log2n_t  [NumStreams-1:0] record_active_q;
+  log2n_t  [NumStreams-1:0] record_shadow_q;
+  logic    [NumTargets-1:0] record_match;
+  logic                     record_align_bad;
+  reason_e                  rule_reason;
+
+  // Record each command as committed
+  always_ff @(posedge clk_i) begin
+    if (cmd_valid_i) begin
+      record_cancel_q  <= cmd_cancel_i;
+      record_targets_q <= cmd_targets_i;
+      record_count_q   <= cmd_count_i;
+      record_time_q    <= time_i.count;
+      record_locked_q  <= time_i.locked;
+    end
+    if (cmd_q.valid) begin
+      record_active_q <= log2n_active_i;
+      record_shadow_q <= log2n_shadow_i;
+    end
+  end
+
+  // Apply the arm rules in full width to the arm state at the decision
+  always_comb begin
+    for (int t = 0; t < NumTargets; t++) begin
+      record_match[t] = armed_q[t] && at_q[t] == record_count_q;
+    end
+    record_align_bad = 1'b0;
+    for (int s = 0; s < NumStreams; s++) begin
+      if (record_targets_q[s] && (record_count_q[ChunkLog2-1:0] != '0 ||
+          (record_count_q & ((count_t'(1) << record_active_q[s]) - 1)) != '0 ||
+          (record_count_q & ((count_t'(1) << record_shadow_q[s]) - 1)) != '0)) begin
+        record_align_bad = 1'b1;
+      end
+    end
+    rule_reason = ReasonOk;
+    if (record_cancel_q) begin
+      if (record_match == '0) begin
+        rule_reason = ReasonNoArm;
+      end else if ({1'b0, record_count_q} <= {1'b0, record_time_q} + 65'(CancelMargin)) begin
+        rule_reason = ReasonTooLate;
+      end
+    end else if (!record_locked_q) begin
+      rule_reason = ReasonUnlocked;
+    end else if (record_targets_q == '0 || (record_targets_q & ~target_exists) != '0) begin
+      rule_reason = ReasonTargets;
+    end else if ({1'b0, record_count_q} <= {1'b0, record_time_q} + 65'(ArmGuard)) begin
+      rule_reason = ReasonPast;
+    end else if ((record_targets_q & armed_q) != '0) begin
+      rule_reason = ReasonBusy;
+    end else if ((record_match & ~landed_q) != '0) begin
+      rule_reason = ReasonDuplicate;
+    end else if (record_targets_q[NumTargets-1:MaxStreams] != '0 &&
+                 record_count_q[BeamAlignLog2-1:0] != '0) begin
+      rule_reason = ReasonBeamAlign;
+    end else if (record_align_bad) begin
+      rule_reason = ReasonStreamAlign;
+    end
+  end
+`endif
+
+  `EBC_ASSERT(
+      commit_reason_a,
+      !decide || reason == rule_reason || record_time_q[CountWidth-1] || record_count_q[CountWidth-1],
+      clk_i, rst_ni)
+  `EBC_ASSERT(commit_lock_a,
+              !busy_o || record_cancel_q || (locked_o & record_targets_q) == record_targets_q,
+              clk_i, rst_ni)
+  `EBC_ASSERT(commit_unlock_a, busy_o || locked_o == armed_q, clk_i, rst_ni)
+  `EBC_ASSERT(commit_count_a, $stable(at_q) || $past(accept_arm), clk_i, rst_ni)
+  for (genvar t = 0; t < NumTargets; t++) begin : g_commit_sva
+    `EBC_ASSERT(commit_land_a, !now_reached[t] || {1'b0, $past(time_i.count, 3)} >= {1'b0, $past(
+                at_q[t])}, clk_i, rst_ni)
+    `EBC_ASSERT(commit_release_a, !release_now[t] || (landed_q[t] && {1'b0, $past(time_i.count, 3
+                )} >= {1'b0, at_q[t]} + 65'(DrainSamples)), clk_i, rst_ni)
+  end
+
 endmodule

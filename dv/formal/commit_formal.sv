@@ -1,0 +1,314 @@
+// Commit engine proof harness
+
+module commit_formal #(
+    parameter int unsigned NumStreams = 2,
+    parameter int unsigned MaxLog2N   = 8,
+    parameter bit          BeamEnable = 1'b1
+) (
+    input logic                                          clk,
+    input logic                                          time_locked,
+    input logic                                          time_slot,
+    input logic               [                   15:0] time_count,
+    input logic                                          cmd_valid,
+    input logic                                          cmd_cancel,
+    input logic               [ebc_pkg::MaxStreams+ebc_pkg::NumBeams-1:0] cmd_targets,
+    input logic               [                   15:0] cmd_count_free,
+    input logic                                          relock,
+    input ebc_pkg::log2n_t    [            NumStreams-1:0] log2n_active,
+    input ebc_pkg::log2n_t    [            NumStreams-1:0] log2n_shadow,
+    input logic               [            NumStreams-1:0] enable_active,
+    input logic               [            NumStreams-1:0] enable_shadow
+);
+
+  import ebc_pkg::*;
+
+  localparam int unsigned NumTargets = MaxStreams + NumBeams;
+  localparam int unsigned WideWidth = CountWidth + 1;
+  localparam logic [WideWidth-1:0] ArmGuard = WideWidth'(1024);
+  localparam logic [WideWidth-1:0] CancelMargin = WideWidth'(256);
+  localparam logic [WideWidth-1:0] DrainSamples = WideWidth'(8) << MaxLog2N;
+
+  typedef logic [WideWidth-1:0] wide_t;
+
+  timebase_t                        time_base;
+  count_t                           cmd_count;
+  logic                             started_q = 1'b0;
+  logic                             rst_n;
+  logic                             busy;
+  logic            [           4:0] result;
+  logic                             reject;
+  logic                             landed;
+  logic                             relock_ok;
+  logic            [NumTargets-1:0] active;
+  logic            [NumTargets-1:0] armed;
+  logic            [NumTargets-1:0] draining;
+  logic            [NumTargets-1:0] locked;
+  logic            [NumTargets-1:0] release_pulse;
+  count_t          [NumTargets-1:0] at;
+
+  logic            [           3:0] check_q;
+  logic                             cmd_cancel_q;
+  logic            [NumTargets-1:0] cmd_targets_q;
+  count_t                           cmd_count_q;
+  count_t                           cmd_time_q;
+  logic                             cmd_locked_q;
+  log2n_t          [NumStreams-1:0] log2n_active_q;
+  log2n_t          [NumStreams-1:0] log2n_shadow_q;
+  logic                             decide;
+  logic            [NumTargets-1:0] match;
+  logic            [NumTargets-1:0] exists;
+  logic                             stream_align_bad;
+  logic            [           3:0] expected_reason;
+  logic                             expected_valid_q;
+  logic            [           4:0] expected_result_q;
+  logic            [NumTargets-1:0] expected_armed;
+  logic            [NumTargets-1:0] model_armed_q;
+  logic            [NumTargets-1:0] model_lock_q;
+  logic            [NumTargets-1:0] model_lock;
+  logic            [NumTargets-1:0] armed_before_q;
+  logic            [NumTargets-1:0] draining_before_q;
+  count_t          [NumTargets-1:0] at_before_q;
+  logic            [NumTargets-1:0] accepted_targets_q;
+  count_t                           time_delay_q     [3];
+  logic            [NumTargets-1:0] reached_q;
+
+  // Spread 16 free bits over a count: bits 12:0 and 33:32 are free and one
+  // bit fills 31:13. Counts then sit on both sides of the 2^13 beam boundary
+  // and of the 2^32 carry between the compare halves, and the solver keeps
+  // only 16 bits of each count.
+  function automatic count_t spread(logic [15:0] free);
+    return {30'd0, free[15:14], {19{free[13]}}, free[12:0]};
+  endfunction
+
+  assign time_base = '{locked: time_locked, slot: time_slot, count: spread(time_count)};
+  assign cmd_count = spread(cmd_count_free);
+
+  // Reset in the first cycle only
+  always_ff @(posedge clk) started_q <= 1'b1;
+  assign rst_n = started_q;
+
+  ebc_commit #(
+      .NumStreams(NumStreams),
+      .MaxLog2N  (MaxLog2N),
+      .BeamEnable(BeamEnable)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .time_i         (time_base),
+      .cmd_valid_i    (cmd_valid),
+      .cmd_cancel_i   (cmd_cancel),
+      .cmd_targets_i  (cmd_targets),
+      .cmd_count_i    (cmd_count),
+      .relock_i       (relock),
+      .log2n_active_i (log2n_active),
+      .log2n_shadow_i (log2n_shadow),
+      .enable_active_i(enable_active),
+      .enable_shadow_i(enable_shadow),
+      .busy_o         (busy),
+      .result_o       (result),
+      .reject_o       (reject),
+      .landed_o       (landed),
+      .relock_ok_o    (relock_ok),
+      .active_o       (active),
+      .armed_o        (armed),
+      .draining_o     (draining),
+      .locked_o       (locked),
+      .release_o      (release_pulse),
+      .at_o           (at)
+  );
+
+  // Follow the control block's rules: one check at a time, a relock only when
+  // allowed, and bank lengths in range that hold during a check
+  always_comb begin
+    if (started_q) begin
+      for (int s = 0; s < int'(NumStreams); s++) begin
+        assume (log2n_active[s] >= log2n_t'(Log2NMin) && log2n_active[s] <= log2n_t'(MaxLog2N));
+        assume (log2n_shadow[s] >= log2n_t'(Log2NMin) && log2n_shadow[s] <= log2n_t'(MaxLog2N));
+      end
+      assume (!cmd_valid || !busy);
+      assume (!relock || (!busy && relock_ok));
+      assume (!busy || (log2n_active == log2n_active_q && log2n_shadow == log2n_shadow_q));
+    end
+  end
+
+  // Record the command and the time base of its commit cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_q <= '0;
+      cmd_cancel_q <= 1'b0;
+      cmd_targets_q <= '0;
+      cmd_count_q <= '0;
+      cmd_time_q <= '0;
+      cmd_locked_q <= 1'b0;
+      log2n_active_q <= '0;
+      log2n_shadow_q <= '0;
+    end else begin
+      check_q <= {check_q[2:0], cmd_valid};
+      if (cmd_valid) begin
+        cmd_cancel_q <= cmd_cancel;
+        cmd_targets_q <= cmd_targets;
+        cmd_count_q <= cmd_count;
+        cmd_time_q <= time_base.count;
+        cmd_locked_q <= time_base.locked;
+        log2n_active_q <= log2n_active;
+        log2n_shadow_q <= log2n_shadow;
+      end
+    end
+  end
+
+  // Apply the arm rules to the arm state of the decide cycle
+  assign decide = check_q[3];
+
+  always_comb begin
+    exists = '0;
+    for (int s = 0; s < int'(NumStreams); s++) begin
+      exists[s] = 1'b1;
+    end
+    for (int b = 0; b < int'(NumBeams); b++) begin
+      exists[MaxStreams+b] = BeamEnable;
+    end
+
+    for (int t = 0; t < int'(NumTargets); t++) begin
+      match[t] = armed[t] && at[t] == cmd_count_q;
+    end
+
+    stream_align_bad = 1'b0;
+    for (int s = 0; s < int'(NumStreams); s++) begin
+      if (cmd_targets_q[s] && (cmd_count_q[8:0] != '0 ||
+          (cmd_count_q & ((count_t'(1) << log2n_active_q[s]) - 1)) != '0 ||
+          (cmd_count_q & ((count_t'(1) << log2n_shadow_q[s]) - 1)) != '0)) begin
+        stream_align_bad = 1'b1;
+      end
+    end
+
+    expected_reason = 4'd0;
+    if (cmd_cancel_q) begin
+      if (match == '0) begin
+        expected_reason = 4'd8;
+      end else if (wide_t'(cmd_count_q) <= wide_t'(cmd_time_q) + CancelMargin) begin
+        expected_reason = 4'd9;
+      end
+    end else if (!cmd_locked_q) begin
+      expected_reason = 4'd1;
+    end else if (cmd_targets_q == '0 || (cmd_targets_q & ~exists) != '0) begin
+      expected_reason = 4'd2;
+    end else if (wide_t'(cmd_count_q) <= wide_t'(cmd_time_q) + ArmGuard) begin
+      expected_reason = 4'd3;
+    end else if ((cmd_targets_q & armed) != '0) begin
+      expected_reason = 4'd4;
+    end else if ((match & ~draining) != '0) begin
+      expected_reason = 4'd5;
+    end else if (cmd_targets_q[NumTargets-1:MaxStreams] != '0 && cmd_count_q[12:0] != '0) begin
+      expected_reason = 4'd6;
+    end else if (stream_align_bad) begin
+      expected_reason = 4'd7;
+    end
+  end
+
+  // Keep a model of the arm state and the locks
+  always_comb begin
+    expected_armed = model_armed_q & ~release_pulse;
+    if (relock) begin
+      expected_armed = '0;
+    end else if (decide && expected_reason == 4'd0) begin
+      expected_armed = cmd_cancel_q ? expected_armed & ~match : expected_armed | cmd_targets_q;
+    end
+    model_lock = model_armed_q | model_lock_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_valid_q <= 1'b0;
+      expected_result_q <= '0;
+      model_armed_q <= '0;
+      model_lock_q <= '0;
+      armed_before_q <= '0;
+      draining_before_q <= '0;
+      at_before_q <= '0;
+      accepted_targets_q <= '0;
+    end else begin
+      expected_valid_q <= decide;
+      if (decide) begin
+        expected_result_q <= {cmd_cancel_q, expected_reason};
+      end
+      model_armed_q <= expected_armed;
+      if (cmd_valid && !cmd_cancel) begin
+        model_lock_q <= cmd_targets;
+      end else if (decide) begin
+        model_lock_q <= '0;
+      end
+      armed_before_q <= armed & ~release_pulse;
+      draining_before_q <= draining;
+      at_before_q <= at;
+      accepted_targets_q <= decide && !cmd_cancel_q && expected_reason == 4'd0 ? cmd_targets_q : '0;
+    end
+  end
+
+  // Delay the time base to the compare that uses it
+  always_ff @(posedge clk) begin
+    time_delay_q[0] <= time_base.count;
+    time_delay_q[1] <= time_delay_q[0];
+    time_delay_q[2] <= time_delay_q[1];
+    for (int t = 0; t < int'(NumTargets); t++) begin
+      reached_q[t] <= wide_t'(time_delay_q[2]) >= wide_t'(at[t]);
+    end
+  end
+
+  always_comb begin
+    if (started_q) begin
+      // Tie the check pipeline to the recorded command
+      assert ((check_q & (check_q - 1'b1)) == '0);
+      assert (check_q[0] == dut.cmd_q.valid && check_q[1] == dut.one_q.valid);
+      assert (check_q[2] == dut.two_q.valid && check_q[3] == dut.three_q.valid);
+      assert (model_lock_q == (check_q != '0 && !cmd_cancel_q ? cmd_targets_q : '0));
+      if (check_q[0]) begin
+        assert (dut.cmd_q.cancel == cmd_cancel_q && dut.cmd_q.targets == cmd_targets_q);
+        assert (dut.cmd_q.count == cmd_count_q && dut.cmd_q.time_count == cmd_time_q);
+        assert (dut.cmd_q.locked == cmd_locked_q);
+      end
+      if (check_q[1]) begin
+        assert (dut.one_q.cancel == cmd_cancel_q && dut.one_q.targets == cmd_targets_q);
+        assert (dut.count_one_q == cmd_count_q);
+      end
+      if (check_q[2]) begin
+        assert (dut.two_q.cancel == cmd_cancel_q && dut.two_q.targets == cmd_targets_q);
+        assert (dut.count_two_q == cmd_count_q);
+      end
+      if (check_q[3]) begin
+        assert (dut.three_q.cancel == cmd_cancel_q && dut.three_q.targets == cmd_targets_q);
+        assert (dut.count_three_q == cmd_count_q);
+      end
+
+      // Check the result of every command
+      if (expected_valid_q) begin
+        assert (result == expected_result_q);
+        assert (reject == (expected_result_q[3:0] != 4'd0));
+      end
+
+      // Check an accepted arm takes its count and a refused one changes nothing
+      assert (armed == model_armed_q);
+      for (int t = 0; t < int'(NumTargets); t++) begin
+        if (accepted_targets_q[t]) begin
+          assert (at[t] == cmd_count_q);
+        end else if (armed_before_q[t]) begin
+          assert (at[t] == at_before_q[t]);
+        end
+      end
+
+      // Check each lock covers the check and the arm up to its copy
+      assert (locked == model_lock);
+
+      // Check a target lands at its count and is copied 8 Nmax later
+      for (int t = 0; t < int'(NumTargets); t++) begin
+        if (draining[t] && !draining_before_q[t]) begin
+          assert (reached_q[t]);
+        end
+        if (release_pulse[t]) begin
+          assert (draining[t] &&
+                  wide_t'(time_delay_q[2]) >= wide_t'(at[t]) + DrainSamples);
+        end
+      end
+    end
+  end
+
+endmodule
