@@ -105,7 +105,9 @@ top-level tests and the four-node ring tests. `make elab` reads each build into
 Yosys and fails on a latch, a combinational loop, or an undriven or multiply
 driven net. Each build and each test is its own make target, so `make -j`
 runs them side by side. `make mutants` runs the deliberate test bugs of
-`dv/mutants/table.tsv`, each on a copy of the tree against its unit's test.
+`dv/mutants/table.tsv` and `dv/mutants/hand.tsv`, each on a copy of the tree
+against its named case (`dv/mutants/cases.tsv`), and the short equivalence
+proofs of the survivors beside them.
 `.ci/run` installs what is missing, runs `make lint elab`, `make test` and
 `make mutants` on every core, prints the time of each part, and ends with a
 line `N passed, N failed`. Known failures (`dv/known_failures.txt`) are
@@ -120,7 +122,8 @@ does not install:
 | `make test-throughput` | four nodes at 8,192 points with ten beams, 200,000 samples per stream, with a wall-clock limit of four hours |
 | `make model` | the two Murphi models of the ring (Debian package rumur) |
 | `make synth` | the OpenROAD flow's synthesis of a build (`SYNTH_BUILD`) on ASAP7 and static timing at the slow corner |
-| `make mutants-eqy` | the eqy equivalence proofs of surviving deliberate test bugs |
+| `make mutants-eqy` | every equivalence proof of surviving deliberate test bugs with its controls, M31 among them |
+| `make mutants-cases` | every named case of the deliberate test bugs on the unchanged tree, where each must pass |
 
 ## Measured results
 
