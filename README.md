@@ -111,8 +111,9 @@ on a latch, a combinational loop, or an undriven or multiply driven net.
 four-node ring tests. `make coverage` merges the coverage data that the tests
 of `make test` left in `build/cov` and reports it, so you run it after
 `make test`. `make formal` runs the SymbiYosys proofs. `make mutants` runs the
-deliberate test bugs of `dv/mutants/table.tsv`, each on a copy of the tree
-against the test case that kills it.
+deliberate test bugs of `dv/mutants/table.tsv` and `dv/mutants/hand.tsv`, each
+on a copy of the tree against its named case (`dv/mutants/cases.tsv`), and the
+short equivalence proofs of the survivors beside them.
 
 Each simulator is built once, with the coverage flags, and serves both
 `make test` and `make coverage`. Every build and every test case is its own
@@ -169,7 +170,8 @@ does not install:
 | `make test-model-eval-long` | model evaluator over 10 s segments of two geometries and both delay limits | on the RTL of the figure under Measured results |
 | `make model` | the two Murphi models of the ring (Debian package rumur) | not recorded |
 | `make synth` | the OpenROAD flow's synthesis of a build (`SYNTH_BUILD`) on ASAP7 and static timing at the slow corner | reduced build only, see Measured results |
-| `make mutants-eqy` | the eqy equivalence proofs of surviving deliberate test bugs | see `dv/mutants/survivors.rst` |
+| `make mutants-eqy` | every equivalence proof of surviving deliberate test bugs with its controls, M31 among them | see `dv/mutants/survivors.rst` |
+| `make mutants-cases` | every named case of the deliberate test bugs on the unchanged tree, where each must pass | not recorded |
 
 ## Measured results
 
