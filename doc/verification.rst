@@ -103,6 +103,12 @@ Test targets
        with each field of the receive table of the ring document wrong, and
        with two wrong at once where the order of the checks decides, and
        checks the cause counted against that table.
+   * - ``test-tb-link``
+     - The ring link model of the top-level testbench against the ring model:
+       a header rewrite must leave the packet the model seals with the new
+       fields, CRC included, only the data packet of the named beam at or
+       after the first named unit takes it, and a cut packet must stop after
+       its flit.
    * - ``test-top``
      - The whole node against the reference model: basic traffic, a packet gap
        mid-frame, a delay crossing an integer sample inside a frame through the
