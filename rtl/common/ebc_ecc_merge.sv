@@ -16,19 +16,21 @@ module ebc_ecc_merge #(
   localparam logic [SumWidth-1:0] PendingMax = SumWidth'((1 << PendingWidth) - 1);
   localparam int unsigned SourceWidth = ebc_pkg::EccSourceWidth;
 
-  logic [PendingWidth-1:0] sec_pending_q;
-  logic [PendingWidth-1:0] ded_pending_q;
-  logic [            19:0] ded_addr_q;
-  logic [ SourceWidth-1:0] ded_source_q;
-  logic [    SumWidth-1:0] sec_total;
-  logic [    SumWidth-1:0] ded_total;
-  logic [    SumWidth-1:0] sec_left;
-  logic [    SumWidth-1:0] ded_left;
-  logic                    ded_now;
-  logic [            19:0] sec_addr;
-  logic [            19:0] ded_addr;
-  logic [ SourceWidth-1:0] sec_source;
-  logic [ SourceWidth-1:0] ded_source;
+  logic                [PendingWidth-1:0] sec_pending_q;
+  logic                [PendingWidth-1:0] ded_pending_q;
+  logic                [            19:0] ded_addr_q;
+  logic                [ SourceWidth-1:0] ded_source_q;
+  logic                [    SumWidth-1:0] sec_total;
+  logic                [    SumWidth-1:0] ded_total;
+  logic                [    SumWidth-1:0] sec_left;
+  logic                [    SumWidth-1:0] ded_left;
+  logic                                   ded_now;
+  logic                [            19:0] sec_addr;
+  logic                [            19:0] ded_addr;
+  logic                [ SourceWidth-1:0] sec_source;
+  logic                [ SourceWidth-1:0] ded_source;
+  ebc_pkg::ecc_event_t                    event_d;
+  ebc_pkg::ecc_event_t                    event_q;
 
   // Count the events of this cycle, the lowest source gives the address
   always_comb begin
@@ -55,13 +57,24 @@ module ebc_ecc_merge #(
   end
 
   // Pass one event of each kind per cycle and keep the rest
-  assign event_o.sec = sec_total != '0;
-  assign event_o.ded = ded_total != '0;
-  assign event_o.addr = ded_now ? ded_addr : (ded_pending_q != '0) ? ded_addr_q : sec_addr;
-  assign event_o.source = ded_now ? ded_source : (ded_pending_q != '0) ? ded_source_q : sec_source;
+  assign event_d.sec = sec_total != '0;
+  assign event_d.ded = ded_total != '0;
+  assign event_d.addr = ded_now ? ded_addr : (ded_pending_q != '0) ? ded_addr_q : sec_addr;
+  assign event_d.source = ded_now ? ded_source : (ded_pending_q != '0) ? ded_source_q : sec_source;
 
-  assign sec_left = event_o.sec ? sec_total - 1'b1 : '0;
-  assign ded_left = event_o.ded ? ded_total - 1'b1 : '0;
+  assign sec_left = event_d.sec ? sec_total - 1'b1 : '0;
+  assign ded_left = event_d.ded ? ded_total - 1'b1 : '0;
+
+  // Register the merged event, because its source and its sink sit in other units
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_q <= '0;
+    end else begin
+      event_q <= event_d;
+    end
+  end
+
+  assign event_o = event_q;
 
   // Saturate the backlog, events beyond it are lost
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -254,6 +254,8 @@ module tb_scrub;
   longint unsigned           merge_ded_out;
   int unsigned               merge_failures;
   bit                        merge_hold;
+  bit                        expect_ded;
+  logic [19:0]               expect_addr;
 
   ebc_ecc_merge #(
       .NumSources(4)
@@ -264,6 +266,7 @@ module tb_scrub;
       .event_o (merge_out)
   );
 
+  // Check the address one cycle later, because the merge registers its output
   always @(posedge clk) begin
     if (rst_n) begin
       int lowest_ded;
@@ -275,11 +278,14 @@ module tb_scrub;
       end
       merge_sec_out += longint'(merge_out.sec);
       merge_ded_out += longint'(merge_out.ded);
-      if (lowest_ded >= 0 && merge_out.addr != merge_in[lowest_ded].addr) begin
+      if (expect_ded && merge_out.addr != expect_addr) begin
         merge_failures++;
-        $display("tb_scrub: merge address %0d, expected %0d", merge_out.addr,
-                 merge_in[lowest_ded].addr);
+        $display("tb_scrub: merge address %0d, expected %0d", merge_out.addr, expect_addr);
       end
+      expect_ded  = lowest_ded >= 0;
+      expect_addr = expect_ded ? merge_in[lowest_ded].addr : '0;
+    end else begin
+      expect_ded = 1'b0;
     end
   end
 
