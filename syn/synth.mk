@@ -3,6 +3,7 @@
 FLOW_HOME ?= /opt/orfs/flow
 SYNTH_BUILD ?= default
 SYNTH_TIMEOUT ?= 0
+SYNTH_FLOW_ARGS ?=
 SYNTH_ROOT := $(abspath $(BUILD))/synth
 
 # Units of each build, largest first so that make -j starts them early
@@ -16,7 +17,7 @@ SYNTH_UNITS ?= $(SYNTH_UNITS_$(SYNTH_BUILD))
 # Run the flow with a clean environment, so that this make's variables stay out of it
 synth_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(1)/tree/syn/config.mk EBC_BUILD=$(2) EBC_UNIT=$(3) \
-  WORK_HOME=$(1)/flow NUM_CORES=1
+  WORK_HOME=$(1)/flow NUM_CORES=1 $(SYNTH_FLOW_ARGS)
 
 .PHONY: synth synth-table $(addprefix synth-,$(SYNTH_UNITS_default) top) \
   $(addprefix synth-sta-,$(SYNTH_UNITS_default) top)
