@@ -25,6 +25,9 @@ class ebc_tb_test;
     if (name == "top_reconfig" || name == "top_table_refused" || name.substr(0, 9) == "top_random")
       watchdog_cycles = 64'd1_500_000;
 
+    // The random tests of the full-size build load the whole resampler table, twice with a core reset
+    if (name inside {"top_random_d", "top_random_e"}) watchdog_cycles = 64'd4_000_000;
+
     // Long forms of a test run more steps and raise the watchdog with them
     void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
   endfunction

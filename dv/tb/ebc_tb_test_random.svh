@@ -210,6 +210,7 @@ class ebc_tb_test_random;
       step.forced = index <= kinds.size();
       if (step.forced) step.forced_action = kinds[index-1];
       if (step.randomize() != 1) ebc_tb_log::error("step randomize failed");
+      pick_streams();
       ebc_tb_log::info($sformatf(
                        "random step %0d of %0d: %s on stream %0d",
                        index,
@@ -237,7 +238,7 @@ class ebc_tb_test_random;
         ebc_tb_rand_node_action::ActTable: table_traffic();
         ebc_tb_rand_node_action::ActRegisters: register_traffic();
         ebc_tb_rand_node_action::ActIngestReset: begin
-          settle_all();
+          settle_enables();
           steady_before = running_mask();
           env.ingest_reset(step.reset_cycles);
         end
@@ -289,9 +290,43 @@ class ebc_tb_test_random;
     return mask;
   endfunction
 
-  task settle_all();
-    for (int s = 0; s < num_streams; s++) env.cp.wait_released(s);
+  // Wait for the starts and stops in flight, so that drops can be charged to streams
+  task settle_enables();
+    for (int s = 0; s < num_streams; s++)
+      if (env.cp.cfg[s].enable != env.cp.commit.active_cfg(s).enable) env.cp.wait_released(s);
   endtask
+
+  // Take up the releases that are due, then move the step to streams with no arm
+  task pick_streams();
+    longint unsigned now;
+    env.cp.read_time(now);
+    for (int s = 0; s < num_streams; s++) begin
+      bit held;
+      bit due;
+      held = 1'b0;
+      due  = 1'b1;
+      foreach (env.cp.commit.arms[i]) begin
+        if (!env.cp.commit.arms[i].streams[s]) continue;
+        held = 1'b1;
+        if (env.cp.commit.release_count(env.cp.commit.arms[i]) + 64 > now) due = 1'b0;
+      end
+      if (held && due) env.cp.wait_released(s);
+    end
+    step.stream = free_stream(step.stream, num_streams);
+    step.other  = free_stream(step.other, step.stream);
+  endtask
+
+  // The first stream from preferred on that no arm holds, other than avoid
+  function int unsigned free_stream(int unsigned preferred, int unsigned avoid);
+    for (int k = 0; k < num_streams; k++) begin
+      int unsigned stream;
+      stream = (preferred + k) % num_streams;
+      if (stream != avoid && !env.cp.commit.stream_locked(stream)) return stream;
+    end
+    for (int k = 0; k < num_streams; k++)
+      if ((preferred + k) % num_streams != avoid) return (preferred + k) % num_streams;
+    return preferred;
+  endfunction
 
   // Charge the drops of a step to the streams that ran through all of it
   function void attribute_drops(longint unsigned stale_before, longint unsigned window_before,
@@ -483,7 +518,7 @@ class ebc_tb_test_random;
   // A latency step that the playout absorbs, or one that makes beats stale for a while
   task latency_step(bit stale);
     int unsigned latency;
-    if (stale) settle_all();
+    if (stale) settle_enables();
     latency = stale ? playout + 20 : step.latency;
     env.coverage.sample_impairment(1);
     ebc_tb_log::info($sformatf("gateway latency steps to %0d samples", latency));

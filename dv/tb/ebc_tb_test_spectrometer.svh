@@ -393,11 +393,13 @@ class ebc_tb_test_spectrometer;
       ebc_tb_log::error("a dump was damaged by single-bit errors");
     env.cp.write(RegRamCntBase + RamCntStride * 16'(SpecGroup), 32'h0);
 
-    // Double-bit errors for 3,000 cycles, a part of one frame of each stream
+    // Double-bit errors for 3,000 cycles, a part of one frame of each stream. The accumulators
+    // take count c long after T passes it (17,153 samples later at MaxLog2N 13), so the window
+    // of damaged integrations reaches back 4 Nmax from T.
     margin = 2 * 1024 + 2 * ebc_pkg::ChunkSamples;
     env.cp.read_time(now);
     for (int s = 0; s < num_streams; s++) begin
-      env.model.streams[s].spectrometer.damage_from = now - margin;
+      env.model.streams[s].spectrometer.damage_from = now - margin - 4 * env.nmax();
       env.model.streams[s].spectrometer.damage_to = '1;
     end
     ebc_tb_log::info("double-bit errors on every accumulator write for 3000 cycles");

@@ -121,6 +121,7 @@ does not install:
 | `make model` | the two Murphi models of the ring (Debian package rumur) |
 | `make synth` | the OpenROAD flow's synthesis of a build (`SYNTH_BUILD`) on ASAP7 and static timing at the slow corner |
 | `make mutants-eqy` | the eqy equivalence proofs of surviving deliberate test bugs |
+| `make test-long` | the long forms of the random tests listed in `dv/tests/cases/long_tests.txt` (`top_random_d` and `_e` with 60 steps) |
 
 ## Measured results
 
@@ -228,7 +229,12 @@ Weaknesses found and not fixed:
 - Scrubber: a double-bit error in one
   prototype tap hides a single-bit error in a lower tap of the same branch
   until the next pass.
-- Counters: saturation is reached only by forcing the count in the unit test.
+- Counters: saturation is reached only by forcing the count in the unit test
+  (`test-counters`). No top-level test saturates a counter through real
+  events, because every counter is 32 bits wide, adds at most one per core
+  cycle and cannot be preset over APB. The first saturation needs
+  4,294,967,295 events, which is at least 9.8 s of chip time at 437.5 MHz and
+  far beyond what the top-level simulation can run.
   Stale and window drops are given to the streams that run at T when they are
   counted, not by the beat's own count.
 - Spectrometer: at N = 8,192 the shortest integration is one frame, so four
