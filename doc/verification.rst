@@ -332,8 +332,8 @@ the copy in the shadow bank.
        during a link outage without its local contribution
        (``dv/known_failures.txt``). Each seed simulates about 2.1 ms and took
        10 to 14 minutes on the shared 8-core machine, two seeds at a time.
-   * - ``ring_faults_a`` and ``ring_faults_b``
-     - Constrained-random runs on seeds 56 and 57 with the beams, roles,
+   * - ``ring_faults_a`` to ``ring_faults_c``
+     - Constrained-random runs on seeds 56 to 58 with the beams, roles,
        directions, lengths and formats drawn as in ``ring_random_a``. On every
        link that carries beams, all links at once, the link model puts in a
        window of bit flips, cuts one data packet after a random flit, and
@@ -356,12 +356,18 @@ the copy in the shadow bank.
        9 of one node for 1,000 cycles, and CNT_SEC of the group must rise
        while CNT_DED stays. Because a RAM group keeps at most 15 events of a
        kind, the corrected count is only bounded from below. ``ring_faults_a``
-       then resets the ingest domain of one node in traffic.
+       then resets the ingest domain of one node in traffic for 20 to 200
+       ingest cycles, the range of the single-node random tests.
        ``ring_faults_b`` instead injects double-bit errors into the skew
        buffer of a middle or tail node between two gaps, as
        ``ring_skew_ded_crc`` does, with 40 % of the packets on one of its
        input links corrupted meanwhile, and that link takes no other fault.
-       Both then change the membership of one or two beams in the arm that
+       ``ring_faults_c`` resets the core of one node drawn by the seed for
+       4,000 cycles between packets, with its input links down until its RAMs
+       are clear, as ``ring_middle_reset`` does for node 1. The node then
+       loads its tables and its streams and beams land again at one count,
+       and its own books may miss the chunks from the reset to 8 frames
+       after that count. All three then change the membership of one or two beams in the arm that
        changes the length of one stream. Every packet is compared with the
        model, and every ring counter of every node at the end, drops by
        cause included, and the test fails when a link did not count CRC,
@@ -369,9 +375,9 @@ the copy in the shadow bank.
        where the receiver is a middle or tail node of a beam on it.
        ``+ROUNDS=N`` repeats the link faults N times, and the long forms with
        four rounds are listed in ``dv/tests/cases/long_tests.txt``.
-       Neither test has been run yet, because the four-node harness could
-       not be built in the time the shared machine allowed, so both are in
-       ``dv/known_failures.txt`` until a run decides them.
+       None of the three has been run yet, because the four-node harness
+       could not be built in the time the shared machine allowed, so they are
+       in ``dv/known_failures.txt`` until a run decides them.
    * - ``throughput``
      - The throughput target at 8,192 points in the ``ring13`` build, outside
        CI (``make test-throughput``).
@@ -413,7 +419,7 @@ test reads them back. The test named for a point is one that hits it.
      - ``ring_faults_a``, ``ring_faults_b``
    * - ``reset_cg.node_domain``, core
      - Nodes 0 to 3
-     - ``ring_middle_reset`` (node 1 only)
+     - ``ring_middle_reset`` (node 1), ``ring_faults_c`` (one node drawn by the seed)
    * - ``reset_cg.node_domain``, ingest
      - Nodes 0 to 3
      - ``ring_faults_a`` (one node drawn by the seed)
@@ -430,8 +436,9 @@ test reads them back. The test named for a point is one that hits it.
      - Single-bit and double-bit errors
      - ``ring_faults_a`` (single), ``ring_tail_ram_error`` (double)
 
-No test makes a receive queue overflow, so the receive queue full bins and
-the core resets of nodes 0, 2 and 3 are not hit. The links that a seed's
+No test makes a receive queue overflow, so the receive queue full bins are
+not hit, and the core and ingest resets reach only the nodes that the seeds
+draw. The links that a seed's
 beams use, and the lengths that its streams run, are drawn, so which bins of
 ``link_cause`` and ``role_dir_length`` a seed hits is known only from its
 log, where every sampled drop is printed as a ``cover:`` line. The four-node

@@ -10,6 +10,7 @@ class ebc_tb_test_ring_faults extends ebc_tb_test_ring_random;
   int unsigned rounds = 1;
   bit with_ingest_reset = 1'b0;
   bit with_skew_ded = 1'b0;
+  bit with_core_reset = 1'b0;
 
   // What the faults did, for the hit checks
   int unsigned rewrites_done[NumRewrites];
@@ -34,6 +35,7 @@ class ebc_tb_test_ring_faults extends ebc_tb_test_ring_random;
     test = new(name, seed, envs, num_streams, max_log2n);
     test.with_ingest_reset = name == "ring_faults_a";
     test.with_skew_ded = name == "ring_faults_b";
+    test.with_core_reset = name == "ring_faults_c";
     test.faults_body();
   endtask
 
@@ -401,6 +403,63 @@ class ebc_tb_test_ring_faults extends ebc_tb_test_ring_random;
     if (ded_blanks != 0 && ded_crc != 0) ring.coverage.sample_ded_with_crc();
   endtask
 
+  // Core reset of one node in traffic between packets, with its input links down as in
+  // ring_middle_reset, then the node loads its tables and its streams and beams land again
+  task core_reset_node(output int unsigned node, output longint unsigned reset_count,
+                       output longint unsigned at);
+    ebc_pkg::beam_cfg_t node_cfg[ebc_pkg::NumBeams];
+    longint unsigned now;
+    bit [31:0] data;
+    bit accepted;
+    node = prng.below(4);
+
+    // Hold the reset for 4,000 cycles with both inputs down
+    wait_ring_idle(node);
+    for (int d = 0; d < 2; d++) ring.link(ring.ring.upstream(node, d), d).outage = 1'b1;
+    ring.ring.nodes[node].in_reset = 1'b1;
+    envs[node].core_reset_assert();
+    envs[node].coverage.sample_reset(1'b1);
+    ring.coverage.sample_reset(node, 1'b1);
+    reset_count = ring.now(node);
+    ebc_tb_log::info($sformatf("node%0d: core reset near count %0d, its input links down", node,
+                               reset_count));
+    repeat (4000) @(posedge envs[node].nif.clk_core);
+
+    // Release it, start its models over and bring its inputs back once the RAMs are clear
+    ring.reset_node(node);
+    envs[node].core_reset_release(0);
+    envs[node].model.ring = ring.ring.nodes[node];
+    ring.ring.nodes[node].in_reset = 1'b0;
+    for (int i = 0; i <= 20000; i++) begin
+      envs[node].cp.read(RegLock, data);
+      if (data[1]) break;
+      if (i == 20000) ebc_tb_log::error($sformatf("node%0d: RAMs not ready 20000 reads after the core reset",
+                                                  node));
+    end
+    for (int d = 0; d < 2; d++) ring.link(ring.ring.upstream(node, d), d).outage = 1'b0;
+    ebc_tb_log::info($sformatf("node%0d: RAMs ready, input links back at count %0d", node,
+                               ring.now(node)));
+
+    // Load the tables, then land every stream and beam of the node at one count
+    envs[node].bring_up();
+    for (int s = 0; s < num_streams; s++) begin
+      ebc_pkg::stream_cfg_t cfg;
+      cfg = random_stream_cfg(node, s, stream_log2n[s]);
+      cfg.enable = 1'b1;
+      envs[node].cp.write_stream(s, cfg);
+    end
+    for (int b = 0; b < ebc_pkg::NumBeams; b++) begin
+      node_cfg[b] = plan[node][b];
+      ring.write_beam(node, b, plan[node][b]);
+    end
+    envs[node].cp.read_time(now);
+    at = next_multiple(now + StartLead + 2 * ArmMargin, StartGrid);
+    ring.arm_beams(node, node_cfg, 10'h3FF, 4'((1 << num_streams) - 1), at, accepted);
+    ring.last_arm = at;
+    ebc_tb_log::info($sformatf("node%0d: streams and beams land again at %0d", node, at));
+    wait_all(ring.ring.nodes[0].ready(at + 8 * nmax()) + 4000);
+  endtask
+
   // Link faults on every link that carries beams, all links at once
   task link_round(int unsigned round);
     ebc_tb_log::info($sformatf("faults: round %0d on %0d links", round, used_links.size()));
@@ -451,10 +510,11 @@ class ebc_tb_test_ring_faults extends ebc_tb_test_ring_random;
                                  stream_epochs[s]));
     for (int i = 0; i < 8; i++) if (link_used(i / 2, i % 2)) used_links.push_back(i);
     if (with_skew_ded) pick_ded_node();
-    ebc_tb_log::info($sformatf("faults: %0d rounds on %0d links, outage of %0d cycles, %s, %s",
+    ebc_tb_log::info($sformatf("faults: %0d rounds on %0d links, outage of %0d cycles, %s, %s, %s",
                                rounds, used_links.size(), events.outage_cycles,
                                pick(with_ingest_reset, "ingest reset", "no ingest reset"),
-                               pick(with_skew_ded, "skew-buffer double-bit errors", "no skew-buffer double-bit errors")));
+                               pick(with_skew_ded, "skew-buffer double-bit errors", "no skew-buffer double-bit errors"),
+                               pick(with_core_reset, "core reset", "no core reset")));
     random_start();
 
     // Fault the steady ring, rewriting only units that have settings before them
@@ -479,16 +539,24 @@ class ebc_tb_test_ring_faults extends ebc_tb_test_ring_random;
     if (with_ingest_reset) begin
       int unsigned node;
       node = prng.below(4);
-      envs[node].ingest_reset(20 + prng.below(200));
+      envs[node].ingest_reset(20 + prng.below(181));
       ring.coverage.sample_reset(node, 1'b0);
       repeat (4000) @(posedge envs[0].nif.clk_core);
+    end
+
+    // Core reset of one node, whose own books then miss the chunks until it is back
+    slacks = '{40, 40, 40, 40};
+    if (with_core_reset) begin
+      int unsigned node;
+      longint unsigned reset_count;
+      longint unsigned at;
+      core_reset_node(node, reset_count, at);
+      slacks[node] = int'((at - reset_count) / 512) + 16;
     end
 
     // New members for some beams in the arm that changes a stream's length
     joint_reconfigure();
     wait_all(ring.ring.nodes[0].ready(membership_at) + 8 * 512);
-
-    slacks = '{40, 40, 40, 40};
     finish_nodes(slacks);
     check_faults();
   endtask

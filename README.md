@@ -189,8 +189,8 @@ cases):
   expects it generated from local data. Whether the RTL or the model applies
   the catch-up rule wrongly has not been decided.
 
-- `ring_faults_a`, `ring_faults_b` and `ring_tail_ram_error`: not run. The
-  two fault tests are new, and `ring_tail_ram_error` has new data (noise of
+- `ring_faults_a` to `ring_faults_c` and `ring_tail_ram_error`: not run. The
+  three fault tests are new, and `ring_tail_ram_error` has new data (noise of
   40 LSB, FFT schedule `13'h1555`) and a check that no row of a held unit is
   zero in the model. The four-node harness with these changes was not built
   in the time the shared machine allowed, so they are listed as failing until
@@ -230,9 +230,10 @@ Weaknesses found and not fixed:
   ring rules instead of predicting them, because the order in which queued
   packets are decided is left open. `ring_random_a` to `_c` draw no late,
   early, mismatch or hop-limit drops, resets or skew-buffer errors.
-  `ring_faults_a` and `_b` draw those, but no receive queue overflow, no core
-  reset and no double-bit error in the receive queue, staging buffer or
-  transmit queue, and they have not been run.
+  `ring_faults_a` to `_c` draw those and a core reset of one node, but no
+  receive queue overflow, no core reset inside packets and no double-bit
+  error in the receive queue, staging buffer or transmit queue, and they
+  have not been run.
 - Scrubber: a double-bit error in one
   prototype tap hides a single-bit error in a lower tap of the same branch
   until the next pass.
