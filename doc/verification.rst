@@ -329,6 +329,167 @@ the copy in the shadow bank.
 
 ``dv/known_failures.txt`` lists the ring tests that fail and what was seen.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal/``, one make target
+per proof (``make formal-<name>``), so ``make -j`` runs them side by side. Each
+prints ``TEST formal_<name> PASS`` or ``TEST formal_<name> FAIL``. A proof
+that ends undecided, finds a counterexample, or runs past ``FORMAL_TIMEOUT``
+(900 s) fails its target. The log of each proof is ``build/formal/<name>.log``.
+``make -j2 formal`` took 134 s here (``fifo_async`` 28 s, ``commit`` 134 s)
+on the shared 8-core machine with a load average above 40.
+
+Each proof reads the RTL with ``read_slang -D SYNTHESIS``, so the concurrent
+assertions of the RTL are left out. A harness module instantiates the unit at
+a small size, drives its inputs freely, constrains them to the legal protocol
+with ``assume``, keeps a small model of what the unit must do, and checks it
+with immediate assertions. Order and loss are checked with one tracked item:
+the harness picks an arbitrary index from the free initial state, records the
+item written with that index and checks that the read with the same index
+returns it. Because the index is arbitrary, this holds for every item. The
+same properties are written as concurrent assertions at the end of the unit's
+module, and they run in every Verilator simulation of the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Unit, size
+     - Proof
+     - Assertion in the RTL
+   * - Words leave in the order written, none lost or repeated
+     - ``ebc_fifo_async``, 8 words of 4 bits
+     - Induction, depth 12
+     - ``fifo_order_a``
+   * - Never more than Depth words held, no read when empty
+     - ``ebc_fifo_async``
+     - Induction, depth 12
+     - ``fifo_no_overflow_a``, ``fifo_no_underflow_a``
+   * - Full and empty exact: each side's level is its own count less the other
+       side's count of two of its clock edges earlier
+     - ``ebc_fifo_async``
+     - Induction, depth 12
+     - ``fifo_full_exact_a``, ``fifo_empty_exact_a``
+   * - Reason of every arm and cancel by the rules of the interface
+       specification, lowest code first
+     - ``ebc_commit``, 2 streams, 10 beams, Nmax 256
+     - Bounded, depth 12
+     - ``commit_reason_a``
+   * - An accepted arm takes its count, a refused one changes nothing
+     - ``ebc_commit``
+     - Bounded, depth 12
+     - ``commit_count_a``
+   * - A target is locked from the cycle after the commit of its arm to its
+       copy, and only then
+     - ``ebc_commit``
+     - Bounded, depth 12
+     - ``commit_lock_a``, ``commit_unlock_a``
+   * - A target lands only when T has reached C, and is copied only after it
+       landed and T has reached C + 8 Nmax
+     - ``ebc_commit``
+     - Bounded, depth 12
+     - ``commit_land_a``, ``commit_release_a``
+
+The asynchronous FIFO is proved with ``multiclock on``: both clocks are free
+inputs, so every order of the two clocks' edges is covered, and one proof step
+is one change of the inputs. Both resets are held in the first step only. The
+induction is strengthened by assertions that tie the binary and Gray pointers
+and both synchronizer stages to the harness counts, bound the sum of the gaps
+between the counts around the two synchronizers by Depth, and keep the tracked
+word in its memory slot. Metastability is not modelled, so a synchronizer
+stage takes exactly the value at its input.
+
+The commit engine proof is a bounded check of 12 cycles from reset (``abc
+bmc3``). Within it a first command is committed in cycle 1 and decided in
+cycle 5, and a second is committed in cycle 6, decided in cycle 10 and has
+its result checked in cycle 11. The first arm can land and be copied in
+between, because T is a free input. Every reason needs at most one earlier arm,
+so the depth reaches every reason, a cancel of a pending and of a draining arm,
+and the lock around the copy cycle. States that need three or more commands,
+such as two arms pending while a third is checked, are not reached. The
+k-induction and ``abc pdr`` runs of the same harness did not finish within 15
+minutes here.
+
+The harness spreads 16 free bits over each count: bits 12:0 and 33:32 are
+free and one bit fills bits 31:13. Counts then fall on both sides of the
+8,192 boundary of a beam arm and of the carry between the two 32-bit compare
+halves, and C + 8 Nmax (2,048 with Nmax of 256) stays within the free low
+bits. The harness follows the control block's rules as assumptions: one check
+at a time, a relock only while no check runs and ``relock_ok_o`` is set, and
+bank lengths in the build's range that hold while a check runs. The reason is
+checked against the harness's own model of the arm state, which is checked in
+turn against ``armed_o`` every cycle.
+
+Proofs not done
+~~~~~~~~~~~~~~~
+
+The following proofs are not done, and ``make formal`` does not run them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Properties
+     - State
+   * - ``ebc_ring_tx``
+     - Neither queue overflows, flits leave in the order written
+     - Harness written (``ring_tx_formal.sv``, with the abstract RAM
+       ``ram_1r1w_abstract.sv`` that keeps one free address and returns zero
+       for the others) and run by ``make formal-ring_tx``, which does not
+       close. The sizes come from package constants (512-bit flits, 33-flit
+       packets, a RAM of at least 66 flits rounded to 128) and cannot be made
+       smaller by a parameter. Here ``abc pdr`` ran 10 minutes without a
+       result, k-induction with the invariant that the flits held equal the
+       rest of the packet being sent, the waiting packets and the open packet
+       did not finish its last step in 15 minutes, and a bounded check
+       reached 20 cycles in 9 minutes, short of the 66 needed to fill the
+       queue. The assertions ``packet_overflow_a`` and ``link_order_a`` at the
+       end of ``ebc_ring_tx`` (with the existing ``queue_bound_a``) check the
+       same properties in every simulation of the ring.
+   * - ``ebc_packetizer_region``
+     - Only whole packets leave, in order, and a drop is whole
+     - Not started.
+   * - ``ebc_ring_rx``
+     - A header entry or data slot is owned by one packet at a time and freed
+       exactly once, accepted packets leave in order
+     - Not started.
+   * - ``ebc_ingest_read``
+     - A beat is taken only in the slot of its own count, a live beat at the
+       head in that slot is taken, and each locked slot's count is the
+       previous one plus one
+     - Harness written (``ingest_read_formal.sv``, one stream, a count FIFO of
+       eight beats, playout delay up to 4, no relock) and run by ``make
+       formal-ingest_read``, which does not finish. A bounded check (``smtbmc
+       bitwuzla``) passed 14 cycles here in 6 minutes and then did not finish
+       the next, which reaches only the first takes after the lock. Counts have the same 16 free bits as in the
+       commit proof. The write side is not covered.
+
+Deliberate test bugs for the proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/faults.tsv`` holds one deliberate test bug per proof.
+``make formal-faults`` applies each to a copy of the tree under
+``build/formal/faults/`` and runs the proof's harness there as a bounded check
+from reset to the depth of its row. The row passes only when the check finds a
+counterexample, so a failed induction step is never taken as a kill.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Deliberate test bug
+     - Depth
+     - Result
+   * - ``fifo_async``
+     - The write side takes the synchronized Gray read pointer as binary
+     - 40
+     - Caught in step 12 by the exact full level
+   * - ``commit``
+     - The arm guard (1,024) and the cancel margin (256) swapped
+     - 12
+     - Caught in step 6 by the result, the arm state and the lock
+
 Deliberate test bugs
 --------------------
 

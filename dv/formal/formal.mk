@@ -6,7 +6,7 @@ FORMAL_TIMEOUT ?= 900
 FORMAL_PROOFS := fifo_async commit
 
 # Harnesses whose proofs do not close yet, run only by name
-FORMAL_OPEN := ring_tx
+FORMAL_OPEN := ring_tx ingest_read
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_OPEN))
 

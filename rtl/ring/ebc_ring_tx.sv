@@ -280,4 +280,43 @@ module ebc_ring_tx #(
   `EBC_ASSERT(read_in_step_a, tag_valid_q[RamLatency] == ram_valid, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(link_valid_known_a, link_o.valid, clk_i, rst_ni)
 
+  // Proved properties, also run in simulation
+`ifndef SYNTHESIS
+  ring_flit_t shadow_q      [$];
+  ring_flit_t shadow_head;
+  ring_hdr_t  sent_header;
+  ring_hdr_t  shadow_header;
+  logic       shadow_match;
+
+  // Mirror every written flit and drop it when it leaves
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q.delete();
+    end else begin
+      if (link_o.valid && shadow_q.size() != 0) begin
+        void'(shadow_q.pop_front());
+      end
+      if (write_en) begin
+        shadow_q.push_back(wr_i);
+      end
+    end
+  end
+
+  // Compare headers without the CRC and the RAM error flag set on the way out
+  always_comb begin
+    shadow_head = shadow_q.size() != 0 ? shadow_q[0] : '0;
+    sent_header = ring_hdr_t'(link_o.data);
+    shadow_header = ring_hdr_t'(shadow_head.data);
+    sent_header.crc = '0;
+    shadow_header.crc = '0;
+    sent_header.flags[RingFlagRamError] = 1'b0;
+    shadow_header.flags[RingFlagRamError] = 1'b0;
+    shadow_match = shadow_q.size() != 0 && link_o.sop == shadow_head.sop &&
+        (link_o.sop ? sent_header == shadow_header : link_o.data == shadow_head.data);
+  end
+`endif
+
+  `EBC_ASSERT_NEVER(packet_overflow_a, packet_push && !packet_ready, clk_i, rst_ni)
+  `EBC_ASSERT(link_order_a, !link_o.valid || shadow_match, clk_i, rst_ni)
+
 endmodule

@@ -1,0 +1,71 @@
+// Abstract one-read one-write RAM
+
+// Keeps the word of one free address and returns zero for every other address,
+// with the read timing of the real wrapper. The clear after reset ends in the
+// cycle after inject_i.enable is first set, so the harness drives the inject
+// port with a free value. No ECC error is injected or reported.
+module ebc_ram_1r1w #(
+    parameter int unsigned DataWidth = 32,
+    parameter int unsigned Depth = 1024,
+    parameter ebc_pkg::ram_group_e Group = ebc_pkg::RamWindow,
+    localparam int unsigned AddrWidth = $clog2(Depth)
+) (
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  ebc_pkg::ecc_inject_t                 inject_i,
+    output logic                                 init_done_o,
+    input  logic                                 wr_en_i,
+    input  logic                 [AddrWidth-1:0] wr_addr_i,
+    input  logic                 [DataWidth-1:0] wr_data_i,
+    input  logic                                 rd_en_i,
+    input  logic                 [AddrWidth-1:0] rd_addr_i,
+    output logic                                 rd_valid_o,
+    output logic                 [DataWidth-1:0] rd_data_o,
+    output ebc_pkg::ecc_event_t                  err_o
+);
+
+  logic [AddrWidth-1:0] kept_addr;
+  logic [DataWidth-1:0] kept_q;
+  logic                 init_q;
+  logic                 read_q      [2];
+  logic                 hit_q       [2];
+  logic [DataWidth-1:0] read_data_q [2];
+
+  // Hold the kept address from the free initial state
+  always_ff @(posedge clk_i) kept_addr <= kept_addr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_q <= 1'b1;
+      read_q[0] <= 1'b0;
+      read_q[1] <= 1'b0;
+      hit_q[0] <= 1'b0;
+      hit_q[1] <= 1'b0;
+    end else begin
+      if (inject_i.enable) begin
+        init_q <= 1'b0;
+      end
+      read_q[0] <= rd_en_i && !init_q;
+      read_q[1] <= read_q[0];
+      hit_q[0] <= rd_addr_i == kept_addr;
+      hit_q[1] <= hit_q[0];
+    end
+  end
+
+  // Read the old word on a write to the same address
+  always_ff @(posedge clk_i) begin
+    if (init_q) begin
+      kept_q <= '0;
+    end else if (wr_en_i && wr_addr_i == kept_addr) begin
+      kept_q <= wr_data_i;
+    end
+    read_data_q[0] <= kept_q;
+    read_data_q[1] <= read_data_q[0];
+  end
+
+  assign init_done_o = !init_q;
+  assign rd_valid_o = read_q[1];
+  assign rd_data_o = hit_q[1] ? read_data_q[1] : '0;
+  assign err_o = '0;
+
+endmodule

@@ -1,0 +1,193 @@
+// Ring transmit queue proof harness
+
+module ring_tx_formal (
+    input logic                            clk,
+    input logic                            wr_valid,
+    input logic                            wr_sop,
+    input logic [                   7:0]   wr_tag,
+    input logic [                   1:0]   wr_kind,
+    input logic                            wr_flag,
+    input logic                            wr_ram_error,
+    input logic                            init_end
+);
+
+  import ebc_pkg::*;
+
+  localparam int unsigned Depth = TxQueueFlits;
+  localparam int unsigned AddrWidth = $clog2(Depth);
+  localparam int unsigned CountWidth = AddrWidth + 1;
+  localparam int unsigned MaxQueued = 2 * RingPacketFlits;
+  localparam int unsigned LengthWidth = $clog2(RingPacketFlits + 1);
+
+  logic                   started_q = 1'b0;
+  logic                   rst_n;
+  ring_hdr_t              wr_fields;
+  logic [  FlitWidth-1:0] wr_data;
+  ring_flit_t             wr_flit;
+  ecc_inject_t            inject;
+  ring_flit_t             link;
+  logic                   init_done;
+  logic                   tx_flit;
+  ecc_event_t             ecc;
+  ring_hdr_t              wr_header;
+  logic                   wr_skip;
+  logic                   open_q;
+  logic [LengthWidth-1:0] left_q;
+  logic                   write;
+  logic [ CountWidth-1:0] wr_count_q;
+  logic [ CountWidth-1:0] out_count_q;
+  logic [ CountWidth-1:0] chosen;
+  logic                   chosen_sop_q;
+  logic [  FlitWidth-1:0] chosen_data_q;
+  ring_hdr_t              sent_header;
+  ring_hdr_t              chosen_header;
+  logic [           15:0] queued_flits;
+
+  // Reset in the first cycle only
+  always_ff @(posedge clk) started_q <= 1'b1;
+  assign rst_n = started_q;
+
+  // Pick the tracked flit from the free initial state
+  always_ff @(posedge clk) chosen <= chosen;
+
+  // Leave free only the bits that the queue decodes and a tag. Every other bit
+  // is carried like the tag, so fixing it at zero keeps the solver small.
+  always_comb begin
+    wr_fields = '0;
+    wr_fields.kind[1:0] = wr_kind;
+    wr_fields.beam = wr_tag;
+    wr_fields.flags[RingFlagRamError] = wr_flag;
+  end
+
+  assign wr_data = wr_fields;
+
+  // End the RAM clear at a free cycle
+  always_comb begin
+    inject = '0;
+    inject.enable = init_end;
+  end
+
+  assign wr_flit = '{valid: wr_valid, sop: wr_sop, data: wr_data};
+
+  ebc_ring_tx dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .inject_i      (inject),
+      .init_done_o   (init_done),
+      .wr_i          (wr_flit),
+      .wr_ram_error_i(wr_ram_error),
+      .link_o        (link),
+      .tx_flit_o     (tx_flit),
+      .ecc_o         (ecc)
+  );
+
+  // Follow the packets that the engine writes
+  assign wr_header = ring_hdr_t'(wr_data);
+  assign wr_skip = wr_header.kind == 8'(RingSkip);
+  assign write = wr_valid && init_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+      left_q <= '0;
+    end else if (write) begin
+      if (wr_sop) begin
+        open_q <= !wr_skip;
+        left_q <= LengthWidth'(RingPayloadFlits);
+      end else begin
+        left_q <= left_q - 1'b1;
+        open_q <= left_q != LengthWidth'(1);
+      end
+    end
+  end
+
+  // Write whole packets, one flit a cycle, after the clear
+  always_comb begin
+    if (started_q) begin
+      assume (!wr_valid || init_done);
+      assume (!wr_valid || wr_sop != open_q);
+      assume (!wr_ram_error || (wr_valid && !wr_sop));
+      assume (dut.u_ram.kept_addr == chosen[AddrWidth-1:0]);
+    end
+  end
+
+  // Count flits in and out and record the chosen one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_count_q <= '0;
+      out_count_q <= '0;
+      chosen_sop_q <= 1'b0;
+      chosen_data_q <= '0;
+    end else begin
+      wr_count_q <= wr_count_q + CountWidth'(write);
+      out_count_q <= out_count_q + CountWidth'(link.valid);
+      if (write && wr_count_q == chosen) begin
+        chosen_sop_q <= wr_sop;
+        chosen_data_q <= wr_data;
+      end
+    end
+  end
+
+  // Compare headers without the CRC and the RAM error flag that are set on the way out
+  always_comb begin
+    sent_header = ring_hdr_t'(link.data);
+    chosen_header = ring_hdr_t'(chosen_data_q);
+    sent_header.crc = '0;
+    chosen_header.crc = '0;
+    sent_header.flags[RingFlagRamError] = 1'b0;
+    chosen_header.flags[RingFlagRamError] = 1'b0;
+  end
+
+  // Add up the flits still held: the rest of the packet being sent, the
+  // finished packets waiting (the skip flag is the top bit of an entry) and
+  // the packet being written
+  always_comb begin
+    queued_flits = dut.reading_q ? 16'(dut.read_left_q) : '0;
+    for (int entry = 0; entry < int'(MaxQueued); entry++) begin
+      int slot;
+      slot = int'(dut.u_packets.rd_ptr_q) + entry;
+      if (slot >= int'(MaxQueued)) begin
+        slot -= int'(MaxQueued);
+      end
+      if (entry < int'(dut.u_packets.level_q)) begin
+        queued_flits += dut.u_packets.mem_q[slot][33] ? 16'd1 : 16'(RingPacketFlits);
+      end
+    end
+    if (open_q) begin
+      queued_flits += 16'(RingPacketFlits) - 16'(left_q);
+    end
+  end
+
+  always_comb begin
+    if (started_q) begin
+      // Tie the queue state to the packets written
+      assert (dut.write_ptr_q == wr_count_q);
+      assert (dut.open_q == open_q && (!open_q || dut.left_q == left_q));
+      assert (!open_q || (left_q >= LengthWidth'(1) && left_q <= LengthWidth'(RingPayloadFlits)));
+      assert (!dut.reading_q || (dut.read_left_q >= LengthWidth'(1) &&
+                                 dut.read_left_q <= LengthWidth'(RingPacketFlits)));
+      assert (dut.u_packets.rd_ptr_q < 7'(MaxQueued) && dut.u_packets.wr_ptr_q < 7'(MaxQueued));
+      assert (dut.u_packets.level_q <= 7'(MaxQueued));
+      assert (32'(dut.u_packets.wr_ptr_q) == (32'(dut.u_packets.rd_ptr_q) +
+              32'(dut.u_packets.level_q)) % MaxQueued);
+      assert (dut.reading_q || dut.u_packets.level_q <= 7'd1);
+      assert (16'(dut.used) == queued_flits);
+      assert (queued_flits <= 16'(RingPacketFlits + 1));
+
+      // Check the RAM and the packet queue never overflow
+      assert (32'(dut.used) <= MaxQueued);
+      assert (!dut.packet_push || dut.packet_ready);
+
+      // Check the chosen flit leaves in its place, unchanged
+      if (link.valid && out_count_q == chosen) begin
+        assert (CountWidth'(wr_count_q - chosen) != '0 && link.sop == chosen_sop_q);
+        if (chosen_sop_q) begin
+          assert (sent_header == chosen_header);
+        end else begin
+          assert (link.data == chosen_data_q);
+        end
+      end
+    end
+  end
+
+endmodule

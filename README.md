@@ -106,6 +106,9 @@ Yosys and fails on a latch, a combinational loop, or an undriven or multiply
 driven net. Each build and each test is its own make target, so `make -j`
 runs them side by side. `make mutants` runs the deliberate test bugs of
 `dv/mutants/table.tsv`, each on a copy of the tree against its unit's test.
+`make formal` runs the SymbiYosys proofs of `dv/formal/`, one target each
+(`make formal-<name>`), and fails on a counterexample, an undecided proof or a
+time-out.
 `.ci/run` installs what is missing, runs `make lint elab`, `make test` and
 `make mutants` on every core, prints the time of each part, and ends with a
 line `N passed, N failed`. Known failures (`dv/known_failures.txt`) are
@@ -121,6 +124,8 @@ does not install:
 | `make model` | the two Murphi models of the ring (Debian package rumur) |
 | `make synth` | the OpenROAD flow's synthesis of a build (`SYNTH_BUILD`) on ASAP7 and static timing at the slow corner |
 | `make mutants-eqy` | the eqy equivalence proofs of surviving deliberate test bugs |
+| `make formal-faults` | each proof's harness on a copy with its deliberate test bug (`dv/formal/faults.tsv`), which must fail |
+| `make formal-ring_tx`, `make formal-ingest_read` | the harnesses whose proofs do not finish yet |
 
 ## Measured results
 
@@ -154,8 +159,14 @@ on the RTL that CI runs.
 
 Features not built yet:
 
-- `make pnr`, coverage (the covergroups exist, no coverage run reads them),
-  formal proofs.
+- `make pnr`, coverage (the covergroups exist, no coverage run reads them).
+- Formal proofs of the ring transmit queue, the ring receive queue, the
+  packetizer regions and the ingest count continuity. `make formal` proves the
+  asynchronous FIFO by induction and checks the commit engine in a bounded
+  proof of 12 cycles. The harnesses of the transmit queue
+  (`make formal-ring_tx`) and of the ingest read side
+  (`make formal-ingest_read`) do not finish, and the receive queue and the
+  packetizer regions have none yet (`doc/verification.rst`, Formal proofs).
 
 Targets not met or not measured:
 
