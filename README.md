@@ -110,7 +110,9 @@ on a latch, a combinational loop, or an undriven or multiply driven net.
 `make test` runs the unit tests, the single-node top-level tests and the
 four-node ring tests. `make coverage` merges the coverage data that the tests
 of `make test` left in `build/cov` and reports it, so you run it after
-`make test`. `make formal` runs the SymbiYosys proofs. `make mutants` runs the
+`make test`. `make formal` runs the SymbiYosys proofs of `dv/formal/`, one target each
+(`make formal-<name>`), and fails on a counterexample, an undecided proof or a
+time-out. `make mutants` runs the
 deliberate test bugs of `dv/mutants/table.tsv` and `dv/mutants/hand.tsv`, each
 on a copy of the tree against its named case (`dv/mutants/cases.tsv`), and the
 short equivalence proofs of the survivors beside them.
@@ -171,6 +173,8 @@ does not install:
 | `make model` | the two Murphi models of the ring (Debian package rumur) | not recorded |
 | `make synth` | the OpenROAD flow's synthesis of a build (`SYNTH_BUILD`) on ASAP7 and static timing at the slow corner | reduced build only, see Measured results |
 | `make mutants-eqy` | every equivalence proof of surviving deliberate test bugs with its controls, M31 among them | see `dv/mutants/survivors.rst` |
+| `make formal-faults` | each proof's harness on a copy with its deliberate test bug (`dv/formal/faults.tsv`), which must fail | not recorded |
+| `make formal-ring_tx`, `make formal-ingest_read` | the harnesses whose proofs do not finish yet | never |
 | `make mutants-cases` | every named case of the deliberate test bugs on the unchanged tree, where each must pass | not recorded |
 
 ## Measured results
