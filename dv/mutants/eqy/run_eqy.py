@@ -72,14 +72,21 @@ def prove(config, work, jobs, limit, resume):
     return process.returncode, output
 
 
-def equiv_script(config):
-    """Yosys script that proves gold and gate equivalent by register correspondence."""
-    settings = {"files": [], "blackbox": [], "options": [], "top": [], "nomatch": []}
+def read_settings(config):
+    """Keys of a proof configuration, each with the words that follow it."""
+    settings = {"files": [], "blackbox": [], "options": [], "top": [], "nomatch": [],
+                "control": []}
     with open(config) as handle:
         for line in handle:
             fields = line.split("#")[0].split()
             if fields:
                 settings[fields[0]] += fields[1:]
+    return settings
+
+
+def equiv_script(config):
+    """Yosys script that proves gold and gate equivalent by register correspondence."""
+    settings = read_settings(config)
     top = settings["top"][0]
     script = []
     for side in ("gold", "gate"):
@@ -138,12 +145,7 @@ def prove_equiv(config, work, limit):
 
 def induct_script(config, control):
     """Yosys script that proves the assertions of a checker on the product by induction."""
-    settings = {"files": [], "blackbox": [], "options": [], "top": [], "control": []}
-    with open(config) as handle:
-        for line in handle:
-            fields = line.split("#")[0].split()
-            if fields:
-                settings[fields[0]] += fields[1:]
+    settings = read_settings(config)
     files = [name for name in settings["files"]]
     if control:
         # Swap the checker for the control, the last file of the list
