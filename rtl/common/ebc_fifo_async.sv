@@ -137,8 +137,10 @@ module ebc_fifo_async #(
     end
   end
 
-  assign shadow_empty = shadow_q.size() == 0;
-  assign shadow_head  = shadow_empty ? '0 : shadow_q[0];
+  always_comb begin
+    shadow_empty = shadow_q.size() == 0;
+    shadow_head  = shadow_empty ? '0 : shadow_q[0];
+  end
 `endif
 
   `EBC_ASSERT(fifo_no_overflow_a, PtrWidth'(wr_bin_q - rd_bin_q) <= PtrWidth'(Depth), wr_clk_i,

@@ -280,13 +280,14 @@ module ebc_ring_tx #(
   `EBC_ASSERT(read_in_step_a, tag_valid_q[RamLatency] == ram_valid, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(link_valid_known_a, link_o.valid, clk_i, rst_ni)
 
-  // Proved properties, also run in simulation
+  // Queue properties of the formal harness, checked in simulation
 `ifndef SYNTHESIS
-  ring_flit_t shadow_q      [$];
-  ring_flit_t shadow_head;
-  ring_hdr_t  sent_header;
-  ring_hdr_t  shadow_header;
-  logic       shadow_match;
+  logic      [  FlitWidth:0] shadow_q      [$];
+  logic                      shadow_sop;
+  logic      [FlitWidth-1:0] shadow_data;
+  ring_hdr_t                 sent_header;
+  ring_hdr_t                 shadow_header;
+  logic                      shadow_match;
 
   // Mirror every written flit and drop it when it leaves
   always @(posedge clk_i or negedge rst_ni) begin
@@ -297,22 +298,22 @@ module ebc_ring_tx #(
         void'(shadow_q.pop_front());
       end
       if (write_en) begin
-        shadow_q.push_back(wr_i);
+        shadow_q.push_back({wr_i.sop, wr_i.data});
       end
     end
   end
 
   // Compare headers without the CRC and the RAM error flag set on the way out
   always_comb begin
-    shadow_head = shadow_q.size() != 0 ? shadow_q[0] : '0;
+    {shadow_sop, shadow_data} = shadow_q.size() != 0 ? shadow_q[0] : '0;
     sent_header = ring_hdr_t'(link_o.data);
-    shadow_header = ring_hdr_t'(shadow_head.data);
+    shadow_header = ring_hdr_t'(shadow_data);
     sent_header.crc = '0;
     shadow_header.crc = '0;
     sent_header.flags[RingFlagRamError] = 1'b0;
     shadow_header.flags[RingFlagRamError] = 1'b0;
-    shadow_match = shadow_q.size() != 0 && link_o.sop == shadow_head.sop &&
-        (link_o.sop ? sent_header == shadow_header : link_o.data == shadow_head.data);
+    shadow_match = shadow_q.size() != 0 && link_o.sop == shadow_sop &&
+        (link_o.sop ? sent_header == shadow_header : link_o.data == shadow_data);
   end
 `endif
 
