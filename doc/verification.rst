@@ -446,7 +446,10 @@ The following proofs are not done, and ``make formal`` does not run them.
        reached 20 cycles in 9 minutes, short of the 66 needed to fill the
        queue. The assertions ``packet_overflow_a`` and ``link_order_a`` at the
        end of ``ebc_ring_tx`` (with the existing ``queue_bound_a``) check the
-       same properties in every simulation of the ring.
+       same properties in every simulation of the ring. ``link_order_a``
+       does not exempt a flit read with a double-bit error in its data bits,
+       which leaves the queue corrupted and flagged, and no test injects one
+       there.
    * - ``ebc_packetizer_region``
      - Only whole packets leave, in order, and a drop is whole
      - Not started.

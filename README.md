@@ -222,6 +222,12 @@ Deliberate test bugs that survive (listed in `dv/known_failures.txt`):
 
 Weaknesses found and not fixed:
 
+- Formal: the commit engine proof is bounded to 12 cycles, so states that
+  need three or more commands are not covered, and its counts take 16 free
+  bits. The transmit queue's `link_order_a` does not exempt a flit read with a
+  double-bit error in its data bits, which leaves the queue corrupted and
+  flagged, and no test injects one there. The asynchronous FIFO proof does not
+  model metastability.
 - Packetizer: each engine's bank of the beam region holds 128 beats and 32
   packets, so a run of more than 32 skip headers back to back on one engine
   while the antenna region is busy can still drop (counted), and one engine
