@@ -616,6 +616,78 @@ bank lengths in the build's range that hold while a check runs. The reason is
 checked against the harness's own model of the arm state, which is checked in
 turn against ``armed_o`` every cycle.
 
+Proofs not done
+~~~~~~~~~~~~~~~
+
+The following proofs are not done, and ``make formal`` does not run them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Properties
+     - State
+   * - ``ebc_ring_tx``
+     - Neither queue overflows, flits leave in the order written
+     - Harness written (``ring_tx_formal.sv``, with the abstract RAM
+       ``ram_1r1w_abstract.sv`` that keeps one free address and returns zero
+       for the others) and run by ``make formal-ring_tx``, which does not
+       close. The sizes come from package constants (512-bit flits, 33-flit
+       packets, a RAM of at least 66 flits rounded to 128) and cannot be made
+       smaller by a parameter. Here ``abc pdr`` ran 10 minutes without a
+       result, k-induction with the invariant that the flits held equal the
+       rest of the packet being sent, the waiting packets and the open packet
+       did not finish its last step in 15 minutes, and a bounded check
+       reached 20 cycles in 9 minutes, short of the 66 needed to fill the
+       queue. The assertions ``packet_overflow_a`` and ``link_order_a`` at the
+       end of ``ebc_ring_tx`` (with the existing ``queue_bound_a``) check the
+       same properties in every simulation of the ring. ``link_order_a``
+       does not exempt a flit read with a double-bit error in its data bits,
+       which leaves the queue corrupted and flagged, and no test injects one
+       there.
+   * - ``ebc_packetizer_region``
+     - Only whole packets leave, in order, and a drop is whole
+     - Not started.
+   * - ``ebc_ring_rx``
+     - A header entry or data slot is owned by one packet at a time and freed
+       exactly once, accepted packets leave in order
+     - Not started.
+   * - ``ebc_ingest_read``
+     - A beat is taken only in the slot of its own count, a live beat at the
+       head in that slot is taken, and each locked slot's count is the
+       previous one plus one
+     - Harness written (``ingest_read_formal.sv``, one stream, a count FIFO of
+       eight beats, playout delay up to 4, no relock) and run by ``make
+       formal-ingest_read``, which does not finish. A bounded check (``smtbmc
+       bitwuzla``) passed 14 cycles here in 6 minutes and then did not finish
+       the next, which reaches only the first takes after the lock. Counts have the same 16 free bits as in the
+       commit proof. The write side is not covered.
+
+Deliberate test bugs for the proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/faults.tsv`` holds one deliberate test bug per proof.
+``make formal-faults`` applies each to a copy of the tree under
+``build/formal/faults/`` and runs the proof's harness there as a bounded check
+from reset to the depth of its row. The row passes only when the check finds a
+counterexample, so a failed induction step is never taken as a kill.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Deliberate test bug
+     - Depth
+     - Result
+   * - ``fifo_async``
+     - The write side takes the synchronized Gray read pointer as binary
+     - 40
+     - Caught in step 12 by the exact full level
+   * - ``commit``
+     - The arm guard (1,024) and the cancel margin (256) swapped
+     - 12
+     - Caught in step 6 by the result, the arm state and the lock
+
 Deliberate test bugs
 --------------------
 

@@ -137,7 +137,6 @@ module ebc_fifo_async #(
     end
   end
 
-  // Read the queue in a process, because slang refuses a dynamic type in a continuous assignment
   always_comb begin
     shadow_empty = shadow_q.size() == 0;
     shadow_head  = shadow_empty ? '0 : shadow_q[0];
