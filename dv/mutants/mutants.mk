@@ -7,7 +7,7 @@ JOBS ?= 2
 EQY_MUTANTS ?= M16 M21 M26 M27 M31 M40 M67 M80
 
 # Proofs that take a few minutes at most, run by make mutants
-EQY_CI ?= M16 M21 M26 M27 M40 M67 M80
+EQY_CI ?= M16 M21 M26 M27 M31 M40 M67 M80
 
 # Wall-clock seconds for each proof, past which it counts as not proved
 EQY_TIME_LIMIT ?= 1800

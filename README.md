@@ -122,7 +122,7 @@ does not install:
 | `make test-throughput` | four nodes at 8,192 points with ten beams, 200,000 samples per stream, with a wall-clock limit of four hours |
 | `make model` | the two Murphi models of the ring (Debian package rumur) |
 | `make synth` | the OpenROAD flow's synthesis of a build (`SYNTH_BUILD`) on ASAP7 and static timing at the slow corner |
-| `make mutants-eqy` | every equivalence proof of surviving deliberate test bugs with its controls, M31 among them |
+| `make mutants-eqy` | every equivalence proof of surviving deliberate test bugs with all of its controls (`make mutants` runs the proofs with two controls) |
 | `make mutants-cases` | every named case of the deliberate test bugs on the unchanged tree, where each must pass |
 
 ## Measured results
@@ -172,6 +172,14 @@ Targets not met or not measured:
   failures. For its first half hour another four-node build and run shared
   the machine. The four-node tests run after the Verilator build of the
   four-node harness, and the three random seeds take 10 to 14 minutes each.
+  That run was made before each deliberate test bug ran one named case.
+- `make mutants` should take well under 10 minutes of CI, and this has not
+  been measured. A full `make mutants MUTANT_JOBS=8` has not been run since
+  the named cases were added. The rows that were run took 3 to 21 minutes
+  each on the shared machine at a load of about 45, and each ring row and
+  each hand-placed row builds its own unit or top-level simulator (one of
+  them the four-node harness), so the target is likely to stay above 10
+  minutes on 8 cores (`dv/mutants/survivors.rst`).
 
 Tests that fail and stay in (listed in `dv/known_failures.txt` with their
 cases):
@@ -198,12 +206,15 @@ details in `dv/mutants/survivors.rst`):
 - M05 and M70 are waived, the two waivers that the table allows. Each reads
   one element past a packed port, which gives X in four-state simulation and
   0 in Verilator. M70 is the fault of M08 placed again.
-- M16, M21, M26, M27, M40, M67 and M80 are proved equivalent by yosys
+- M16, M21, M26, M27, M31, M40, M67 and M80 are proved equivalent by yosys
   equivalence checks that run in `make mutants`, M16 only on the cycles where
-  the reorder output is valid. For M40 a second proof by induction shows that
-  the channel-order assertion never sees the changed reset value. M31 is
-  proved by `make mutants-eqy` outside CI (figures in
-  `dv/mutants/survivors.rst`).
+  the reorder output is valid and M31 only at the reduced build's sizes (the
+  default sizes gave no answer within 3,000 s). For M40 a second proof by
+  induction shows that the channel-order assertion never sees the changed
+  reset value (figures in `dv/mutants/survivors.rst`).
+- M47 and M49 (ring) are not decided: the first named case of each did not
+  catch it, and the next runs did not finish within the wall-clock limit on
+  the loaded machine.
 - M08, M09, M14, M22, M23, M24, M33, M41, M43, M45, M46, M50 and M58 can no
   longer be placed, because their lines were rewritten or moved to shared
   files. Each fault runs again as a new row on the line that now does its
@@ -246,5 +257,7 @@ Weaknesses found and not fixed:
 - Top level: random tests keep the fractional delay in a 32-phase band with
   slow rates, because loading coefficient phases is slow; fast delays and
   crossings are directed tests only. The scoreboard's check that every output
-  follows the landing in force for its count has not been shown to fail on a
-  deliberately wrong model.
+  follows the landing in force for its count, and the three invariants, have
+  hand-placed deliberate test bugs (H1 to H4 in `dv/mutants/hand.tsv`), but
+  none has been decided yet: the runs of H1 to H3 ran out of the runner's
+  30-minute wall clock in the top-level build on the loaded machine.
