@@ -172,7 +172,7 @@ does not install:
 | `make test-model-eval-long` | model evaluator over 10 s segments of two geometries and both delay limits | on the RTL of the figure under Measured results |
 | `make model` | the two Murphi models of the ring (Debian package rumur) | not recorded |
 | `make synth` | the OpenROAD flow's synthesis of a build (`SYNTH_BUILD`) on ASAP7 and static timing at the slow corner | reduced build only, see Measured results |
-| `make mutants-eqy` | every equivalence proof of surviving deliberate test bugs with its controls, M31 among them | see `dv/mutants/survivors.rst` |
+| `make mutants-eqy` | every equivalence proof of surviving deliberate test bugs with all of its controls (`make mutants` runs the proofs with two controls) | see `dv/mutants/survivors.rst` |
 | `make formal-faults` | each proof's harness on a copy with its deliberate test bug (`dv/formal/faults.tsv`), which must fail | not recorded |
 | `make formal-ring_tx`, `make formal-ingest_read` | the harnesses whose proofs do not finish yet | never |
 | `make mutants-cases` | every named case of the deliberate test bugs on the unchanged tree, where each must pass | not recorded |
@@ -226,6 +226,13 @@ Targets not met or not measured:
   four-node build took 706 s of it, and the three random four-node seeds
   10 to 14 minutes each. No top-level test reads a plusarg that shortens it
   yet, so the random four-node tests still run at full length in CI.
+- `make mutants` should take well under 10 minutes of CI, and this has not
+  been measured. A full `make mutants MUTANT_JOBS=8` has not been run since
+  the named cases were added. The rows that were run took 3 to 21 minutes
+  each on the shared machine at a load of about 45, and each ring row and
+  each hand-placed row builds its own unit or top-level simulator (one of
+  them the four-node harness), so the target is likely to stay above 10
+  minutes on 8 cores (`dv/mutants/survivors.rst`).
 
 Tests that fail and stay in (listed in `dv/known_failures.txt` with their
 cases):
