@@ -151,17 +151,13 @@ cause mismatch right after the hop check. While
 the time base is unlocked no unit is ready, so a packet that reaches the late
 check is dropped as early.
 
-A packet that passes every check is accepted. If p is above ``next``, the units
-from ``next`` to p - 512 were lost upstream. Of those in which the node is a
-member in this direction, the first is generated from local data and each of
-the others is sent as a skip packet. A unit whose deadline has already passed
-when the packet is decided is an exception. The scan visits the flows in turn,
-so such a unit can still be ``next``, and it is generated from local data as
-its deadline requires. The first lost unit is then the first one whose deadline
-has not passed. Then the accepted packet is combined with the local
-contribution, or forwarded if the local contribution is missing, and ``next``
-becomes p + 512. A skip packet that is accepted is forwarded as it is, with
-hops plus one.
+A packet that passes every check is accepted. If p is above ``next``, the
+units from ``next`` to p - 512 were lost upstream. Of those in which the node
+is a member in this direction, the first is generated from local data and each
+of the others is sent as a skip packet. Then the accepted packet is combined
+with the local contribution, or forwarded if the local contribution is
+missing, and ``next`` becomes p + 512. A skip packet that is accepted is
+forwarded as it is, with hops plus one.
 
 This bounds the burst after an outage to one packet plus one flit for each
 skipped unit of each flow, and lets a single packet lost to a CRC error cost
@@ -393,13 +389,11 @@ previous decision on its flow wrote it. A candidate is also held back unless
 the job queue has room for it and every candidate ahead of it.
 
 A catch-up is decided one lost unit per pass. The packet stays at the head of
-the receive queue, each pass generates or skips one unit and advances ``next``,
-and the packet itself is decided in the pass that finds p equal to ``next``. A
-pass that finds ``next`` past its deadline generates the unit and leaves the
-first generation of the catch-up to a later pass. When a received packet leaves
-stage 5 without being popped (a catch-up pass or a replay), every received
-packet behind it in the pipeline is removed, and picking restarts from the head
-of the queue in the next cycle.
+the receive queue, each pass generates or skips one unit and advances
+``next``, and the packet itself is decided in the pass that finds p equal to
+``next``. When a received packet leaves stage 5 without being popped (a
+catch-up pass or a replay), every received packet behind it in the pipeline is
+removed, and picking restarts from the head of the queue in the next cycle.
 
 After a reset, and after every relock or loss of lock, the engine stops the
 scan. At the first locked cycle with an empty pipeline it captures T, computes
@@ -645,15 +639,15 @@ under the build folder.
    * - ``ring_msg``
      - no error
      - 1,510,021
-     - 447 s
+     - 199 s
    * - ``ring_pipe``
      - no error
      - 1,168,140
-     - 91 s
+     - 87 s
 
 The figures were measured with ``make model`` (two threads) on a heavily loaded
-8-core machine, so the times are only a guide. The ``ring_msg`` run needed
-``MODEL_TIMEOUT=1800``, because it passed the default limit of 300 s there.
+8-core machine, so the times are only a guide. The ``ring_pipe`` figures are
+from the pick order in which received packets and scan steps take turns.
 
 Message model
 ~~~~~~~~~~~~~

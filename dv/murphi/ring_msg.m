@@ -231,15 +231,12 @@ begin
     return;
   endif;
 
-  -- Catch up on the units lost upstream. A unit past its deadline is
-  -- generated as the deadline would, and the first one after it is generated.
+  -- Catch up on the units lost upstream
   first := true;
   skipped := 0;
   while next[n][d] < t do
     if !member(n, d, next[n][d]) then
       mark_handled(n, d, next[n][d]);
-    elsif local_time(n) >= deadline(n, next[n][d]) then
-      generate(n, d, next[n][d]);
     elsif first then
       first := false;
       generate(n, d, next[n][d]);

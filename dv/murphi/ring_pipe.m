@@ -279,15 +279,10 @@ begin
       return;
     endif;
 
-    -- A catch-up handles one lost unit per pass. A unit past its deadline and
-    -- the first one after it are generated, the others skipped.
+    -- A catch-up handles one lost unit per pass, the first one generated
     if t > next[f] then
-      if now >= ready(next[f]) + DEADLINE then
-        start(f, next[f], next[f] + 1, false, true, RX_SLOTS);
-      else
-        start(f, next[f], next[f] + 1, rx[slot].first_done, true, RX_SLOTS);
-        rx[slot].first_done := true;
-      endif;
+      start(f, next[f], next[f] + 1, rx[slot].first_done, true, RX_SLOTS);
+      rx[slot].first_done := true;
       return;
     endif;
     rx[slot].state := DECIDED;

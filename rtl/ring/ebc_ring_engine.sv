@@ -608,11 +608,8 @@ module ebc_ring_engine #(
         commit = 1'b1;
         if (s5_cfg_q.member_n) begin
           job_valid_o = 1'b1;
-
-          // A unit whose deadline has passed is generated as the scan would
-          // have done, and the gap still starts after it
-          if (!caught_q || s5_due_q) begin
-            catch_generate = !s5_due_q;
+          if (!caught_q) begin
+            catch_generate = 1'b1;
             generated_o = 1'b1;
             job.rows = 1'b1;
             job.local_rows = s5_cfg_q.present_n;

@@ -1246,9 +1246,9 @@ module tb_ring;
 
     // Every east flow loses unit 2, so twenty units fall due at one count and
     // fill the job queue. Beam 4 also loses unit 3, and its unit 4 arrives
-    // right after that count, so its catch-up is decided before the scan
-    // reaches it and finds unit 2 past its deadline. Unit 2 is generated as
-    // the deadline requires, and unit 3 is the first of the catch-up.
+    // right after that count. The model generates unit 2 at its deadline and
+    // unit 3 as the first of the catch-up, which a catch-up decided before
+    // the scan reaches unit 2 must match.
     function longint test_late_catch_up();
       for (int b = 0; b < 5; b++) set_beam(b, RoleMiddle, DirEast, 1600);
       for (int index = -1; index < 8; index++) begin

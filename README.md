@@ -179,16 +179,22 @@ cases):
   delay and the deadline are now limited to
   `min(15,000, 16 SkewRows - 1,800, 6 Nmax - 2,228)` (`doc/ring.rst`,
   Limits), which is 3,916 in the four-node test build, and the random test
-  draws within that limit. The entry stays until the test passes in
-  `.ci/run`.
+  draws within that limit. The four-node harness build with the fix did not
+  finish in the session that made it, so the test has not been run.
 - `ring_middle_reset_midpacket`: after a core reset of a middle node, the
-  next node decided a packet whose first lost unit was already past its
-  deadline, because the scan had not reached that unit yet, so it generated
-  that unit and sent the unit the model generates as a skip. A unit past its
-  deadline is now generated as its deadline requires, and the first
-  generation of the catch-up goes to the first unit whose deadline has not
-  passed (`doc/ring.rst`, Receive). The entry stays until the test passes in
-  `.ci/run`.
+  next node sends one unit of the catch-up as a skip packet where the model
+  generates it from local data. Worked through the catch-up rule, the counters
+  fit a packet decided after the deadline of its flow's next unit but before
+  the scan reached that unit, which the RTL then took as the first lost unit.
+  The rule does not say whether a unit is past its deadline at the packet's
+  arrival or at its decision, and the model takes the arrival. A fix that took
+  the decision made the ring unit case `outage_due` fail and was taken out.
+  Fitting the model needs the arrival count of each packet in the receive
+  queue and a scan that leaves a flow alone while such a packet waits. The
+  new pick order may remove the symptom, which has not been run.
+- `ring_late_catch_up_reached`: the ring unit case `late_catch_up` was meant
+  to reproduce the case above at unit level, but the scan reaches the flow
+  first, so the race is not reached.
 
 Deliberate test bugs that survive (listed in `dv/known_failures.txt`):
 
@@ -229,11 +235,12 @@ Weaknesses found and not fixed:
   release of the old bank is checked against the new settings, so it can be
   forwarded or dropped as a mismatch instead of dropped as late. No test
   sends one (found by reading the engine).
-- Ring: a packet that arrives before the deadline of its flow's next unit but
-  is decided after it, behind a long receive queue, generates that unit and
-  the next one, where the reference model, which decides at arrival, skips
-  the second. The model flags arrivals within 64 samples of a deadline, not
-  longer queue waits.
+- Ring: whether a catch-up finds a unit past its deadline depends on the
+  cycle in which its packet is decided, while the reference model decides at
+  arrival. A packet that arrives just after a deadline and is decided before
+  the scan reaches the unit, or that arrives before a deadline and is decided
+  after the scan has generated the unit, gives one generated unit and one
+  skip where the model has them the other way round.
 - Ring: `ring_seven_beams_256` bounds the counters of the overload by the
   ring rules instead of predicting them, because the order in which queued
   packets are decided is left open. In `ring_tail_ram_error` every row of the
