@@ -371,6 +371,11 @@ module, and they run in every Verilator simulation of the unit.
      - ``ebc_fifo_async``
      - Induction, depth 12
      - ``fifo_full_exact_a``, ``fifo_empty_exact_a``
+   * - Neither transmit queue overflows: at most 66 flits (2 packets) in
+       the RAM, and the packet queue never refuses a finished packet
+     - ``ebc_ring_tx`` at its build size
+     - Induction, depth 3
+     - ``queue_bound_a``, ``packet_overflow_a``
    * - Reason of every arm and cancel by the rules of the interface
        specification, lowest code first
      - ``ebc_commit``, 2 streams, 10 beams, Nmax 256
@@ -399,6 +404,20 @@ and both synchronizer stages to the harness counts, bound the sum of the gaps
 between the counts around the two synchronizers by Depth, and keep the tracked
 word in its memory slot. Metastability is not modelled, so a synchronizer
 stage takes exactly the value at its input.
+
+The transmit queue is proved at its build size, because its sizes come from
+package constants (512-bit flits, 33-flit packets, a RAM of 128 flits). Its RAM
+wrapper is replaced by an abstract RAM (``ram_1r1w_abstract.sv``) with the
+same read timing, whose clear after reset may end in any cycle. The engine's
+writes are assumed legal: whole packets, one flit a cycle, a header only
+between packets, the RAM error flag only on payload flits, and no write before
+the clear ends. Only the header kind, the RAM error flag and an 8-bit tag of
+each flit are free, because the queue decodes no other bit. The induction is
+strengthened by a ghost count of the flits of the waiting packets: the flits
+held equal the rest of the packet being sent, the waiting packets and the open
+packet, and they never exceed 34. With the reader idle at most one packet
+waits and no packet is open, and two or more waiting packets are all lone skip
+headers.
 
 The commit engine proof is a bounded check of 12 cycles from reset (``abc
 bmc3``). Within it a first command is committed in cycle 1 and decided in
@@ -433,23 +452,15 @@ The following proofs are not done, and ``make formal`` does not run them.
      - Properties
      - State
    * - ``ebc_ring_tx``
-     - Neither queue overflows, flits leave in the order written
-     - Harness written (``ring_tx_formal.sv``, with the abstract RAM
-       ``ram_1r1w_abstract.sv`` that keeps one free address and returns zero
-       for the others) and run by ``make formal-ring_tx``, which does not
-       close. The sizes come from package constants (512-bit flits, 33-flit
-       packets, a RAM of at least 66 flits rounded to 128) and cannot be made
-       smaller by a parameter. Here ``abc pdr`` ran 10 minutes without a
-       result, k-induction with the invariant that the flits held equal the
-       rest of the packet being sent, the waiting packets and the open packet
-       did not finish its last step in 15 minutes, and a bounded check
-       reached 20 cycles in 9 minutes, short of the 66 needed to fill the
-       queue. The assertions ``packet_overflow_a`` and ``link_order_a`` at the
-       end of ``ebc_ring_tx`` (with the existing ``queue_bound_a``) check the
-       same properties in every simulation of the ring. ``link_order_a``
-       does not exempt a flit read with a double-bit error in its data bits,
-       which leaves the queue corrupted and flagged, and no test injects one
-       there.
+     - Flits leave in the order written, none lost or repeated
+     - The harness tracks one flit (``-D TX_ORDER``) and is run by ``make
+       formal-ring_tx_order``, which does not close: ``abc pdr`` ran 10
+       minutes without a result, and a bounded check reached 20 cycles in 9
+       minutes, short of the 66 needed to fill the queue. The assertion
+       ``link_order_a`` at the end of ``ebc_ring_tx`` checks the order in
+       every simulation of the ring. It does not exempt a flit read with a
+       double-bit error in its data bits, which leaves the queue corrupted and
+       flagged, and no test injects one there.
    * - ``ebc_packetizer_region``
      - Only whole packets leave, in order, and a drop is whole
      - Not started.
@@ -488,6 +499,10 @@ counterexample, so a failed induction step is never taken as a kill.
      - The write side takes the synchronized Gray read pointer as binary
      - 40
      - Caught in step 12 by the exact full level
+   * - ``ring_tx``
+     - The read pointer advances by two flits a read
+     - 20
+     - Caught in step 5 by the count of flits held
    * - ``commit``
      - The arm guard (1,024) and the cancel margin (256) swapped
      - 12

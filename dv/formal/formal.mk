@@ -3,10 +3,10 @@
 SBY ?= sby
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 900
-FORMAL_PROOFS := fifo_async commit
+FORMAL_PROOFS := fifo_async commit ring_tx
 
 # Harnesses whose proofs do not close yet, run only by name
-FORMAL_OPEN := ring_tx ingest_read
+FORMAL_OPEN := ring_tx_order ingest_read
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_OPEN))
 

@@ -42,6 +42,9 @@ module ring_tx_formal (
   ring_hdr_t              sent_header;
   ring_hdr_t              chosen_header;
   logic [           15:0] queued_flits;
+  logic [           15:0] waiting_flits_q;
+  logic [           15:0] head_flits;
+  logic                   waiting_skips;
 
   // Reset in the first cycle only
   always_ff @(posedge clk) started_q <= 1'b1;
@@ -138,21 +141,42 @@ module ring_tx_formal (
     chosen_header.flags[RingFlagRamError] = 1'b0;
   end
 
-  // Add up the flits still held: the rest of the packet being sent, the
-  // finished packets waiting (the skip flag is the top bit of an entry) and
-  // the packet being written
+  // Count the flits of the finished packets waiting to be sent
+  function automatic logic [15:0] packet_flits(logic skip);
+    return skip ? 16'd1 : 16'(RingPacketFlits);
+  endfunction
+
+  assign head_flits = packet_flits(dut.u_packets.mem_q[dut.u_packets.rd_ptr_q][33]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_flits_q <= '0;
+    end else begin
+      waiting_flits_q <= waiting_flits_q +
+          (dut.packet_push ? packet_flits(dut.packet_in.skip) : '0) -
+          (dut.packet_pop ? packet_flits(dut.packet_head.skip) : '0);
+    end
+  end
+
+  // Find whether every waiting packet is a lone skip header
   always_comb begin
-    queued_flits = dut.reading_q ? 16'(dut.read_left_q) : '0;
+    waiting_skips = 1'b1;
     for (int entry = 0; entry < int'(MaxQueued); entry++) begin
-      int slot;
-      slot = int'(dut.u_packets.rd_ptr_q) + entry;
-      if (slot >= int'(MaxQueued)) begin
-        slot -= int'(MaxQueued);
+      int offset;
+      offset = entry - int'(dut.u_packets.rd_ptr_q);
+      if (offset < 0) begin
+        offset += int'(MaxQueued);
       end
-      if (entry < int'(dut.u_packets.level_q)) begin
-        queued_flits += dut.u_packets.mem_q[slot][33] ? 16'd1 : 16'(RingPacketFlits);
+      if (offset < int'(dut.u_packets.level_q) && !dut.u_packets.mem_q[entry][33]) begin
+        waiting_skips = 1'b0;
       end
     end
+  end
+
+  // Add up the flits still held: the rest of the packet being sent, the
+  // finished packets waiting and the packet being written
+  always_comb begin
+    queued_flits = (dut.reading_q ? 16'(dut.read_left_q) : '0) + waiting_flits_q;
     if (open_q) begin
       queued_flits += 16'(RingPacketFlits) - 16'(left_q);
     end
@@ -170,7 +194,15 @@ module ring_tx_formal (
       assert (dut.u_packets.level_q <= 7'(MaxQueued));
       assert (32'(dut.u_packets.wr_ptr_q) == (32'(dut.u_packets.rd_ptr_q) +
               32'(dut.u_packets.level_q)) % MaxQueued);
-      assert (dut.reading_q || dut.u_packets.level_q <= 7'd1);
+      assert (dut.reading_q || dut.u_packets.level_q == '0 ||
+              (dut.u_packets.level_q == 7'd1 && !open_q));
+      assert ((dut.u_packets.level_q == '0) == (waiting_flits_q == '0));
+      if (dut.u_packets.level_q == 7'd1) begin
+        assert (waiting_flits_q == head_flits);
+      end
+      if (dut.u_packets.level_q > 7'd1) begin
+        assert (waiting_flits_q == 16'(dut.u_packets.level_q) && waiting_skips);
+      end
       assert (16'(dut.used) == queued_flits);
       assert (queued_flits <= 16'(RingPacketFlits + 1));
 
@@ -178,6 +210,7 @@ module ring_tx_formal (
       assert (32'(dut.used) <= MaxQueued);
       assert (!dut.packet_push || dut.packet_ready);
 
+`ifdef TX_ORDER
       // Check the chosen flit leaves in its place, unchanged
       if (link.valid && out_count_q == chosen) begin
         assert (CountWidth'(wr_count_q - chosen) != '0 && link.sop == chosen_sop_q);
@@ -187,6 +220,7 @@ module ring_tx_formal (
           assert (link.data == chosen_data_q);
         end
       end
+`endif
     end
   end
 

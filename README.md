@@ -125,7 +125,7 @@ does not install:
 | `make synth` | the OpenROAD flow's synthesis of a build (`SYNTH_BUILD`) on ASAP7 and static timing at the slow corner |
 | `make mutants-eqy` | the eqy equivalence proofs of surviving deliberate test bugs |
 | `make formal-faults` | each proof's harness on a copy with its deliberate test bug (`dv/formal/faults.tsv`), which must fail |
-| `make formal-ring_tx`, `make formal-ingest_read` | the harnesses whose proofs do not finish yet |
+| `make formal-ring_tx_order`, `make formal-ingest_read` | the harnesses whose proofs do not finish yet |
 
 ## Measured results
 
@@ -160,11 +160,11 @@ on the RTL that CI runs.
 Features not built yet:
 
 - `make pnr`, coverage (the covergroups exist, no coverage run reads them).
-- Formal proofs of the ring transmit queue, the ring receive queue, the
+- Formal proofs of the transmit queue's order, the ring receive queue, the
   packetizer regions and the ingest count continuity. `make formal` proves the
-  asynchronous FIFO by induction and checks the commit engine in a bounded
-  proof of 12 cycles. The harnesses of the transmit queue
-  (`make formal-ring_tx`) and of the ingest read side
+  asynchronous FIFO and the transmit queue's bound by induction and checks the
+  commit engine in a bounded proof of 12 cycles. The harnesses of the transmit
+  queue's order (`make formal-ring_tx_order`) and of the ingest read side
   (`make formal-ingest_read`) do not finish, and the receive queue and the
   packetizer regions have none yet (`doc/verification.rst`, Formal proofs).
 
