@@ -337,8 +337,8 @@ per proof (``make formal-<name>``), so ``make -j`` runs them side by side. Each
 prints ``TEST formal_<name> PASS`` or ``TEST formal_<name> FAIL``. A proof
 that ends undecided, finds a counterexample, or runs past ``FORMAL_TIMEOUT``
 (900 s) fails its target. The log of each proof is ``build/formal/<name>.log``.
-``make -j2 formal`` took 134 s here (``fifo_async`` 28 s, ``commit`` 134 s)
-on the shared 8-core machine with a load average above 40.
+``make -j3 formal`` took 165 s here (``fifo_async`` 38 s, ``commit`` 163 s,
+``ring_tx`` 165 s) on the shared 8-core machine with a load average above 40.
 
 Each proof reads the RTL with ``read_slang -D SYNTHESIS``, so the concurrent
 assertions of the RTL are left out. A harness module instantiates the unit at
