@@ -174,7 +174,7 @@ does not install:
 | `make synth` | the OpenROAD flow's synthesis of a build (`SYNTH_BUILD`) on ASAP7 and static timing at the slow corner | reduced build only, see Measured results |
 | `make mutants-eqy` | every equivalence proof of surviving deliberate test bugs with all of its controls (`make mutants` runs the proofs with two controls) | see `dv/mutants/survivors.rst` |
 | `make formal-faults` | each proof's harness on a copy with its deliberate test bug (`dv/formal/faults.tsv`), which must fail | not recorded |
-| `make formal-ring_tx`, `make formal-ingest_read` | the harnesses whose proofs do not finish yet | never |
+| `make formal-ring_tx_order`, `make formal-ingest_read` | the harnesses whose proofs do not finish yet | never |
 | `make mutants-cases` | every named case of the deliberate test bugs on the unchanged tree, where each must pass | not recorded |
 
 ## Measured results
@@ -209,8 +209,14 @@ on the RTL that CI runs.
 
 Features not built yet:
 
-- `make pnr`, coverage (the covergroups exist, no coverage run reads them),
-  formal proofs.
+- `make pnr`, coverage (the covergroups exist, no coverage run reads them).
+- Formal proofs of the transmit queue's order, the ring receive queue, the
+  packetizer regions and the ingest count continuity. `make formal` proves the
+  asynchronous FIFO and the transmit queue's bound by induction and checks the
+  commit engine in a bounded proof of 12 cycles. The harnesses of the transmit
+  queue's order (`make formal-ring_tx_order`) and of the ingest read side
+  (`make formal-ingest_read`) do not finish, and the receive queue and the
+  packetizer regions have none yet (`doc/verification.rst`, Formal proofs).
 
 Targets not met or not measured:
 
