@@ -98,7 +98,7 @@ def declared_covergroups(folder):
     for path in sorted(glob.glob(os.path.join(folder, "**", "*.sv*"), recursive=True)):
         with open(path) as handle:
             for name in re.findall(r"^\s*covergroup\s+(\w+)", handle.read(), re.M):
-                groups[name] = path
+                groups[(os.path.normpath(path), name)] = True
     return groups
 
 
@@ -147,7 +147,9 @@ def main():
         elif kind == "covergroup":
             if "h" not in fields:
                 raise ReportError(f"covergroup point without a bin name at {path}:{fields['l']}")
-            groups[fields["h"]] += count
+            # Verilator names a covergroup of a class __vlAnonCG_<name>
+            group, _, bin_name = fields["h"].partition(".")
+            groups[(path, re.sub(r"^__vlAnonCG_", "", group), bin_name)] += count
 
     # Apply the exclusions
     counted = {}
@@ -199,18 +201,18 @@ def main():
     # Count the covergroup bins
     declared = declared_covergroups(args.testbench)
     print(f"{'covergroup':<20} {'bins':>9} {'hit':>5}")
-    for name, path in sorted(declared.items()):
-        bins = {bin_name: count for bin_name, count in groups.items() if bin_name.split(".")[0] == name}
+    for (path, name), _ in sorted(declared.items()):
+        bins = {key[2]: count for key, count in groups.items() if key[:2] == (path, name)}
         hit = sum(count > 0 for count in bins.values())
         print(f"{name:<20} {len(bins):>9} {hit:>5}")
         if not bins:
             failures.append(f"covergroup {name} ({path}) has no bins in the data")
         for bin_name, count in sorted(bins.items()):
             if count == 0:
-                failures.append(f"bin {bin_name} not hit")
-    for bin_name in sorted(groups):
-        if bin_name.split(".")[0] not in declared:
-            failures.append(f"bin {bin_name} belongs to no covergroup declared under {args.testbench}")
+                failures.append(f"bin {name}.{bin_name} ({path}) has no sample")
+    for path, name, bin_name in sorted(groups):
+        if (path, name) not in declared:
+            failures.append(f"bin {name}.{bin_name} ({path}) belongs to no covergroup declared under {args.testbench}")
 
     for failure in failures:
         print(f"coverage: {failure}")
