@@ -74,8 +74,8 @@ def read_exclusions(path):
             if not line or line.startswith("#"):
                 continue
             parts = [part.strip() for part in line.split(" | ")]
-            if len(parts) != 4 or not all(parts) or parts[2] not in ("line", "branch", "all"):
-                raise ReportError(f"{path}:{number}: expected 'files | source text | line, branch or all | reason'")
+            if len(parts) != 4 or not all(parts) or not re.fullmatch(r"\w+", parts[2]):
+                raise ReportError(f"{path}:{number}: expected 'files | source text | kind | reason'")
             exclusions.append({"files": parts[0], "text": parts[1], "kind": parts[2],
                                "reason": parts[3], "where": f"{path}:{number}", "hits": 0})
     return exclusions
@@ -154,11 +154,11 @@ def main():
     # Apply the exclusions
     counted = {}
     for key, count in code.items():
-        path, number, _, kind, _ = key
+        path, number, _, kind, arm = key
         text = source_line(cache, path, number)
         rule = next((item for item in exclusions
                      if fnmatch.fnmatch(path, item["files"]) and item["text"] in text
-                     and item["kind"] in (kind, "all")), None)
+                     and item["kind"] in (kind, arm, "all")), None)
         if rule:
             rule["hits"] += 1
         else:
