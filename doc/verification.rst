@@ -329,6 +329,175 @@ the copy in the shadow bank.
 
 ``dv/known_failures.txt`` lists the ring tests that fail and what was seen.
 
+Coverage
+--------
+
+Every Verilator build of ``make test`` is compiled with the flags in
+``COV_VFLAGS`` (``--coverage-line --coverage-user``, set in
+``dv/coverage/coverage.mk``), and every simulation writes its own data file
+``build/cov/<test>.dat``. The same simulators therefore serve the tests and
+the coverage. After the tests, ``make coverage`` merges the data files with
+``verilator_coverage``, prints the figures of every unit and of the whole
+default build, and lists the points not hit in ``build/cov_report/missed.txt``.
+``build/cov_report/merged.info`` holds the merged data in lcov format for
+``genhtml``. You can run the report over any subset of the tests, but the
+targets apply to the data of all CI tests.
+
+The counts follow Verilator's own coverage types:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - What is counted
+   * - Line
+     - Verilator's line points, one for each block of statements (a process
+       body, a case item, the branch of an if chain that has no else)
+   * - Branch
+     - Verilator's branch points, the taken and not taken arm of every
+       ``if`` and both arms of every conditional operator
+   * - Cover point
+     - Every bin of every covergroup declared in ``dv/``, counted from the
+       samples in the data file, because ``get_coverage()`` returns 0 in
+       Verilator
+
+Points are counted per module and not per instance. A point is hit when any
+instance hit it in any test, and the same source position seen by a unit
+testbench and by the top-level testbench is one point. A unit is a folder of
+``rtl/`` that contributes files to ``rtl/ebc_default.f``, and only the files
+of that list are counted. The points of a unit build with other parameters
+(for example the reduced configurations of ``test-control``) add to the same
+points, so logic that only another build uses must be excluded. Note that a
+package function called by the testbench counts as hit, and that most line
+points of the rotator unit are the 1,024 entries of the quarter-wave table,
+one case item each.
+
+``make coverage`` fails when:
+
+* line or branch coverage of a unit or of the total is below 90 %,
+* a unit has no line or branch points in the data,
+* a covergroup declared in ``dv/`` has no bins in the data, or a bin has no
+  sample,
+* a line of a data file cannot be parsed, or ``verilator_coverage`` fails,
+* an exclusion matches no point.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds every exclusion on one line, with the
+files it applies to (a pattern), a piece of source text, the kind of point
+(line, branch or all) and the reason. A point is excluded when its file
+matches and the source line that Verilator gives for it contains the text.
+Text is used instead of line numbers so that an exclusion follows its code
+when the file changes.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The figures below come from one ``make coverage`` over the data of a part of
+the CI tests only: ``test-channel``, ``test-common``, ``test-ingest``,
+``test-packetizer``, ``test-spectrometer``, ``test-scrub``, ``test-beam``,
+``test-ring-unit``, and ``top_basic`` and ``top_random_a`` of the ``tb10``
+build. The other unit tests, the other top-level tests and the four-node
+tests did not contribute, and the target failed on this data. All 855 FFT
+lines not hit are entries of the twiddle table (``ebc_fft_twiddle_rom.sv``).
+No test at more than 1,024 points contributed, and whether those tests reach
+the missing entries has not been checked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines hit
+     - Line %
+     - Branches hit
+     - Branch %
+   * - channel
+     - 23 / 23
+     - 100.0
+     - 60 / 60
+     - 100.0
+   * - common
+     - 91 / 95
+     - 95.8
+     - 156 / 156
+     - 100.0
+   * - control
+     - 159 / 178
+     - 89.3
+     - 159 / 192
+     - 82.8
+   * - fft
+     - 241 / 1,096
+     - 22.0
+     - 100 / 104
+     - 96.2
+   * - ingest
+     - 33 / 33
+     - 100.0
+     - 62 / 62
+     - 100.0
+   * - model
+     - 28 / 29
+     - 96.6
+     - 26 / 26
+     - 100.0
+   * - packetizer
+     - 80 / 80
+     - 100.0
+     - 161 / 164
+     - 98.2
+   * - pfb
+     - 37 / 38
+     - 97.4
+     - 65 / 68
+     - 95.6
+   * - resampler
+     - 62 / 64
+     - 96.9
+     - 80 / 84
+     - 95.2
+   * - ring
+     - 180 / 181
+     - 99.4
+     - 250 / 257
+     - 97.3
+   * - rotator
+     - 1,044 / 1,044
+     - 100.0
+     - 20 / 22
+     - 90.9
+   * - spectrometer
+     - 23 / 23
+     - 100.0
+     - 42 / 42
+     - 100.0
+   * - top
+     - 10 / 10
+     - 100.0
+     - none
+     -
+   * - total
+     - 2,011 / 2,894
+     - 69.5
+     - 1,181 / 1,237
+     - 95.5
+
+Of the covergroup bins, 5 of 13 in ``arm_cg``, 14 of 51 in ``change_cg``, 2
+of 5 in ``impairment_cg``, 16 of 28 in ``packet_cg`` and 1 of 2 in
+``reset_cg`` were hit, and none in ``crossing_cg`` or ``table_cg``. Most of
+the missing bins belong to the tests that did not run (``top_arm_past``,
+``top_arm_duplicate``, ``top_lengths``, ``top_ingest_reset``,
+``top_interp_cross``, ``top_table_refused`` and the others named in
+``dv/tb/README.rst``).
+
+Coverage slows the simulators. The ``tb10`` build took 35.5 minutes of CPU
+time with ``COV_VFLAGS`` against 19.7 minutes without, with 160 MB of
+generated C++ against 69 MB, and ``top_basic`` took 256 s of CPU time against
+203 s. For ``test-channel`` the build took the same CPU time, and the run
+3.4 s against 2.9 s. All of these were measured on the shared 8-core machine
+under heavy load.
+
 Deliberate test bugs
 --------------------
 

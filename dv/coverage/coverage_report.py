@@ -131,9 +131,18 @@ def main():
 
     # Keep the line and branch points of the default build
     files = build_files(args.build)
-    units = sorted({path.split(os.sep)[1] for path in files})
     file_set = set(files)
     exclusions = read_exclusions(args.exclusions)
+
+    # Drop the folders that the exclusion file says are not units
+    skipped = set()
+    for rule in [item for item in exclusions if item["kind"] == "unit"]:
+        exclusions.remove(rule)
+        folder = rule["files"].rstrip("/")
+        if not any(path.startswith(folder + "/") for path in files):
+            failures.append(f"exclusion {rule['where']} names no folder of {args.build}")
+        skipped.add(folder.split("/")[-1])
+    units = sorted({path.split(os.sep)[1] for path in files} - skipped)
     log(f"{len(files)} files in {len(units)} units of {args.build}, {len(exclusions)} exclusions")
     points = read_points(merged)
     code = defaultdict(int)
@@ -142,7 +151,7 @@ def main():
     for fields, count in points:
         path = os.path.normpath(fields["f"])
         kind = fields["t"]
-        if kind in ("line", "branch") and path in file_set:
+        if kind in ("line", "branch") and path in file_set and path.split(os.sep)[1] not in skipped:
             code[(path, int(fields["l"]), fields.get("n", ""), kind, fields.get("o", ""))] += count
         elif kind == "covergroup":
             if "h" not in fields:
@@ -187,14 +196,18 @@ def main():
         line_hit, line_total, branch_hit, branch_total = tally[name]
         line_share = percent(line_hit, line_total)
         branch_share = percent(branch_hit, branch_total)
+        branch_text = f"{branch_share:6.1f}" if branch_total else "  none"
         print(f"{name:<14} {line_hit:>7}/{line_total:<7} {line_share:6.1f} "
-              f"{branch_hit:>7}/{branch_total:<7} {branch_share:6.1f}")
-        if line_total == 0 or branch_total == 0:
-            failures.append(f"unit {name} has no {'line' if line_total == 0 else 'branch'} points in the data")
+              f"{branch_hit:>7}/{branch_total:<7} {branch_text}")
+        if line_total == 0:
+            failures.append(f"unit {name} has no line points in the data")
             continue
         if line_share < LINE_TARGET:
             failures.append(f"unit {name}: line coverage {line_share:.1f} % is below {LINE_TARGET:.0f} %")
-        if branch_share < BRANCH_TARGET:
+        # A unit without an if or a conditional operator has no branch points
+        if branch_total == 0 and name == "total":
+            failures.append("no branch points in the data")
+        elif branch_total and branch_share < BRANCH_TARGET:
             failures.append(f"unit {name}: branch coverage {branch_share:.1f} % is below {BRANCH_TARGET:.0f} %")
     log(f"{len(missed)} points not hit are listed in {os.path.join(args.out, 'missed.txt')}")
 

@@ -106,6 +106,9 @@ Yosys and fails on a latch, a combinational loop, or an undriven or multiply
 driven net. Each build and each test is its own make target, so `make -j`
 runs them side by side. `make mutants` runs the deliberate test bugs of
 `dv/mutants/table.tsv`, each on a copy of the tree against its unit's test.
+`make coverage`, run after the tests, reports the line and branch coverage of
+the default build's RTL and the covergroup bins from the coverage data file
+that every simulation writes (`doc/verification.rst`, Coverage).
 `.ci/run` installs what is missing, runs `make lint elab`, `make test` and
 `make mutants` on every core, prints the time of each part, and ends with a
 line `N passed, N failed`. Known failures (`dv/known_failures.txt`) are
@@ -140,6 +143,7 @@ does not install:
 | Ring link load from the link counters, five beams in one direction at 256 points on the four-node harness | under 75 % (the throughput target's figure) | 73.61 % to 73.72 % on the three loaded links | `make test-ring` (`ring_five_beams_256`) |
 | Ring link load, six beams in one direction at 256 points | 88 % in the ring specification (Ring load), no drop | 88.32 % to 88.36 % on the three loaded links, no drop, every packet equal to the model | `make test-ring` (`ring_six_beams_256`) |
 | Slow-corner setup slack of the reduced build after synthesis, cell delays only (no placement or wires), ASAP7 SS 0.63 V 100 C | no negative slack at 437.5 MHz (core) | worst slack +129.3 ps on the core clock and +1,527.0 ps on the ingest clock, no failing endpoint; 1,429,733 cells with 452 RAM macros, 343,796 um^2 with the macros | `make synth SYNTH_BUILD=reduced` (outside CI, 2 h 36 min of synthesis) |
+| Line and branch coverage of the default build's RTL, per unit and in total, over part of the CI tests (the tests listed in `doc/verification.rst`, Coverage results) | at least 90 % of lines and of branches | branches 95.5 % in total and 82.8 % to 100 % per unit; lines 69.5 % in total, control 89.3 % and the FFT 22.0 % (all 855 lines not hit are twiddle table entries, and no test above 1,024 points contributed), the other units 95.8 % to 100 %; covergroups 38 of 104 bins hit | `make coverage` (fails on this data) |
 | Four-node ring against the reference model | bit-exact | every ring, beam and antenna packet equal in every passing four-node test | `make test-ring` |
 
 The throughput figures were measured on the RTL before the packetizer's beam
@@ -154,10 +158,14 @@ on the RTL that CI runs.
 
 Features not built yet:
 
-- `make pnr`, coverage (the covergroups exist, no coverage run reads them),
-  formal proofs.
+- `make pnr`, formal proofs.
 
 Targets not met or not measured:
+
+- Coverage has not been run over all CI tests. Over the part listed in
+  `doc/verification.rst` (Coverage results), `make coverage` fails: lines of
+  the control unit 89.3 %, branches 82.8 %, lines of the FFT 22.0 % and
+  66 of 104 covergroup bins without a sample.
 
 - `make synth` has finished on the reduced build only (figures above). The
   default and correlator builds have not been synthesized with the hierarchy
