@@ -9,8 +9,10 @@ BUILD ?= build
 JOBS ?= 2
 MUTANT_JOBS ?= 3
 
+-include dv/coverage/coverage.mk
+
 VFLAGS_SIM := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique
+  --x-assign unique --x-initial unique $(COV_VFLAGS)
 VFLAGS_LINT := --lint-only -Wall lint/verilator.vlt
 
 SHIPPED_BUILDS := default correlator
@@ -34,7 +36,6 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/mutants/mutants.mk
 -include dv/murphi/model.mk
 -include syn/synth.mk
--include dv/coverage/coverage.mk
 -include dv/formal/formal.mk
 
 lint: lint-verilator lint-slang lint-format

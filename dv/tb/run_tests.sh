@@ -22,7 +22,7 @@ while read -r name test_build seed; do
   fi
   echo "run: $name (build $build, seed $seed), log in $log"
   timeout "$limit" "$build_dir/$build/sim" +TEST="$name" +SEED="$seed" +verilator+rand+reset+2 \
-    +verilator+seed+"$seed" 2>&1 | tee "$log" | sed -u "s/^/$name: /"
+    +verilator+seed+"$seed" ${COV_DIR:++verilator+coverage+file+$COV_DIR/$name.dat} 2>&1 | tee "$log" | sed -u "s/^/$name: /"
   code=${PIPESTATUS[0]}
   if [ $code -eq 0 ] && grep -qx "TEST $name PASS" "$log"; then
     echo "TEST $name PASS"

@@ -7,7 +7,7 @@ TB_VERILATOR := $(or $(VERILATOR),verilator)
 # they are the longest builds of make test
 TB_JOBS := $(if $(filter command line environment,$(origin JOBS)),$(JOBS),$(shell nproc))
 TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique --timescale 1ns/1ns
+  --x-assign unique --x-initial unique --timescale 1ns/1ns $(COV_VFLAGS)
 TB_RTL ?= -f rtl/ebc_default.f
 TB_SOURCES := $(TB_RTL) +incdir+dv/model +incdir+dv/tb +incdir+$(TB_BUILD)/gen \
   dv/model/ebc_ref_pkg.sv dv/tb/ebc_tb_if.sv dv/tb/ebc_tb_link.sv dv/tb/ebc_tb_pkg.sv \
@@ -45,7 +45,7 @@ $(TB_BUILD)/%/sim: $(TB_DEPS)
 define TB_TEST_RULE
 .PHONY: tb-run-$(1)
 tb-run-$(1): $(TB_BUILD)/$(2)/sim
-	@dv/tb/run_tests.sh $(TB_BUILD) $(2) $(TB_LIST) $(1) \
+	@COV_DIR=$(COV_DIR) dv/tb/run_tests.sh $(TB_BUILD) $(2) $(TB_LIST) $(1) \
 	  && touch $(TB_BUILD)/$(1).pass || rm -f $(TB_BUILD)/$(1).pass
 endef
 $(foreach name,$(TB_TOP_NAMES) $(TB_RING_NAMES) throughput,$(eval $(call TB_TEST_RULE,$(name),$(shell awk '$$1 == "$(name)" { print $$2 }' $(TB_LIST)))))

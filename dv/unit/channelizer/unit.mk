@@ -13,7 +13,7 @@ CHAN_RTL := $(addprefix -f ,$(CHAN_LISTS))
 CHAN_DEPS := $(CHAN_LISTS) $(wildcard rtl/include/*.svh rtl/pkg/*.sv rtl/common/*.sv rtl/pfb/*.sv \
   rtl/fft/*.sv rtl/channel/*.sv)
 CHAN_FLAGS := --binary --timing --assert -j $(or $(JOBS),2) -Wall -Wno-fatal -Irtl/include -O2 \
-  -CFLAGS -O1 --x-assign unique --x-initial unique
+  -CFLAGS -O1 --x-assign unique --x-initial unique $(COV_VFLAGS)
 
 CHAN_CASES_10 := exact_n1024 saturate_n1024 exact_n512_max1024 exact_n256_max1024 \
   ecc_history_n1024 resize_n1024_n512 resize_n1024_n256_n1024 resize_n512_n256_n1024

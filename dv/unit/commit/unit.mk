@@ -10,7 +10,7 @@ COMMIT_DEPS := $(COMMIT_LISTS) $(wildcard rtl/include/*.svh rtl/pkg/*.sv rtl/com
 COMMIT_TB := dv/unit/commit/tb_commit.sv dv/unit/commit/tb_commit_cases.svh dv/unit/common/tb_apb.svh
 COMMIT_DIR := $(BUILD)/commit_unit
 COMMIT_FLAGS := --binary --timing --assert -j 2 -Wall -Wno-fatal -Wno-lint -Wno-style \
-  -Irtl/include -Idv/unit/commit -Idv/unit/common --top-module tb_commit -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+  -Irtl/include -Idv/unit/commit -Idv/unit/common --top-module tb_commit -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 $(COV_VFLAGS)
 
 COMMIT_PARAMS_default := -GConfig='"default"'
 COMMIT_PARAMS_reduced := -GNumStreams=2 -GMaxLog2N=10 -GSkewRows=256 -GBeamEnable=0 -GConfig='"reduced"'
@@ -28,7 +28,7 @@ test-commit:
 	  if ! $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(COMMIT_DIR)/$$cfg/Vtb_commit; then \
 	    echo "TEST commit_$$cfg.build FAIL"; rc=1; continue; fi; \
 	  echo "commit: running $$cfg"; \
-	  $(COMMIT_DIR)/$$cfg/Vtb_commit +verilator+seed+11 +verilator+rand+reset+2 \
+	  $(COMMIT_DIR)/$$cfg/Vtb_commit +verilator+seed+11 +verilator+rand+reset+2 +verilator+coverage+file+$(COV_DIR)/commit_$$cfg.dat \
 	    || { echo "TEST commit_$$cfg.exit FAIL (the simulation stopped with an error)"; rc=1; }; \
 	done; \
 	exit $$rc

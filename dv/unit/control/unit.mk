@@ -19,7 +19,7 @@ CONTROL_INCLUDES := rtl/include/ebc_assert.svh dv/unit/common/tb_register_table.
   dv/unit/common/tb_apb.svh
 CONTROL_DIR := $(BUILD)/control
 CONTROL_FLAGS := --binary --timing --assert -j 2 -Wall -Wno-fatal -Wno-lint -Wno-style \
-  -Irtl/include -Idv/unit/common --top-module tb_control -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+  -Irtl/include -Idv/unit/common --top-module tb_control -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 $(COV_VFLAGS)
 
 # Build parameters and register table options of each configuration
 CONTROL_PARAMS_default := -GConfig='"default"'
@@ -48,7 +48,7 @@ test-control:
 	    echo "TEST control_$$cfg.build FAIL"; rc=1; continue; fi; \
 	  echo "control: running $$cfg"; \
 	  $(CONTROL_DIR)/$$cfg/Vtb_control +regs=$(CONTROL_DIR)/$$cfg/regs.txt +verilator+seed+7 \
-	    +verilator+rand+reset+2 || { echo "TEST control_$$cfg.exit FAIL (the simulation stopped with an error)"; rc=1; }; \
+	    +verilator+rand+reset+2 +verilator+coverage+file+$(COV_DIR)/control_$$cfg.dat || { echo "TEST control_$$cfg.exit FAIL (the simulation stopped with an error)"; rc=1; }; \
 	done; \
 	exit $$rc
 

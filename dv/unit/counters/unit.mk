@@ -9,7 +9,7 @@ COUNTERS_TB := dv/unit/counters/tb_counters.sv
 COUNTERS_INCLUDES := rtl/include/ebc_assert.svh dv/unit/common/tb_register_table.svh
 COUNTERS_DIR := $(BUILD)/counters_unit
 COUNTERS_FLAGS := --binary --timing --assert -j 2 -Wall -Wno-fatal -Wno-lint -Wno-style \
-  -Irtl/include -Idv/unit/common --top-module tb_counters -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+  -Irtl/include -Idv/unit/common --top-module tb_counters -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 $(COV_VFLAGS)
 
 # Build parameters and register table options of each shipped and reduced build
 COUNTERS_PARAMS_default := -GConfig='"default"'
@@ -37,7 +37,7 @@ test-counters:
 	    echo "TEST counters_$$cfg.build FAIL"; rc=1; continue; fi; \
 	  echo "counters: running $$cfg"; \
 	  $(COUNTERS_DIR)/$$cfg/Vtb_counters +regs=$(COUNTERS_DIR)/$$cfg/regs.txt +verilator+seed+11 \
-	    +verilator+rand+reset+2 > $(COUNTERS_DIR)/$$cfg/run.log 2>&1; status=$$?; \
+	    +verilator+rand+reset+2 +verilator+coverage+file+$(COV_DIR)/counters_$$cfg.dat > $(COUNTERS_DIR)/$$cfg/run.log 2>&1; status=$$?; \
 	  cat $(COUNTERS_DIR)/$$cfg/run.log; \
 	  if [ $$status -ne 0 ]; then echo "TEST counters_$$cfg.exit FAIL (the simulation stopped with an error)"; rc=1; fi; \
 	  grep -q "^TEST counters_$$cfg.all PASS" $(COUNTERS_DIR)/$$cfg/run.log || { echo "TEST counters_$$cfg.result FAIL (no passing summary line)"; rc=1; }; \

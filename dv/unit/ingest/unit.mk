@@ -5,7 +5,7 @@ UNIT_TESTS += test-ingest
 INGEST_BUILD := $(or $(BUILD),build)/ingest
 INGEST_VERILATOR := $(or $(VERILATOR),verilator)
 INGEST_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique
+  --x-assign unique --x-initial unique $(COV_VFLAGS)
 INGEST_SOURCES := -f rtl/common.f -f rtl/ingest.f dv/unit/ingest/tb_ingest.sv
 INGEST_TESTS := gap late_burst latency_step early_step overflow relock playout_max playout_small \
   ingest_reset core_reset held_beat first_cycle_core first_cycle_ingest far_stale relock_gap \
@@ -27,7 +27,7 @@ test-ingest:
 	  case $$run in *@*) phase=$${run#*@}; name=$${test}_phase$$phase;; esac; \
 	  echo "ingest: running $$name"; \
 	  $(INGEST_BUILD)/tb_ingest +test=$$test +phase=$$phase +verilator+rand+reset+2 \
-	    +verilator+seed+$$seed > $(INGEST_BUILD)/$$name.log 2>&1; \
+	    +verilator+seed+$$seed +verilator+coverage+file+$(COV_DIR)/ingest_$$name.dat > $(INGEST_BUILD)/$$name.log 2>&1; \
 	  status=$$?; \
 	  cat $(INGEST_BUILD)/$$name.log; \
 	  if [ $$status -ne 0 ] || ! grep -q "^TEST ingest_$$name PASS" $(INGEST_BUILD)/$$name.log; then \

@@ -4,6 +4,9 @@
 
 #include "Vtb_model_eval.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 int main(int argc, char** argv) {
   const auto context = std::make_unique<VerilatedContext>();
@@ -18,5 +21,8 @@ int main(int argc, char** argv) {
     context->timeInc(8);
   }
   top->final();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   return context->gotError() ? 1 : 0;
 }

@@ -7,7 +7,7 @@ BUILD ?= build
 PYTHON ?= python3
 MODEL_EVAL_BUILD := $(BUILD)/model_eval
 MODEL_EVAL_FLAGS := --cc --exe --build --assert -O3 -j 2 -Wno-fatal -Wno-lint -Wno-style \
-  -Irtl/include --top-module tb_model_eval -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1"
+  -Irtl/include --top-module tb_model_eval -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" $(COV_VFLAGS)
 MODEL_EVAL_SOURCES := -f rtl/common.f -f rtl/model.f \
   dv/unit/model_eval/tb_model_eval.sv dv/unit/model_eval/tb_main.cpp
 MODEL_EVAL_REF := dv/unit/model_eval/model_eval_ref.py

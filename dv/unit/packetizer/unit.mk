@@ -10,4 +10,4 @@ test-packetizer:
 	$(VERILATOR) $(PACKETIZER_VFLAGS) -f rtl/common.f -f rtl/packetizer.f \
 	  dv/unit/packetizer/tb_packetizer.sv --top-module tb_packetizer -Mdir $(PACKETIZER_BUILD) \
 	  -o tb_packetizer
-	$(PACKETIZER_BUILD)/tb_packetizer +verilator+rand+reset+2 +verilator+seed+13
+	$(PACKETIZER_BUILD)/tb_packetizer +verilator+rand+reset+2 +verilator+seed+13 $(call cov_file,packetizer)

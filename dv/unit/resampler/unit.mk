@@ -16,7 +16,7 @@ UNIT_TESTS += test-resampler test-resampler-accuracy
 .PHONY: test-resampler test-resampler-accuracy
 test-resampler: $(RESAMPLER_OUT)/Vtb_resampler
 	@echo "resampler: running the unit test"
-	$(RESAMPLER_OUT)/Vtb_resampler +verilator+seed+1 +verilator+rand+reset+2
+	$(RESAMPLER_OUT)/Vtb_resampler +verilator+seed+1 +verilator+rand+reset+2 $(call cov_file,resampler)
 
 # Interpolation error of the default coefficients against exact fractional delays
 test-resampler-accuracy: $(RESAMPLER_OUT)/Vtb_resampler dv/unit/resampler/accuracy.py \
@@ -32,7 +32,7 @@ $(RESAMPLER_OUT)/Vtb_resampler: $(RESAMPLER_DEPS) $(wildcard dv/unit/resampler/*
 	@# make lint covers the RTL with every warning on.
 	$(VERILATOR) --binary --timing --assert -Wall -Wno-UNUSEDSIGNAL \
 		-Irtl/include -Idv/unit/resampler --top-module tb_resampler \
-		--x-assign unique --x-initial unique \
+		--x-assign unique --x-initial unique $(COV_VFLAGS) \
 		-O3 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" \
 		--build-jobs 2 -Mdir $(RESAMPLER_OUT) -o Vtb_resampler \
 		lint/verilator.vlt $(RESAMPLER_SOURCES)

@@ -7,7 +7,7 @@ BUILD ?= build
 PYTHON ?= python3
 ROTATOR_BUILD := $(BUILD)/rotator
 ROTATOR_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-  -Irtl/include --top-module tb_rotator
+  -Irtl/include --top-module tb_rotator $(COV_VFLAGS)
 ROTATOR_SOURCES := -f rtl/common.f -f rtl/rotator.f dv/unit/rotator/tb_rotator.sv
 
 .PHONY: test-rotator

@@ -14,5 +14,5 @@ test-scrub:
 	  -o tb_scrub > $(SCRUB_BUILD)/build.log 2>&1 \
 	  || { tail -n 30 $(SCRUB_BUILD)/build.log; echo "TEST scrub.build FAIL"; exit 1; }
 	@echo "scrub: running"
-	@$(SCRUB_BUILD)/tb_scrub +verilator+rand+reset+2 +verilator+seed+11 | tee $(SCRUB_BUILD)/run.log
+	@$(SCRUB_BUILD)/tb_scrub +verilator+rand+reset+2 +verilator+seed+11 $(call cov_file,scrub) | tee $(SCRUB_BUILD)/run.log
 	@grep -q "^TEST scrub PASS" $(SCRUB_BUILD)/run.log

@@ -12,4 +12,4 @@ test-spectrometer:
 	$(VERILATOR) $(SPECTROMETER_VFLAGS) $(SPECTROMETER_RTL) \
 	  dv/unit/spectrometer/tb_spectrometer.sv --top-module tb_spectrometer \
 	  -Mdir $(SPECTROMETER_BUILD) -o tb_spectrometer
-	$(SPECTROMETER_BUILD)/tb_spectrometer +verilator+rand+reset+2 +verilator+seed+17
+	$(SPECTROMETER_BUILD)/tb_spectrometer +verilator+rand+reset+2 +verilator+seed+17 $(call cov_file,spectrometer)
