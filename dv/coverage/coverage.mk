@@ -3,15 +3,9 @@
 # Line points also give the branch points (if, else and ?: arms). Toggle,
 # expression and FSM coverage are left off because they slow the builds most.
 COV_VFLAGS := --coverage-line --coverage-user
-COV_DIR := $(BUILD)/cov
+COV_DIR := $(COV_DATA)
 COV_REPORT := $(BUILD)/cov_report
 VERILATOR_COVERAGE ?= verilator_coverage
-
-# Every simulation writes its own data file, for example
-# $(call cov_file,tb_beam) gives +verilator+coverage+file+build/cov/tb_beam.dat
-cov_file = +verilator+coverage+file+$(COV_DIR)/$(1).dat
-
-$(shell mkdir -p $(COV_DIR))
 
 .PHONY: coverage
 
