@@ -1,7 +1,8 @@
 // Asynchronous FIFO
 
-// Flop storage with Gray pointers. Both sides must be reset together, so a
-// reset of either domain has to reach the other through its synchronizer.
+// Gray pointers. Both sides must be reset together, so a reset of either
+// domain has to reach the other through its synchronizer. With EBC_MACROS the
+// words are kept in two-clock register-file macros, otherwise in flops.
 module ebc_fifo_async #(
     parameter int unsigned Width = 64,
     parameter int unsigned Depth = 64,
@@ -24,7 +25,6 @@ module ebc_fifo_async #(
 
   `include "ebc_assert.svh"
 
-  logic [   Width-1:0] mem_q        [Depth];
   logic [PtrWidth-1:0] wr_bin_q;
   logic [PtrWidth-1:0] wr_gray_q;
   logic [PtrWidth-1:0] rd_bin_q;
@@ -68,11 +68,6 @@ module ebc_fifo_async #(
     end
   end
 
-  always_ff @(posedge wr_clk_i) begin
-    if (wr_fire) begin
-      mem_q[wr_bin_q[PtrWidth-2:0]] <= wr_data_i;
-    end
-  end
 
   ebc_sync_bit #(
       .Width(PtrWidth)
@@ -89,7 +84,6 @@ module ebc_fifo_async #(
   assign rd_valid_o = rd_level_o != '0;
   assign rd_fire = rd_valid_o && rd_ready_i;
   assign rd_bin_d = rd_bin_q + PtrWidth'(rd_fire);
-  assign rd_data_o = mem_q[rd_bin_q[PtrWidth-2:0]];
 
   always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin
     if (!rd_rst_ni) begin
@@ -110,7 +104,66 @@ module ebc_fifo_async #(
       .q_o   (wr_gray_sync)
   );
 
-  `EBC_ASSERT_INIT(storage_is_flops_a, Width * Depth <= 4096)
+`ifdef EBC_MACROS
+  localparam bit UseMacros = 1'b1;
+`else
+  localparam bit UseMacros = 1'b0;
+`endif
+
+  // Store the words
+  if (UseMacros) begin : g_macros
+`ifdef EBC_MACROS
+    import ebc_ram_macro_pkg::*;
+
+    localparam ram_macro_e Kind = pick_macro(1'b0, Width, Depth);
+    localparam int unsigned TileWidth = 32'(macro_shape(Kind).width);
+    localparam int unsigned TileDepth = 32'(macro_shape(Kind).depth);
+    localparam int unsigned TileAddrWidth = $clog2(TileDepth);
+    localparam int unsigned Columns = (Width + TileWidth - 1) / TileWidth;
+    localparam int unsigned RowWidth = Columns * TileWidth;
+
+    logic [RowWidth-1:0] row_wdata;
+    logic [RowWidth-1:0] row_rdata;
+
+    assign row_wdata = RowWidth'(wr_data_i);
+
+    // Read the word of the next read pointer on every read edge. The macro's
+    // registered output is then the head word, as the flop array gives it. A
+    // word is written at least one read period before the synchronized write
+    // pointer shows it, so the read that first returns it sees it.
+    for (genvar column = 0; column < Columns; column++) begin : g_column
+      ebc_ram_macro_1r1w #(
+          .Kind(Kind)
+      ) u_tile (
+          .wr_clk_i (wr_clk_i),
+          .wr_en_i  (wr_fire),
+          .wr_addr_i(TileAddrWidth'(wr_bin_q[PtrWidth-2:0])),
+          .wr_data_i(row_wdata[column*TileWidth+:TileWidth]),
+          .rd_clk_i (rd_clk_i),
+          .rd_en_i  (1'b1),
+          .rd_addr_i(TileAddrWidth'(rd_bin_d[PtrWidth-2:0])),
+          .rd_data_o(row_rdata[column*TileWidth+:TileWidth])
+      );
+    end
+
+    assign rd_data_o = row_rdata[Width-1:0];
+
+    `EBC_ASSERT_INIT(one_bank_a, TileDepth >= Depth)
+`endif
+  end else begin : g_flops
+    logic [Width-1:0] mem_q[Depth];
+
+    always_ff @(posedge wr_clk_i) begin
+      if (wr_fire) begin
+        mem_q[wr_bin_q[PtrWidth-2:0]] <= wr_data_i;
+      end
+    end
+
+    assign rd_data_o = mem_q[rd_bin_q[PtrWidth-2:0]];
+
+    `EBC_ASSERT_INIT(storage_is_flops_a, Width * Depth <= 4096)
+  end
+
   `EBC_ASSERT_INIT(depth_pow2_a, (1 << (PtrWidth - 1)) == Depth)
   `EBC_ASSERT(wr_level_bound_a, wr_level_o <= PtrWidth'(Depth), wr_clk_i, wr_rst_ni)
   `EBC_ASSERT(rd_level_bound_a, rd_level_o <= PtrWidth'(Depth), rd_clk_i, rd_rst_ni)

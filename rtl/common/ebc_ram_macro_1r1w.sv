@@ -6,10 +6,11 @@ module ebc_ram_macro_1r1w #(
     localparam int unsigned Depth = 32'(ebc_ram_macro_pkg::macro_shape(Kind).depth),
     localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
-    input  logic                 clk_i,
+    input  logic                 wr_clk_i,
     input  logic                 wr_en_i,
     input  logic [AddrWidth-1:0] wr_addr_i,
     input  logic [    Width-1:0] wr_data_i,
+    input  logic                 rd_clk_i,
     input  logic                 rd_en_i,
     input  logic [AddrWidth-1:0] rd_addr_i,
     output logic [    Width-1:0] rd_data_o
@@ -19,16 +20,16 @@ module ebc_ram_macro_1r1w #(
 
   `include "ebc_assert.svh"
 
-  // Both ports run on the core clock, and every bit of a word is written
+  // Every bit of a word is written
   case (Kind)
     Fakeregfile_128x64: begin : g_fakeregfile_128x64
       fakeregfile_128x64 u_macro (
-          .wclk     (clk_i),
+          .wclk     (wr_clk_i),
           .wen_in   (wr_en_i),
           .waddr_in (wr_addr_i),
           .wdata_in (wr_data_i),
           .wmask_in ({Width{1'b1}}),
-          .rclk     (clk_i),
+          .rclk     (rd_clk_i),
           .ren_in   (rd_en_i),
           .raddr_in (rd_addr_i),
           .rdata_out(rd_data_o)
@@ -36,12 +37,12 @@ module ebc_ram_macro_1r1w #(
     end
     Fakeregfile_32x46: begin : g_fakeregfile_32x46
       fakeregfile_32x46 u_macro (
-          .wclk     (clk_i),
+          .wclk     (wr_clk_i),
           .wen_in   (wr_en_i),
           .waddr_in (wr_addr_i),
           .wdata_in (wr_data_i),
           .wmask_in ({Width{1'b1}}),
-          .rclk     (clk_i),
+          .rclk     (rd_clk_i),
           .ren_in   (rd_en_i),
           .raddr_in (rd_addr_i),
           .rdata_out(rd_data_o)
@@ -49,12 +50,12 @@ module ebc_ram_macro_1r1w #(
     end
     Fakeregfile_64x64: begin : g_fakeregfile_64x64
       fakeregfile_64x64 u_macro (
-          .wclk     (clk_i),
+          .wclk     (wr_clk_i),
           .wen_in   (wr_en_i),
           .waddr_in (wr_addr_i),
           .wdata_in (wr_data_i),
           .wmask_in ({Width{1'b1}}),
-          .rclk     (clk_i),
+          .rclk     (rd_clk_i),
           .ren_in   (rd_en_i),
           .raddr_in (rd_addr_i),
           .rdata_out(rd_data_o)

@@ -56,10 +56,11 @@ module ebc_ram_tiles_1r1w #(
       ebc_ram_macro_1r1w #(
           .Kind(Kind)
       ) u_tile (
-          .clk_i    (clk_i),
+          .wr_clk_i (clk_i),
           .wr_en_i  (wr_en_i && 32'(wr_bank) == row),
           .wr_addr_i(wr_tile_addr),
           .wr_data_i(row_wdata[column*TileWidth+:TileWidth]),
+          .rd_clk_i (clk_i),
           .rd_en_i  (rd_en_i && 32'(rd_bank) == row),
           .rd_addr_i(rd_tile_addr),
           .rd_data_o(row_rdata[row][column*TileWidth+:TileWidth])

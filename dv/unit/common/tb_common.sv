@@ -9,6 +9,13 @@ module tb_common;
   localparam int unsigned AddrWidth = $clog2(Depth);
   localparam int unsigned CodeWidth = ebc_secded_pkg::code_width(DataWidth);
 
+  // Name the build that keeps the FIFO words in macro models
+`ifdef EBC_MACROS
+  localparam string Build = "common_macros";
+`else
+  localparam string Build = "common";
+`endif
+
   logic clk;
   logic rst_n;
   logic wr_clk;
@@ -177,7 +184,7 @@ module tb_common;
     ram_write(5, model[5]);
     inject = '0;
     expect_read("group", 5, model[5], 1'b0, 1'b0);
-    $display("TEST common_ram %s", failures == start_failures ? "PASS" : "FAIL");
+    $display("TEST %s_ram %s", Build, failures == start_failures ? "PASS" : "FAIL");
   endtask
 
   task automatic test_fifo();
@@ -231,7 +238,7 @@ module tb_common;
       $error("fifo: never filled");
       failures++;
     end
-    $display("TEST common_fifo %s", failures == start_failures ? "PASS" : "FAIL");
+    $display("TEST %s_fifo %s", Build, failures == start_failures ? "PASS" : "FAIL");
   endtask
 
   initial begin
@@ -262,7 +269,7 @@ module tb_common;
   // Stop a hung run
   initial begin
     #50ms;
-    $display("TEST common_watchdog FAIL");
+    $display("TEST %s_watchdog FAIL", Build);
     $fatal(1, "tb_common: watchdog");
   end
 
