@@ -31,8 +31,9 @@ module ebc_beam_bank #(
   localparam int unsigned DeadlineReset = (DelayLimit < DeadlineDefault) ? DelayLimit : DeadlineDefault;
 
   // Last settings read of the unit before an arm's count, and the release
-  localparam longint unsigned LastRead = 2 * (longint'(1) << MaxLog2N) + RingReadyMargin -
-      ChunkSamples + DelayLimit + RingWaitSamples;
+  localparam longint unsigned LastRead = 2 * (longint'(1) << MaxLog2N) +
+      longint'(RingReadyMargin) - longint'(ChunkSamples) + longint'(DelayLimit) +
+      longint'(RingWaitSamples);
   localparam longint unsigned Release = ReleaseLengths * (longint'(1) << MaxLog2N);
 
   localparam logic [4:0] WordCtrl = 5'd0;
