@@ -337,7 +337,8 @@ and crosses, one instance per node. Verilator samples them when the testbench
 is built with ``--coverage-user`` and writes them to its coverage data file,
 which ``make coverage`` reads. The tests cannot read them back, because
 ``get_coverage()`` returns 0 in Verilator. The table gives every point once,
-with the test that is meant to hit it.
+with the test that is meant to hit it. Whether it was hit is read from the
+coverage data, not from the test.
 
 .. list-table::
    :header-rows: 1
@@ -350,7 +351,7 @@ with the test that is meant to hit it.
      - ``top_random_d``
    * - ``arm_cg.result``, reason 1 (``UNLOCKED``)
      - 1
-     - None at the top level. No test arms before the lock.
+     - ``top_random_d``, in its core reset step
    * - ``arm_cg.result``, reasons 2, 3, 6, 7, 8 and 9 (no target, past, beam
        off 8,192, off the grid, no arm to cancel, cancel too late)
      - 6
@@ -371,21 +372,23 @@ with the test that is meant to hit it.
        part of the 36 pairs, and the long forms more.
    * - ``change_cg.enable``, start, stop and change
      - 3
-     - ``top_fmt4``
+     - ``top_fmt4`` for start and stop, ``top_reconfig`` for change
    * - ``packet_cg.length`` and ``format_length``
      - 6 and 12
      - ``top_lengths`` for every length in 8+8, ``top_random_d`` and ``_e``
-       for 4+4
+       for 4+4 at the lengths that their seeds draw
    * - ``packet_cg`` flags refill, fill, delay and overflow, each set and clear
      - 8
      - ``top_counters``
    * - ``reset_cg.domain``, core and ingest reset in traffic
      - 2
-     - ``top_core_reset`` and ``top_ingest_reset``
+     - ``top_random_d``
    * - ``impairment_cg.kind``, gap, latency step, held beat, random
        backpressure, long stall
      - 5
-     - ``top_random_a``
+     - ``top_random_d`` for the gap, the latency step and the long stall,
+       ``top_random_a`` to ``_c`` for the held beat and random backpressure
+       where their seeds draw them
    * - ``table_cg.refused``, gain, resampler and prototype
      - 3
      - ``top_table_refused``
@@ -395,18 +398,19 @@ with the test that is meant to hit it.
    * - ``corner_cg.kind``, a delay crossing an integer sample inside a frame,
        upward and downward
      - 2
-     - ``top_interp_cross``, and ``top_random_d`` from the model's count of
-       slips away from a frame boundary
+     - ``top_interp_cross`` in CI, and the long forms of ``top_random_d`` and
+       ``_e`` from the model's count of slips away from a frame boundary
    * - ``corner_cg.kind``, a packet gap inside a frame
      - 1
      - ``top_random_d``
    * - ``corner_cg.kind``, an arm in the past
      - 1
-     - ``top_random_d``
+     - ``top_random_e``
    * - ``corner_cg.kind``, drops under output backpressure
      - 1
-     - ``top_random_d``, which samples it when the chunks missing at the sink
-       grow during a backpressure step
+     - ``top_random_d``, whose first backpressure step stalls for at least
+       20,000 cycles. It samples the point when the chunks missing at the
+       sink grow during the step.
 
 Deliberate test bugs
 --------------------

@@ -4,6 +4,7 @@ typedef class ebc_tb_test;
 
 // Stream settings over every phase and up to the largest delay rate
 class ebc_tb_rand_wide_stream extends ebc_tb_rand_stream;
+  bit allow_cross = 1'b1;
   rand bit cross_soon;
   rand int delay_curve;
 
@@ -13,6 +14,7 @@ class ebc_tb_rand_wide_stream extends ebc_tb_rand_stream;
       1 := 1,
       0 := 1
     };
+    !allow_cross -> !cross_soon;
     cross_soon -> (delay_rate > 16384 && delay_frac >= 960) ||
         (delay_rate < -16384 && delay_frac < 64);
   }
@@ -126,7 +128,8 @@ class ebc_tb_test_random;
   longint unsigned seed;
   int unsigned num_streams;
   int unsigned max_log2n;
-  int unsigned steps = 17;
+  int unsigned steps = 9;
+  bit wide = 1'b0;
   int unsigned playout;
   ebc_tb_rand_node_action::action_e kinds[$];
 
@@ -168,6 +171,7 @@ class ebc_tb_test_random;
   task body();
     longint unsigned start;
     void'($value$plusargs("STEPS=%d", steps));
+    void'($value$plusargs("WIDE=%d", wide));
     process::self().srandom(int'(seed));
     stream_rand = new();
     stream_rand.max_log2n = max_log2n;
@@ -179,11 +183,27 @@ class ebc_tb_test_random;
     // Playouts below 12 leave no room for the tracker's guard of 8 samples on either side
     playout = 12 + int'(mix64(seed ^ 64'h700) % 37);
     step.max_latency = playout > 13 ? playout - 12 : 1;
-    ebc_tb_log::info($sformatf("%s: %0d steps, playout %0d", name, steps, playout));
+    ebc_tb_log::info($sformatf(
+                     "%s: %0d steps, playout %0d, %s delays",
+                     name,
+                     steps,
+                     playout,
+                     wide ? "wide" : "banded"
+                     ));
 
-    // Load every resampler phase once, so that any fractional delay is exact
-    env.first_phase = 0;
-    env.last_phase = ebc_pkg::ResamplerPhases - 1;
+    // Load every resampler phase for wide delays, which takes about 680,000 cycles, or else
+    // one band of 64 phases, inside which the delays stay in the middle 32 with slow rates
+    if (wide) begin
+      env.first_phase = 0;
+      env.last_phase  = ebc_pkg::ResamplerPhases - 1;
+    end else begin
+      env.first_phase = 64 * int'(seed % 15);
+      env.last_phase = env.first_phase + 63;
+      stream_rand.first_phase = env.first_phase + 16;
+      stream_rand.phase_span = 32;
+      stream_rand.rate_limit = 60;
+      stream_rand.allow_cross = 1'b0;
+    end
     if (max_log2n > 10) begin
       env.first_tap = 7;
       env.last_tap = 7;
@@ -194,11 +214,12 @@ class ebc_tb_test_random;
     forget_counts();
     start_all(start);
 
-    // Draw every kind of step once first, then free draws
+    // Take every kind of step once first, from kind 9 on odd seeds, then draw freely, so that
+    // two short seeds of nine steps each cover every kind
     kinds.delete();
     for (int k = 0; k <= int'(ebc_tb_rand_node_action::ActCoreReset); k++)
-      kinds.push_back(ebc_tb_rand_node_action::action_e'(k));
-    kinds.shuffle();
+      kinds.push_back(ebc_tb_rand_node_action::action_e'((k + 9 * int'(seed % 2)) %
+                                                          (int'(ebc_tb_rand_node_action::ActCoreReset) + 1)));
     if (steps < kinds.size())
       ebc_tb_log::info($sformatf("%0d steps leave %0d kinds of step out", steps,
                                  kinds.size() - steps));
@@ -531,6 +552,9 @@ class ebc_tb_test_random;
   task output_backpressure();
     int unsigned missing_before;
     if (backpressure.randomize() != 1) ebc_tb_log::error("backpressure randomize failed");
+
+    // The first backpressure step of a run stalls long enough to drop
+    if (step.forced && backpressure.stall < 20000) backpressure.stall += 20000;
     ebc_tb_log::info($sformatf(
                      "backpressure %0d%% for %0d cycles, stall %0d",
                      backpressure.low_percent,

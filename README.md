@@ -121,7 +121,7 @@ does not install:
 | `make model` | the two Murphi models of the ring (Debian package rumur) |
 | `make synth` | the OpenROAD flow's synthesis of a build (`SYNTH_BUILD`) on ASAP7 and static timing at the slow corner |
 | `make mutants-eqy` | the eqy equivalence proofs of surviving deliberate test bugs |
-| `make test-long` | the long forms of the random tests listed in `dv/tests/cases/long_tests.txt` (`top_random_d` and `_e` with 60 steps) |
+| `make test-long` | the long forms of the random tests listed in `dv/tests/cases/long_tests.txt` (`top_random_d` and `_e` with the whole resampler table, delays over the whole phase range at rates up to the largest, and 60 steps) |
 
 ## Measured results
 
@@ -239,8 +239,11 @@ Weaknesses found and not fixed:
   counted, not by the beat's own count.
 - Spectrometer: at N = 8,192 the shortest integration is one frame, so four
   streams dump at the channel rate and take about 25 % of the output. Next to
-  ten tail beams, backpressure then drops dump packets (counted). No top-level
-  test injects a RAM error into its accumulators.
+  ten tail beams, backpressure then drops dump packets (counted).
+  `top_spectrometer_ecc` cannot tell which reads met a damaged accumulator
+  word, so it bounds the DED count from below by the restarted words and
+  accepts a restart at any frame of an integration that overlaps the
+  injection.
 - Resampler: after a jump, a delay that moves faster than about 0.4 samples per
   sample keeps outputs zeroed until the tap line is full (the specification
   states this). Coefficient phases can sum to 2.4 in magnitude, so inputs near
@@ -249,8 +252,14 @@ Weaknesses found and not fixed:
   multiplexers with the SECDED decode, and the ring were timed only in the
   reduced build and only before placement, with no wire delay. The default
   build's 14 commit targets and 8,192-point RAMs have not been timed.
-- Top level: random tests keep the fractional delay in a 32-phase band with
-  slow rates, because loading coefficient phases is slow; fast delays and
-  crossings are directed tests only. The scoreboard's check that every output
+- Top level: the random tests in CI keep the fractional delay in a 32-phase
+  band with slow rates. Only the long forms of `top_random_d` and `_e`
+  (`make test-long`) load the whole resampler table and draw delays over the
+  whole phase range at rates up to the largest, because loading the table
+  into four streams takes about 680,000 core cycles (27.8 cycles per word for
+  four streams, as `top_spectrometer_ecc` measured for 770 words). The random
+  tests draw playout delays from 12 to 48 only, because the tracker needs 8
+  samples on each side of the playout to decide a beat. No top-level test
+  arms with reason `RELOCK`. The scoreboard's check that every output
   follows the landing in force for its count has not been shown to fail on a
   deliberately wrong model.
