@@ -21,8 +21,8 @@ class ebc_ref_spectrometer;
   int unsigned left_out;
   bit [4:0] left_flags;
 
-  // Frames of every integration are kept when keep_frames is set, and dumps of integrations
-  // that overlap damage_from to damage_to may carry words restarted by a double-bit error
+  // Frames of every integration are kept when keep_frames is set. The dumps are predicted long
+  // before the accumulators see their frames, so the window is applied when a dump is compared
   bit keep_frames = 1'b0;
   longint unsigned damage_from = '1;
   longint unsigned damage_to = 0;
@@ -151,9 +151,7 @@ class ebc_ref_spectrometer;
     bit [15:0] saturation_sum[];
     int unsigned frames;
     frames = frame_power.size();
-    if (damage_from == '1 || first_count + (longint'(length) << log2n) < damage_from ||
-        first_count > damage_to || frames != accumulated)
-      return;
+    if (!keep_frames || frames != accumulated) return;
     power_sum = new[words];
     saturation_sum = new[words];
     foreach (power_sum[i]) begin
@@ -169,6 +167,14 @@ class ebc_ref_spectrometer;
         packet.damaged_words[f*words+i] = {15'h0, 1'b1, saturation_sum[i], power_sum[i]};
       end
     end
+  endfunction
+
+  // Dumps of integrations that overlap damage_from to damage_to may carry restarted words
+  function bit may_be_damaged(ebc_ref_packet packet);
+    longint unsigned span;
+    span = longint'(packet.frames + packet.left_out) << packet.log2n;
+    return damage_from != '1 && packet.timestamp + span >= damage_from &&
+        packet.timestamp <= damage_to;
   endfunction
 
   // Send every word of the integration's length and clear it

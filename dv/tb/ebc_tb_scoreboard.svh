@@ -477,6 +477,7 @@ class ebc_tb_scoreboard;
           continue;
         end
         if (!want.compare(got, why) && want.frames_kept > 0 &&
+            model.streams[s].spectrometer.may_be_damaged(want) &&
             want.compare_damaged(got, why, damaged)) begin
           spec_damaged[s]++;
           damaged_words += damaged;

@@ -189,6 +189,13 @@ cases):
   node sends one unit of the catch-up as a skip packet where the model
   expects it generated from local data. Whether the RTL or the model applies
   the catch-up rule wrongly has not been decided.
+- `top_spectrometer_ecc`: a testbench fault. The model predicts a dump about
+  17,153 samples (at `MaxLog2N` 13) before the accumulators take its last
+  frame, so it gave the partial sums that a double-bit error may leave only
+  to dumps predicted after the injection started, and six dumps that ended
+  before it carried words marked incomplete. The model now keeps the partial
+  sums of every dump and the scoreboard applies the window when it compares,
+  which has not been run yet. The single-bit part passes.
 
 Deliberate test bugs that survive (listed in `dv/known_failures.txt`):
 
