@@ -167,7 +167,7 @@ does not install:
 | Target | What it runs | Last passed |
 |---|---|---|
 | `make test-throughput` (`tb-long-throughput`) | four nodes at 8,192 points with ten beams, 200,000 samples per stream | on the RTL before the changes named under Measured results |
-| `make tb-long-top_random_d`, `make tb-long-top_random_e` | the tb13 random tests with `+STEPS=60` | not recorded |
+| `make tb-long-top_random_d`, `make tb-long-top_random_e` | the tb13 random tests with the whole resampler table, delays over the whole phase range at rates up to the largest (`+WIDE=1 +STEPS=60`) | not recorded |
 | `make tb-long-ring_faults_a`, `make tb-long-ring_faults_b` | the four-node fault tests with `+ROUNDS=4` | not recorded |
 | `make test-model-eval-long` | model evaluator over 10 s segments of two geometries and both delay limits | on the RTL of the figure under Measured results |
 | `make model` | the two Murphi models of the ring (Debian package rumur) | not recorded |
@@ -265,6 +265,13 @@ cases):
 - `ring_late_catch_up_reached`: the ring unit case `late_catch_up` was meant
   to reproduce the case above at unit level, but the scan reaches the flow
   first, so the race is not reached.
+- `top_spectrometer_ecc`: a testbench fault. The model predicts a dump about
+  17,153 samples (at `MaxLog2N` 13) before the accumulators take its last
+  frame, so it gave the partial sums that a double-bit error may leave only
+  to dumps predicted after the injection started, and six dumps that ended
+  before it carried words marked incomplete. The model now keeps the partial
+  sums of every dump and the scoreboard applies the window when it compares,
+  which has not been run yet. The single-bit part passes.
 
 - `ring_faults_a` to `ring_faults_c` and `ring_tail_ram_error`: not run. The
   three fault tests are new, and `ring_tail_ram_error` has new data (noise of
@@ -343,8 +350,11 @@ Weaknesses found and not fixed:
   counted, not by the beat's own count.
 - Spectrometer: at N = 8,192 the shortest integration is one frame, so four
   streams dump at the channel rate and take about 25 % of the output. Next to
-  ten tail beams, backpressure then drops dump packets (counted). No top-level
-  test injects a RAM error into its accumulators.
+  ten tail beams, backpressure then drops dump packets (counted).
+  `top_spectrometer_ecc` cannot tell which reads met a damaged accumulator
+  word, so it bounds the DED count from below by the restarted words and
+  accepts a restart at any frame of an integration that overlaps the
+  injection.
 - Resampler: after a jump, a delay that moves faster than about 0.4 samples per
   sample keeps outputs zeroed until the tap line is full (the specification
   states this). Coefficient phases can sum to 2.4 in magnitude, so inputs near
@@ -353,8 +363,14 @@ Weaknesses found and not fixed:
   multiplexers with the SECDED decode, and the ring were timed only in the
   reduced build and only before placement, with no wire delay. The default
   build's 14 commit targets and 8,192-point RAMs have not been timed.
-- Top level: random tests keep the fractional delay in a 32-phase band with
-  slow rates, because loading coefficient phases is slow; fast delays and
-  crossings are directed tests only. The scoreboard's check that every output
+- Top level: the random tests in CI keep the fractional delay in a 32-phase
+  band with slow rates. Only the long forms of `top_random_d` and `_e`
+  (`make test-long`) load the whole resampler table and draw delays over the
+  whole phase range at rates up to the largest, because loading the table
+  into four streams takes about 680,000 core cycles (27.8 cycles per word for
+  four streams, as `top_spectrometer_ecc` measured for 770 words). The random
+  tests draw playout delays from 12 to 48 only, because the tracker needs 8
+  samples on each side of the playout to decide a beat. No top-level test
+  arms with reason `RELOCK`. The scoreboard's check that every output
   follows the landing in force for its count has not been shown to fail on a
   deliberately wrong model.
