@@ -183,7 +183,7 @@ cases):
   finish in the session that made it, so the test has not been run.
 - `ring_middle_reset_midpacket`: after a core reset of a middle node, the
   next node sends one unit of the catch-up as a skip packet where the model
-  generates it from local data. Worked through the catch-up rule, the counters
+  generates it from local data. Taken through the catch-up rule, the counters
   fit a packet decided after the deadline of its flow's next unit but before
   the scan reached that unit, which the RTL then took as the first lost unit.
   The rule does not say whether a unit is past its deadline at the packet's
@@ -191,7 +191,8 @@ cases):
   the decision made the ring unit case `outage_due` fail and was taken out.
   Fitting the model needs the arrival count of each packet in the receive
   queue and a scan that leaves a flow alone while such a packet waits. The
-  new pick order may remove the symptom, which has not been run.
+  new pick order may remove the symptom, but the case has not been run with
+  it.
 - `ring_late_catch_up_reached`: the ring unit case `late_catch_up` was meant
   to reproduce the case above at unit level, but the scan reaches the flow
   first, so the race is not reached.
