@@ -87,8 +87,8 @@ packet formats, resets and registers. Software uses `sw/ebc_regs.h`, which
 | Correlator | `rtl/ebc_correlator.f` | 4 | 8,192 | no | no | none |
 | Reduced | `rtl/ebc_reduced.f` | 2 | 1,024 | yes | yes | 256 |
 
-The reduced build is the one `make pnr` is meant to use. `make pnr` does not
-exist yet.
+`make synth` synthesizes and times a build one unit at a time, and `make pnr`
+lays out the reduced build's units one at a time (`syn/README.rst`).
 
 ## Running
 
@@ -171,7 +171,8 @@ does not install:
 | `make tb-long-ring_faults_a`, `make tb-long-ring_faults_b` | the four-node fault tests with `+ROUNDS=4` | not recorded |
 | `make test-model-eval-long` | model evaluator over 10 s segments of two geometries and both delay limits | on the RTL of the figure under Measured results |
 | `make model` | the two Murphi models of the ring (Debian package rumur) | not recorded |
-| `make synth` | the OpenROAD flow's synthesis of a build (`SYNTH_BUILD`) on ASAP7 and static timing at the slow corner | reduced build only, see Measured results |
+| `make synth`, `make synth-<unit>` | the OpenROAD flow's synthesis of every unit of a build (`SYNTH_BUILD`, default `default`) on ASAP7 from one config and SDC, static timing at the slow corner, and one table of the units | no build has every unit finished, see Measured results |
+| `make pnr`, `make pnr-<unit>` | place and route of the reduced build's partitions, one flow run each, with setup and hold at the slow and fast corners | `scrub` only |
 | `make mutants-eqy` | every equivalence proof of surviving deliberate test bugs with all of its controls (`make mutants` runs the proofs with two controls) | see `dv/mutants/survivors.rst` |
 | `make formal-faults` | each proof's harness on a copy with its deliberate test bug (`dv/formal/faults.tsv`), which must fail | not recorded |
 | `make formal-ring_tx_order`, `make formal-ingest_read` | the harnesses whose proofs do not finish yet | never |
@@ -194,22 +195,22 @@ does not install:
 | Throughput: four streams at 8,192 points, ten beams, four nodes, 204,800 samples per stream counted from the first valid frame | no blanked or flagged sample, every link under 75 % | no flagged antenna or beam packet, no fault counted, every packet equal to the model; link load 73.63 % to 73.68 % on the two most loaded links, 44.18 % to 58.94 % on the others | `make test-throughput` (outside CI, 3,383 s of simulation) |
 | Ring link load from the link counters, five beams in one direction at 256 points on the four-node harness | under 75 % (the throughput target's figure) | 73.61 % to 73.72 % on the three loaded links | `make test-ring` (`ring_five_beams_256`) |
 | Ring link load, six beams in one direction at 256 points | 88 % in the ring specification (Ring load), no drop | 88.32 % to 88.36 % on the three loaded links, no drop, every packet equal to the model | `make test-ring` (`ring_six_beams_256`) |
-| Slow-corner setup slack of the reduced build after synthesis, cell delays only (no placement or wires), ASAP7 SS 0.63 V 100 C | no negative slack at 437.5 MHz (core) | worst slack +129.3 ps on the core clock and +1,527.0 ps on the ingest clock, no failing endpoint; 1,429,733 cells with 452 RAM macros, 343,796 um^2 with the macros | `make synth SYNTH_BUILD=reduced` (outside CI, 2 h 36 min of synthesis) |
+| Slow-corner setup slack by unit after synthesis, default build, cell delays only, each unit port budgeted at 55 % of the period (`syn/README.rst`) | no negative slack at 437.5 MHz (core) and 250 MHz (ingest) | control +127.6 ps (127,762 cells), resampler +277.9 ps (72,232, 9 macros), pfb +65.5 ps (60,435, 60), rotator +314.0 ps (16,232), ingest +443.0 ps core and +1,075.3 ps ingest (10,145, 3), ecc_merge +695.8 ps (448), scrub +817.3 ps (140); missed: packetizer -256.2 ps (169,934, 72), spectrometer -363.4 ps (60,809, 224), channel -693.4 ps (14,285, 7) | `make synth-<unit>` (outside CI) |
+| The same for the reduced build | as above | rotator +314.0 ps (16,232 cells), ingest +333.2 ps core (8,184, 3 macros), ecc_merge +763.0 ps (364), scrub +817.3 ps (132); missed: model_eval -511.4 ps (15,761), channel -285.0 ps (13,291, 1) | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
+| Layout of the reduced build's partitions, every net routed, no router DRC, setup and hold at the slow (WC) and fast (BC) corners | no violation, no negative slack | `scrub` (162 cells): 0 unrouted, 0 DRC, WC +817.2 / +12.1 ps, BC +933.5 / +3.5 ps; no other partition finished | `make pnr-scrub` (outside CI) |
 | Four-node ring against the reference model | bit-exact | every ring, beam and antenna packet equal in every passing four-node test | `make test-ring` |
 
 The throughput figures were measured on the RTL before the packetizer's beam
 path sent skip units as headers alone and before the receive queue grew to 16
-data slots. The synthesis figures were measured on the RTL before this
-release's changes to the beam region (one bank per engine), the receive queue,
-the shared multiply-add pipeline and the shared RAM read stage, so those
-changes have not been synthesized or timed. The other figures were measured
+data slots. The unit synthesis figures were measured on copies of this
+release's RTL, some before the ring's pick order and limit changes, which do
+not touch those units. The other figures were measured
 on the RTL that CI runs.
 
 ## Known issues
 
 Features not built yet:
 
-- `make pnr`, coverage (the covergroups exist, no coverage run reads them).
 - Formal proofs of the transmit queue's order, the ring receive queue, the
   packetizer regions and the ingest count continuity. `make formal` proves the
   asynchronous FIFO and the transmit queue's bound by induction and checks the
@@ -220,9 +221,26 @@ Features not built yet:
 
 Targets not met or not measured:
 
-- `make synth` has finished on the reduced build only (figures above). The
-  default and correlator builds have not been synthesized with the hierarchy
-  kept. Timing is before placement, so it holds cell delays only.
+- Synthesis by unit (`make synth`) has not finished every unit of any build.
+  The default build's `fft`, `model_eval` and `ring`
+  and the reduced build's `resampler`, `control`, `pfb`, `fft`, `packetizer`,
+  `spectrometer` and `ring` have no figures. The ring stops at the flow's
+  memory check, because `ebc_ring_rx` keeps a 7,008-bit entry array and
+  `ebc_ring_rows` a 4,728-bit job array in flops. Timing is before placement,
+  so it holds cell delays only, and the glue of the top level between units
+  is budgeted but not timed.
+- Negative synthesis slack (figures above): `model_eval` selects `step_o`
+  from `time_i` in the same cycle, so 452 paths run from input to output;
+  `channel` adds `time_i` into `ref0_q` straight from the port; the
+  spectrometer's worst path is one unbuffered gate driving 56 macro write
+  pins, which placement buffers; the packetizer's paths have not been
+  analysed. None is fixed.
+- Layout (`make pnr`) has finished for `scrub` only. Layout of `ecc_merge`
+  stopped in clock tree synthesis (`RSZ-0060`), and no partition is defined
+  for the packetizer, spectrometer and ring by submodule.
+- The netlist checks (a top-level test on the synthesized reduced netlist in
+  Verilator, and reset from X in Icarus) do not exist, because no whole
+  reduced netlist of this release has been synthesized.
 - CI aims at half an hour for `.ci/run` on the 8-core machine and at under
   100 minutes on two cores (`taskset -c 0,1 .ci/run`). Neither figure has
   been measured on this release. The last measured run of `.ci/run`, on a
