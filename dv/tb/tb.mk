@@ -5,6 +5,11 @@ TB_LIST := dv/tests/cases/top_tests.txt
 TB_LONG_LIST := dv/tests/cases/long_tests.txt
 TB_VFLAGS := $(VFLAGS_SIM) --timescale 1ns/1ns
 TB_RTL ?= -f rtl/ebc_default.f
+
+# Compile the C++ at -O1 instead of Verilator's -Os, and the initial code at
+# -O0. At -Os GCC took more than nine minutes on one 13,000-line sequential
+# function of the four-node harness that -O1 compiles in 27 s.
+TB_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 TB_SOURCES := $(TB_RTL) +incdir+dv/model +incdir+dv/tb +incdir+$(TB_BUILD)/gen \
   dv/model/ebc_ref_pkg.sv dv/tb/ebc_tb_if.sv dv/tb/ebc_tb_link.sv dv/tb/ebc_tb_pkg.sv \
   dv/tb/ebc_tb_top.sv
@@ -33,7 +38,7 @@ $(TB_BUILD)/gen/ebc_regs.svh: sw/ebc_regs.h
 	  -e 's/^#define \(EBC_[A-Z0-9_]*\) \([0-9]*\)u$$/localparam int unsigned \1 = \2;/p' $< > $@
 
 $(TB_BUILD)/%/sim: $(TB_DEPS)
-	$(call verilate,$@,ebc_tb_top,$(TB_VFLAGS) $(TB_PARAMS_$*) $(TB_SOURCES))
+	$(call verilate,$@,ebc_tb_top,$(TB_VFLAGS) $(TB_PARAMS_$*) $(TB_SOURCES),$(TB_OPT))
 
 # One target per test so that make -j runs them side by side
 define TB_TEST_RULE
