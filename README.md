@@ -150,13 +150,14 @@ from the tree's in one file.
 
 A test that fails and stays in is listed in `dv/known_failures.txt` by the name
 of its `TEST` line, with its reason. CI reports it on its own line and does not
-count it as failed. CI counts as failed:
+count it as failed. A listed test that passes is counted as passed and
+reported as `ci: known failure <name> now passes, remove its line`, so that
+its line is removed. CI counts as failed:
 
 - every `TEST <name> FAIL` line of a test that is not listed,
 - a make target that fails without a `TEST ... FAIL` line of its own, for
   example a build error,
-- a listed test that passes (`ci: known failure <name> now passes, remove its
-  line`) or does not run,
+- a listed test that does not run,
 - a make command that prints no `TEST` line, or a target that does not exist.
 
 ### Targets outside CI
