@@ -142,7 +142,9 @@ bug against the case that kills it.
 
 `.ci/run` installs what is missing, runs the five make commands above on every
 core (`nproc`), prints the time of each, and ends with a line
-`N passed, N failed`. It keeps one ccache folder (`build/ccache`) for the
+`N passed, N failed`. After `make lint elab` it runs `make formal` and then
+`make mutants` (on half the cores) beside `make test` and then
+`make coverage`, because the last four-node tests leave most cores idle. It keeps one ccache folder (`build/ccache`) for the
 builds of `make test` and the copies of `make mutants`, whose simulators differ
 from the tree's in one file.
 
