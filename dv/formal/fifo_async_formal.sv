@@ -133,7 +133,7 @@ module fifo_async_formal #(
       assert (dut.u_sync_rd_ptr.stage_q[1] == gray(rd_seen_q[1]));
       assert (chain_sum <= (CountWidth + 3)'(Depth));
       if (tracked_q) begin
-        assert (dut.mem_q[chosen[PtrWidth-2:0]] == tracked_data_q);
+        assert (dut.g_flops.mem_q[chosen[PtrWidth-2:0]] == tracked_data_q);
       end
 
       // Check no overflow and no underflow
