@@ -40,10 +40,16 @@ $(TB_BUILD)/gen/ebc_regs.svh: sw/ebc_regs.h
 $(TB_BUILD)/%/sim: $(TB_DEPS)
 	$(call verilate,$@,ebc_tb_top,$(TB_VFLAGS) $(TB_PARAMS_$*) $(TB_SOURCES),$(TB_OPT))
 
+# Builds that the single-node tests wait for. CI names the four-node harness
+# here, because a running test holds a job slot of make, and single-node
+# tests that start first keep the harness's compile, the longest chain of
+# make test, from the cores.
+TB_FIRST ?=
+
 # One target per test so that make -j runs them side by side
 define TB_TEST_RULE
 .PHONY: tb-run-$(1)
-tb-run-$(1): $(TB_BUILD)/$(3)/sim
+tb-run-$(1): $(TB_BUILD)/$(3)/sim | $(if $(filter ring%,$(3)),,$(TB_FIRST))
 	@dv/tb/run_tests.sh $(TB_BUILD) $(2) $(1) $(BUILD)/cov
 endef
 tb_build = $(shell awk '$$1 == "$(1)" { print $$2; exit }' $(2))

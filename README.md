@@ -123,7 +123,10 @@ make target, so `make -j` runs them side by side. The C++ of every simulator is
 compiled through the calling make, so that `make -j N` keeps to N jobs in all.
 The four-node harness is built once for each parameter set and the ring tests
 are listed first, because the four-node build and the longest ring test make
-the longest chain of `make test`.
+the longest chain of `make test`. CI also makes the single-node tests wait
+for the four-node harness (`TB_FIRST=build/tb/ring/sim`), because a running
+test holds one of make's job slots and would keep the harness's compile from
+the cores.
 
 The top-level tests are listed in `dv/tests/cases/top_tests.txt`, one a line
 as name, build, seed and plusargs of the simulation (for example `+ROUNDS=4`).
