@@ -118,8 +118,9 @@ def apply_fault(root, row):
 
 def run_make(target, ident, arguments, log_name):
     # Put the case's variables last, so that they can override the defaults
+    # Build the copies without coverage, which only slows them
     command = ["make", "--no-print-directory", arguments[0], "BUILD=build", "JOBS=1",
-               *arguments[1:]]
+               "COV_VFLAGS=", *arguments[1:]]
     try:
         result = subprocess.run(command, cwd=target, capture_output=True, text=True,
                                 timeout=TIME_LIMIT)
