@@ -248,14 +248,25 @@ Targets not met or not measured:
   Verilator, and reset from X in Icarus) do not exist, because no whole
   reduced netlist of this release has been synthesized.
 - CI aims at half an hour for `.ci/run` on the 8-core machine and at under
-  100 minutes on two cores (`taskset -c 0,1 .ci/run`). Neither figure has
-  been measured on this release. The last measured run of `.ci/run`, on a
-  clean clone on the 8-core machine and before each simulator was built once,
-  took 5,536 s (`make lint elab` 126 s, `make test` 3,493 s, `make mutants`
-  1,917 s) and printed 341 passed, 0 failed, with 25 known failures. The
-  four-node build took 706 s of it, and the three random four-node seeds
-  10 to 14 minutes each. No top-level test reads a plusarg that shortens it
-  yet, so the random four-node tests still run at full length in CI.
+  100 minutes on two cores (`taskset -c 0,1 .ci/run`). Both aims are missed
+  or not measured, and no run of this release finished. Three runs were made
+  on clean clones of earlier states of this release while other work shared
+  the machine. On two cores (`taskset -c 0,1`), with the top-level
+  simulators still compiled at `-Os`, `make lint elab` took 249 s and the run
+  was stopped after 66 minutes, still in the builds of `make test`. On six
+  cores at `-Os`, `make lint elab` took 149 s and the run was stopped after
+  34 minutes, when the four-node harness had compiled 78 of its 444 C++
+  files, because GCC at `-Os` took more than nine minutes on single
+  13,000-line functions of the harness that `-O1` compiles in 27 s. On eight
+  cores at `-O1`, beside a run of the deliberate test bugs and a synthesis at
+  low priority, `make lint elab` took 167 s, the single-node simulators were
+  built after 27 minutes and the four-node harness after 45 minutes of the
+  run, and the single-node tests took 186 s to 1,217 s each. The tree that
+  lands adds three changes that were not timed: the single-node tests wait
+  for the four-node harness, `make formal` and `make mutants` run beside
+  `make test`, and the deliberate test bugs' copies are built without
+  coverage. The random tests `ring_random_a` to `_c` and `top_random_a` to
+  `_c` still run at full length in CI.
 - `make mutants` should take well under 10 minutes of CI, and this has not
   been measured. A full `make mutants MUTANT_JOBS=8` has not been run since
   the named cases were added. The rows that were run took 3 to 21 minutes
