@@ -147,7 +147,8 @@ bug against the case that kills it.
 core (`nproc`), prints the time of each, and ends with a line
 `N passed, N failed`. After `make lint elab` it runs `make formal` and then
 `make mutants` (on half the cores) beside `make test` and then
-`make coverage`, because the last four-node tests leave most cores idle. It keeps one ccache folder (`build/ccache`) for the
+`make coverage`, because the last four-node tests leave most cores idle. It
+keeps one ccache folder (`build/ccache`) for the
 builds of `make test` and the copies of `make mutants`, whose simulators differ
 from the tree's in one file.
 
@@ -204,6 +205,7 @@ does not install:
 | Slow-corner setup slack by unit after synthesis, default build, cell delays only, each unit port budgeted at 55 % of the period (`syn/README.rst`) | no negative slack at 437.5 MHz (core) and 250 MHz (ingest) | control +127.6 ps (127,762 cells), resampler +277.9 ps (72,232, 9 macros), pfb +65.5 ps (60,435, 60), rotator +314.0 ps (16,232), ingest +443.0 ps core and +1,075.3 ps ingest (10,145, 3), ecc_merge +695.8 ps (448), scrub +817.3 ps (140); missed: packetizer -256.2 ps (169,934, 72), spectrometer -363.4 ps (60,809, 224), channel -693.4 ps (14,285, 7) | `make synth-<unit>` (outside CI) |
 | The same for the reduced build | as above | rotator +314.0 ps (16,232 cells), ingest +333.2 ps core (8,184, 3 macros), ecc_merge +763.0 ps (364), scrub +817.3 ps (132); missed: model_eval -511.4 ps (15,761), channel -285.0 ps (13,291, 1) | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
 | Layout of the reduced build's partitions, every net routed, no router DRC, setup and hold at the slow (WC) and fast (BC) corners | no violation, no negative slack | `scrub` (162 cells): 0 unrouted, 0 DRC, WC +817.2 / +12.1 ps, BC +933.5 / +3.5 ps; no other partition finished | `make pnr-scrub` (outside CI) |
+| Line and branch coverage of the default build's RTL (Verilator's line and branch points), per RTL folder and in total, and the test plan's cover points | at least 90 % of lines and 90 % of branches per unit and in total, every cover point hit | over the unit tests and the single-node tb10 tests that had finished in one CI run, before the tb13 and four-node tests: 99.7 % of lines (2,915 of 2,925) and 97.4 % of branches (1,234 of 1,267), every folder at or above 96.1 % of lines and 90.9 % of branches; 54 of 109 single-node cover bins hit, no data for the ring cover points, so the target fails | `make coverage` |
 | Four-node ring against the reference model | bit-exact | every ring, beam and antenna packet equal in every passing four-node test | `make test-ring` |
 
 The throughput figures were measured on the RTL before the packetizer's beam
@@ -277,6 +279,13 @@ Targets not met or not measured:
 
 Tests that fail and stay in (listed in `dv/known_failures.txt` with their
 cases):
+
+- `make coverage` fails on the cover points. In the run above, the
+  `change_cg` crosses of lengths above 1,024 points, `corner_cg`,
+  `crossing_cg` and some `packet_cg` bins had no sample, and the ring cover
+  points had no data because no four-node test had finished. Whether the
+  tb13 and four-node tests of CI hit them, and which bins no test can reach,
+  has not been decided (`doc/verification.rst`, Coverage).
 
 - `ring_random_b`: a middle node generated two units of a stream that stops
   at the next arm after the control block had released the stream's old
