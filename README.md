@@ -310,14 +310,11 @@ cases):
 - `ring_late_catch_up_reached`: the ring unit case `late_catch_up` was meant
   to reproduce the case above at unit level, but the scan reaches the flow
   first, so the race is not reached.
-- `top_spectrometer_ecc`: a testbench fault. The model predicts a dump about
-  17,153 samples (at `MaxLog2N` 13) before the accumulators take its last
-  frame, so it gave the partial sums that a double-bit error may leave only
-  to dumps predicted after the injection started, and six dumps that ended
-  before it carried words marked incomplete. The model now keeps the partial
-  sums of every dump and the scoreboard applies the window when it compares,
-  which has not been run yet. The single-bit part passes.
-
+- `top_random_d` and `top_random_e`: in their first run the step and stream
+  classes failed to randomize (Verilator reports unsatisfied constraints on
+  the step's action distribution and on the stream index), so the tests went
+  on with steps that were not drawn, and `top_random_e` had shadow writes
+  refused. Not triaged.
 - `ring_faults_a` to `ring_faults_c` and `ring_tail_ram_error`: not run. The
   three fault tests are new, and `ring_tail_ram_error` has new data (noise of
   40 LSB, FFT schedule `13'h1555`) and a check that no row of a held unit is
