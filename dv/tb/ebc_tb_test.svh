@@ -94,7 +94,8 @@ class ebc_tb_test;
       ebc_tb_test_random::run_random(this, name, seed, envs, num_streams, max_log2n);
       "ring_basic", "ring_skew_ded_crc", "ring_late", "ring_stopped_member", "ring_link_outage", "ring_nonmember", "ring_five_beams_256", "ring_membership",
           "ring_length_membership", "ring_middle_reset", "ring_six_beams_256",
-          "ring_seven_beams_256", "ring_tail_ram_error", "ring_middle_reset_midpacket", "throughput":
+          "ring_seven_beams_256", "ring_tail_ram_error", "ring_middle_reset_midpacket",
+          "ring_outage_five_beams", "throughput":
       ebc_tb_test_ring::run_named(name, seed, envs, num_streams, max_log2n);
       "ring_random_a", "ring_random_b", "ring_random_c":
       ebc_tb_test_ring_random::run_random(name, seed, envs, num_streams, max_log2n);
