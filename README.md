@@ -293,8 +293,9 @@ cases):
   delay and the deadline are now limited to
   `min(15,000, 16 SkewRows - 1,800, 6 Nmax - 2,228)` (`doc/ring.rst`,
   Limits), which is 3,916 in the four-node test build, and the random test
-  draws within that limit. The four-node harness build with the fix did not
-  finish in the session that made it, so the test has not been run.
+  draws within that limit. In its first CI run with the limit the reference
+  model stopped on its own check that a packet's arrival was too close to a
+  deadline to call, so whether the limit removes the symptom is not known.
 - `ring_middle_reset_midpacket`: after a core reset of a middle node, the
   next node sends one unit of the catch-up as a skip packet where the model
   generates it from local data. Taken through the catch-up rule, the counters
@@ -315,13 +316,22 @@ cases):
   the step's action distribution and on the stream index), so the tests went
   on with steps that were not drawn, and `top_random_e` had shadow writes
   refused. Not triaged.
-- `ring_faults_a` to `ring_faults_c` and `ring_tail_ram_error`: not run. The
-  three fault tests are new, and `ring_tail_ram_error` has new data (noise of
-  40 LSB, FFT schedule `13'h1555`) and a check that no row of a held unit is
-  zero in the model. The four-node harness with these changes was not built
-  in the time the shared machine allowed, so they are listed as failing until
-  a run decides them. Their long forms (`+ROUNDS=4`) are listed in
-  `dv/tests/cases/long_tests.txt` for `make test-long`, outside CI.
+- `ring_faults_a` and `ring_faults_c`: in their first run a link carried a
+  packet of one unit holding a node's contribution for the next unit, which
+  the test reports as a sum of two timestamps. Whether the RTL, the link
+  model's header rewrite or the reference model is wrong has not been
+  decided. `ring_faults_b` stopped on the reference model's check that a
+  skew-buffer row was written too close to an injection edge to call.
+- `ring_outage_five_beams` did not run in its first CI run, because the
+  top-level dispatch lacked its name (now added).
+- The other four-node tests (`ring_basic`, `ring_skew_ded_crc`, `ring_late`,
+  `ring_stopped_member`, `ring_link_outage`, `ring_nonmember`,
+  `ring_five_beams_256`, `ring_six_beams_256`, `ring_seven_beams_256`,
+  `ring_membership`, `ring_length_membership`, `ring_middle_reset` and
+  `ring_tail_ram_error`) have not finished a run on this release's RTL, whose
+  pick order and delay limit changed and whose tests' deadlines moved. They
+  are listed so that CI reports their first result. `ring_random_a` and
+  `ring_random_c` passed.
 
 Deliberate test bugs that are not killed (listed in `dv/known_failures.txt`,
 details in `dv/mutants/survivors.rst`):
