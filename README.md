@@ -210,7 +210,9 @@ does not install:
 
 The throughput figures were measured on the RTL before the packetizer's beam
 path sent skip units as headers alone and before the receive queue grew to 16
-data slots. The unit synthesis figures were measured on copies of this
+data slots. The ring link loads and the four-node bit-exact row were measured before
+this release's changes to the ring's pick order and delay limit. The unit
+synthesis figures were measured on copies of this
 release's RTL, some before the ring's pick order and limit changes, which do
 not touch those units. The other figures were measured
 on the RTL that CI runs.
@@ -388,7 +390,7 @@ Weaknesses found and not fixed:
   `ring_faults_a` to `_c` draw those and a core reset of one node, but no
   receive queue overflow, no core reset inside packets and no double-bit
   error in the receive queue, staging buffer or transmit queue, and they
-  have not been run.
+  fail in their first run (see above).
 - Scrubber: a double-bit error in one
   prototype tap hides a single-bit error in a lower tap of the same branch
   until the next pass.
