@@ -21,7 +21,7 @@ SHIPPED_BUILDS := default correlator
 ALL_BUILDS := default correlator reduced
 
 RTL_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.svh')
-SIM_DEPS := $(RTL_SOURCES) $(wildcard rtl/*.f) $(wildcard dv/unit/common/*.svh)
+SIM_DEPS := $(RTL_SOURCES) $(wildcard rtl/*.f) $(wildcard dv/unit/common/*.svh) dv/coverage/testbench.vlt
 
 UNIT_TESTS :=
 

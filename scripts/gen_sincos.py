@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write the rotator's quarter-wave sine table as a SystemVerilog case ROM."""
+"""Write the rotator's quarter-wave sine table as a SystemVerilog constant table."""
 
 import argparse
 import math
@@ -32,14 +32,16 @@ def render(values):
         f"    output logic [{VALUE_BITS - 1:2d}:0] value_o",
         ");",
         "",
-        "  always_comb begin",
-        "    unique case (addr_i)",
+        "  // Table of constants, so that simulators index it instead of running a case per entry",
+        f"  localparam logic [{VALUE_BITS - 1}:0] Table[{ENTRIES}] = '{{",
     ]
     for index, value in enumerate(values):
-        lines.append(f"      {ADDRESS_BITS}'d{index}: value_o = {VALUE_BITS}'d{value};")
+        separator = "," if index + 1 < len(values) else ""
+        lines.append(f"      {VALUE_BITS}'d{value}{separator}")
     lines += [
-        "    endcase",
-        "  end",
+        "  };",
+        "",
+        "  assign value_o = Table[addr_i];",
         "",
         "endmodule",
     ]

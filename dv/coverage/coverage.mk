@@ -2,7 +2,7 @@
 
 # Line points also give the branch points (if, else and ?: arms). Toggle,
 # expression and FSM coverage are left off because they slow the builds most.
-COV_VFLAGS := --coverage-line --coverage-user
+COV_VFLAGS := --coverage-line --coverage-user dv/coverage/testbench.vlt
 COV_DIR = $(COV_DATA)
 COV_REPORT := $(BUILD)/cov_report
 VERILATOR_COVERAGE ?= verilator_coverage

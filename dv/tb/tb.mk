@@ -14,7 +14,7 @@ TB_SOURCES := $(TB_RTL) +incdir+dv/model +incdir+dv/tb +incdir+$(TB_BUILD)/gen \
   dv/model/ebc_ref_pkg.sv dv/tb/ebc_tb_if.sv dv/tb/ebc_tb_link.sv dv/tb/ebc_tb_pkg.sv \
   dv/tb/ebc_tb_top.sv
 TB_DEPS := $(wildcard rtl/*.f rtl/*/*.sv rtl/include/*.svh dv/model/* dv/tb/*.sv dv/tb/*.svh) \
-  $(TB_BUILD)/gen/ebc_regs.svh
+  $(TB_BUILD)/gen/ebc_regs.svh dv/coverage/testbench.vlt
 
 TB_PARAMS_tb10 := -GNumNodes=1 -GNumStreams=4 -GMaxLog2N=10
 TB_PARAMS_tb13 := -GNumNodes=1 -GNumStreams=4 -GMaxLog2N=13
