@@ -182,6 +182,45 @@ module ring_tx_formal (
     end
   end
 
+`ifdef TX_ORDER
+  logic [CountWidth-1:0] chosen_unread;
+  logic [CountWidth-1:0] next_start;
+  logic                  chosen_waiting;
+  logic [           1:0] chosen_stage;
+  logic                  chosen_header_place;
+
+  // Place the chosen flit among the flits still held
+  assign chosen_unread = chosen - dut.read_ptr_q;
+  assign chosen_waiting = chosen_unread < CountWidth'(dut.used);
+  assign next_start = dut.read_ptr_q + (dut.reading_q ? CountWidth'(dut.read_left_q) : '0);
+
+  always_comb begin
+    chosen_stage = 2'd0;
+    if (dut.tag_valid_q[1] && chosen == dut.read_ptr_q - 1'b1) begin
+      chosen_stage = 2'd1;
+    end else if (dut.tag_valid_q[2] &&
+                 chosen == dut.read_ptr_q - 1'b1 - CountWidth'(dut.tag_valid_q[1])) begin
+      chosen_stage = 2'd2;
+    end
+  end
+
+  // Find whether a header belongs at the chosen flit's place
+  always_comb begin
+    logic [CountWidth-1:0] after_start;
+    logic [CountWidth-1:0] open_start;
+    after_start = chosen - next_start;
+    open_start = dut.write_ptr_q - (CountWidth'(RingPacketFlits) - CountWidth'(left_q));
+    chosen_header_place = 1'b0;
+    if (dut.reading_q && chosen == dut.read_ptr_q) begin
+      chosen_header_place = dut.first_q;
+    end else if (32'(after_start) < 32'(waiting_flits_q)) begin
+      chosen_header_place = dut.u_packets.level_q > 7'd1 || after_start == '0;
+    end else if (open_q) begin
+      chosen_header_place = chosen == open_start;
+    end
+  end
+`endif
+
   always_comb begin
     if (started_q) begin
       // Tie the queue state to the packets written
@@ -211,6 +250,31 @@ module ring_tx_formal (
       assert (!dut.packet_push || dut.packet_ready);
 
 `ifdef TX_ORDER
+      // Tie the reads in flight to the flits sent
+      assert (dut.read_ptr_q == out_count_q + CountWidth'(link.valid) +
+              CountWidth'(dut.tag_valid_q[2]) + CountWidth'(dut.tag_valid_q[1]));
+      assert (dut.tag_valid_q[1] == dut.u_ram.read_q[0] &&
+              dut.tag_valid_q[2] == dut.u_ram.read_q[1]);
+      assert (!dut.u_ram.init_q || (wr_count_q == '0 && dut.read_ptr_q == '0 &&
+                                    dut.u_ram.kept_q == '0));
+
+      // Keep the chosen flit in the RAM until it is read, and follow its read
+      if (chosen_waiting) begin
+        assert (dut.u_ram.kept_q == chosen_data_q);
+        assert (chosen_sop_q == chosen_header_place);
+      end
+      if (chosen_stage == 2'd1) begin
+        assert (dut.u_ram.hit_q[0] && dut.u_ram.read_data_q[0] == chosen_data_q &&
+                dut.tag_first_q[1] == chosen_sop_q);
+      end
+      if (chosen_stage == 2'd2) begin
+        assert (dut.u_ram.hit_q[1] && dut.u_ram.read_data_q[1] == chosen_data_q &&
+                dut.tag_first_q[2] == chosen_sop_q);
+      end
+      assert (!dut.reading_q || dut.read_left_q != LengthWidth'(RingPacketFlits) ||
+              dut.first_q);
+      assert (!dut.first_q || dut.reading_q);
+
       // Check the chosen flit leaves in its place, unchanged
       if (link.valid && out_count_q == chosen) begin
         assert (CountWidth'(wr_count_q - chosen) != '0 && link.sop == chosen_sop_q);

@@ -1,9 +1,9 @@
 [options]
 mode prove
-
+depth 3
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D TX_ORDER -I . ebc_pkg.sv ebc_secded_pkg.sv ebc_fifo_sync.sv ram_1r1w_abstract.sv ebc_ring_tx.sv ring_tx_formal.sv --top ring_tx_formal
