@@ -6,7 +6,7 @@ FORMAL_TIMEOUT ?= 900
 FORMAL_PROOFS := fifo_async commit ring_tx
 
 # Harnesses whose proofs do not close yet, run only by name
-FORMAL_OPEN := ring_tx_order ingest_read
+FORMAL_OPEN := ring_tx_order ingest_read ring_rx
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_OPEN))
 

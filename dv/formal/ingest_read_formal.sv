@@ -19,7 +19,6 @@ module ingest_read_formal #(
 
   import ebc_pkg::*;
 
-  localparam int unsigned LeaveWidth = 8;
 
   logic                  started_q = 1'b0;
   logic                  rst_n;
@@ -34,20 +33,12 @@ module ingest_read_formal #(
   count_t                beat_count;
   count_t                last_count_q;
   logic                  last_known_q;
-  logic [LeaveWidth-1:0] pop_count_q;
-  logic [LeaveWidth-1:0] leave_count_q;
-  logic [LeaveWidth-1:0] chosen;
-  count_t                chosen_count_q;
-  logic                  chosen_known_q;
   count_t                slot_count_q;
   logic                  slot_seen_q;
 
   // Reset in the first cycle only
   always_ff @(posedge clk) started_q <= 1'b1;
   assign rst_n = started_q;
-
-  // Pick the tracked beat from the free initial state
-  always_ff @(posedge clk) chosen <= chosen;
 
   // Spread 16 free bits over a count: bits 12:0 and 33:32 are free and one
   // bit fills 31:13, so counts differ by small and by large amounts
@@ -60,7 +51,7 @@ module ingest_read_formal #(
 
   ebc_ingest_read #(
       .NumStreams(1),
-      .DataWidth (16),
+      .DataWidth (CountWidth),
       .PtrWidth  (PtrWidth)
   ) dut (
       .clk_i            (clk),
@@ -70,7 +61,7 @@ module ingest_read_formal #(
       .cfg_i            (cfg),
       .data_valid_i     (data_valid),
       .data_ready_o     (data_ready),
-      .data_i           ('0),
+      .data_i           (beat_count),
       .data_level_i     (data_level),
       .entry_valid_i    (entry_valid),
       .entry_ready_o    (entry_ready),
@@ -84,7 +75,8 @@ module ingest_read_formal #(
       .status_o         (status)
   );
 
-  // Count each popped beat as its entry gives or as one more than the last
+  // Count each popped beat as its entry gives or as one more than the last,
+  // and send that count as the beat's data so that a taken beat names itself
   assign pop = data_ready;
   assign beat_count = dut.tag_hit ? entry_count : last_count_q + 1'b1;
 
@@ -101,10 +93,6 @@ module ingest_read_formal #(
     if (!rst_n) begin
       last_count_q <= '0;
       last_known_q <= 1'b0;
-      pop_count_q <= '0;
-      leave_count_q <= '0;
-      chosen_count_q <= '0;
-      chosen_known_q <= 1'b0;
       slot_count_q <= '0;
       slot_seen_q <= 1'b0;
     end else begin
@@ -115,30 +103,31 @@ module ingest_read_formal #(
       if (pop) begin
         last_count_q <= beat_count;
         last_known_q <= 1'b1;
-        pop_count_q <= pop_count_q + 1'b1;
-        if (pop_count_q == chosen) begin
-          chosen_count_q <= beat_count;
-          chosen_known_q <= 1'b1;
-        end
-      end
-      if (dut.head_leaves) begin
-        leave_count_q <= leave_count_q + 1'b1;
       end
     end
   end
 
   always_comb begin
     if (started_q) begin
+`ifndef INGEST_TIME
       // Check a beat is taken only in the slot of its own count
-      if (dut.take && leave_count_q == chosen) begin
-        assert (chosen_known_q && dut.time_q == chosen_count_q);
+      if (dut.take) begin
+        assert (dut.head_q.data == dut.time_q);
       end
 
       // Check a live beat at the head in the slot of its count is taken
-      if (dut.head_valid_q && leave_count_q == chosen && dut.head_q.live && dut.locked_q &&
-          dut.slot_now && chosen_known_q && dut.time_q == chosen_count_q) begin
+      if (dut.head_valid_q && dut.head_q.live && dut.locked_q && dut.slot_now &&
+          dut.head_q.data == dut.time_q) begin
         assert (dut.take);
       end
+
+`else
+      // Tie the output and the last locked slot to the time base
+      assert (!time_base.locked || (dut.locked_q && dut.time_q ==
+                                    time_base.count + CountWidth'(time_base.slot)));
+      assert (!slot_seen_q || (time_base.locked && dut.time_q == slot_count_q + 1'b1 +
+                               CountWidth'(time_base.slot)));
+`endif
 
       // Check each locked slot's count is the previous one plus one
       if (time_base.slot && time_base.locked && slot_seen_q) begin

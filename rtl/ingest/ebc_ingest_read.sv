@@ -445,4 +445,57 @@ module ebc_ingest_read #(
   `EBC_ASSERT_KNOWN(time_known_a, time_o, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(status_known_a, status_o, clk_i, rst_ni)
 
+  // Slot counts of the formal harness, checked in simulation. The full count
+  // of each beat is carried beside the low bits that the logic keeps.
+`ifndef SYNTHESIS
+  ebc_pkg::count_t c_count_shadow_q;
+  ebc_pkg::count_t d_count_shadow_q;
+  ebc_pkg::count_t skid_shadow_q       [$];
+  ebc_pkg::count_t head_count_shadow_q;
+  ebc_pkg::count_t slot_count_shadow_q;
+  logic            slot_seen_shadow_q;
+
+  // Follow each beat's count to the head
+  always @(posedge clk_i or negedge rd_rst_ni) begin
+    if (!rd_rst_ni) begin
+      skid_shadow_q.delete();
+    end else begin
+      if (b_valid_q) begin
+        c_count_shadow_q <= b_count_q;
+      end
+      if (c_valid_q) begin
+        d_count_shadow_q <= c_count_shadow_q;
+      end
+      if (relock) begin
+        skid_shadow_q.delete();
+      end else begin
+        if (skid_pop && skid_shadow_q.size() != 0) begin
+          head_count_shadow_q <= skid_shadow_q.pop_front();
+        end
+        if (d_valid_q && skid_ready) begin
+          skid_shadow_q.push_back(d_count_shadow_q);
+        end
+      end
+    end
+  end
+
+  // Keep the count of the last locked slot
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_seen_shadow_q <= 1'b0;
+    end else if (time_o.slot && time_o.locked) begin
+      slot_count_shadow_q <= time_o.count;
+      slot_seen_shadow_q  <= 1'b1;
+    end else if (!time_o.locked) begin
+      slot_seen_shadow_q <= 1'b0;
+    end
+  end
+`endif
+
+  `EBC_ASSERT(take_own_slot_a, !take || head_count_shadow_q == time_q, clk_i, rd_rst_ni)
+  `EBC_ASSERT(
+      slot_count_step_a,
+      !(time_o.slot && time_o.locked && slot_seen_shadow_q) || time_o.count == slot_count_shadow_q + 1'b1,
+      clk_i, rst_ni)
+
 endmodule

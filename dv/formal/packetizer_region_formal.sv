@@ -1,0 +1,348 @@
+// Packetizer region proof harness
+
+module packetizer_region_formal #(
+    parameter int unsigned NumStreams      = 2,
+    parameter int unsigned SlotWidth       = 3,
+    parameter int unsigned SizeWidth       = 2,
+    parameter int unsigned WordBits        = 256,
+    parameter int unsigned DescriptorDepth = 2
+) (
+    input logic                  clk,
+    input logic                  enable,
+    input logic                  slot,
+    input logic [NumStreams-1:0] valid,
+    input logic [NumStreams-1:0] first,
+    input logic [NumStreams-1:0] last,
+    input logic [NumStreams-1:0] half,
+    input logic                  init_end,
+    input logic                  read_go,
+    input logic                  pop_go
+);
+
+  import ebc_pkg::*;
+
+  localparam int unsigned StreamWidth = NumStreams > 1 ? $clog2(NumStreams) : 1;
+  localparam int unsigned OrderIndexWidth = $clog2(2 * NumStreams);
+  localparam int unsigned CountWidth = $clog2(ChunkChannels + 1);
+  localparam int unsigned HalfBits = WordBits / 2;
+  localparam int unsigned Words = 4;
+  localparam int unsigned TagWidth = 8;
+  localparam int unsigned IndexWidth = 4;
+  localparam int unsigned NumberWidth = 3;
+
+  typedef logic [TagWidth-1:0] tag_t;
+  typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [NumberWidth-1:0] number_t;
+
+  logic                                              started_q = 1'b0;
+  logic                                              rst_n;
+  logic           [NumStreams-1:0]                   half_open_q;
+  logic           [NumStreams-1:0][    WordBits-1:0] word;
+  logic           [NumStreams-1:0][    HalfBits-1:0] half_word;
+  logic           [NumStreams-1:0][  CountWidth-1:0] expected;
+  logic           [NumStreams-1:0][   SizeWidth-1:0] size;
+  logic           [NumStreams-1:0]                   start;
+  logic           [NumStreams-1:0]                   take;
+  logic           [NumStreams-1:0]                   close;
+  logic           [NumStreams-1:0]                   abort;
+  logic                                              pick_valid;
+  logic           [ StreamWidth-1:0]                 pick_stream;
+  logic                                              pick_void;
+  logic           [   SlotWidth-1:0]                 pick_addr;
+  logic           [OrderIndexWidth-1:0]              pick_entry;
+  logic           [             1:0]                 header_valid_q;
+  logic           [ StreamWidth-1:0]                 header_stream_q    [2];
+  logic                                              header_void_q      [2];
+  logic           [   SlotWidth-1:0]                 header_addr_q      [2];
+  logic           [OrderIndexWidth-1:0]              header_entry_q     [2];
+  number_t                                           header_number_q    [2];
+  logic           [    OutWidth-1:0]                 header_word;
+  ecc_inject_t                                       inject;
+  logic                                              init_done;
+  ecc_event_t                                        ecc;
+  logic                                              desc_valid;
+  logic                                              desc_pop;
+  logic                                              desc_void;
+  logic           [   SizeWidth-1:0]                 desc_size;
+  logic                                              read_en;
+  logic           [     SizeWidth:0]                 read_free;
+  logic                                              read_valid;
+  logic           [    OutWidth-1:0]                 read_data;
+  logic           [NumStreams-1:0]                   drop;
+
+  number_t                                           number_q           [NumStreams];
+  logic           [           2:0]                   words_q            [NumStreams];
+  number_t                                           closed_number_q    [NumStreams];
+  logic                                              open_chosen_q      [NumStreams];
+  index_t                                            alloc_count_q;
+  index_t                                            desc_count_q;
+  index_t                                            chosen;
+  logic                                              chosen_alloc_q;
+  logic                                              chosen_closed_q;
+  logic                                              chosen_whole_q;
+  logic           [ StreamWidth-1:0]                 chosen_stream_q;
+  number_t                                           chosen_number_q;
+  logic                                              chosen_half_q;
+  logic           [   SizeWidth-1:0]                 chosen_size_q;
+  logic                                              reading_q;
+  logic                                              reading_chosen_q;
+  logic           [   SizeWidth-1:0]                 read_left_q;
+  logic           [   SizeWidth-1:0]                 read_beat_q;
+  logic           [             1:0]                 check_valid_q;
+  logic           [   SizeWidth-1:0]                 check_beat_q       [2];
+  logic           [    OutWidth-1:0]                 expected_beat;
+
+  // Reset in the first cycle only
+  always_ff @(posedge clk) started_q <= 1'b1;
+  assign rst_n = started_q;
+
+  // Pick the tracked packet from the free initial state
+  always_ff @(posedge clk) chosen <= chosen;
+
+  // Name each word by stream, packet number and place in its packet
+  function automatic tag_t word_tag(int stream, number_t number, logic [2:0] place);
+    return {1'b0, StreamWidth'(stream), number, place};
+  endfunction
+
+  function automatic logic [OutWidth-1:0] beat_data(logic [StreamWidth-1:0] stream,
+                                                     number_t number, logic half_format,
+                                                     logic [SizeWidth-1:0] beat);
+    logic [OutWidth-1:0] data;
+    data = '0;
+    if (beat == '0) begin
+      data[TagWidth-1:0] = {1'b1, stream, number, 3'd0};
+    end else if (half_format) begin
+      for (int place = 0; place < 4; place++) begin
+        data[place*HalfBits+:TagWidth] = word_tag(int'(stream), number, 3'(4 * (beat - 1) + place));
+      end
+    end else begin
+      for (int place = 0; place < 2; place++) begin
+        data[place*WordBits+:TagWidth] = word_tag(int'(stream), number, 3'(2 * (beat - 1) + place));
+      end
+    end
+    return data;
+  endfunction
+
+  // Drive each stream's words, four to a packet, at the latched width
+  for (genvar s = 0; s < NumStreams; s++) begin : g_stream
+    number_t    number;
+    logic [2:0] place;
+
+    assign number = start[s] ? number_q[s] + 1'b1 : number_q[s];
+    assign place = start[s] ? 3'd0 : words_q[s];
+    assign word[s] = WordBits'(word_tag(s, number, place));
+    assign half_word[s] = HalfBits'(word_tag(s, number, place));
+    assign expected[s] = CountWidth'(Words);
+    assign size[s] = half_open_q[s] ? SizeWidth'(2) : SizeWidth'(3);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        half_open_q[s] <= 1'b0;
+        number_q[s] <= '0;
+        words_q[s] <= '0;
+        closed_number_q[s] <= '0;
+      end else begin
+        if (start[s]) begin
+          half_open_q[s] <= half[s];
+          number_q[s] <= number;
+          words_q[s] <= 3'd1;
+        end else if (take[s]) begin
+          words_q[s] <= words_q[s] + 1'b1;
+        end
+        if (close[s] || abort[s]) begin
+          closed_number_q[s] <= number_q[s];
+        end
+      end
+    end
+  end
+
+  // Write each header two cycles after its pick, as the packetizer does
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_valid_q <= '0;
+    end else begin
+      header_valid_q <= {header_valid_q[0], pick_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    header_stream_q[0] <= pick_stream;
+    header_void_q[0]   <= pick_void;
+    header_addr_q[0]   <= pick_addr;
+    header_entry_q[0]  <= pick_entry;
+    header_number_q[0] <= closed_number_q[pick_stream];
+    header_stream_q[1] <= header_stream_q[0];
+    header_void_q[1]   <= header_void_q[0];
+    header_addr_q[1]   <= header_addr_q[0];
+    header_entry_q[1]  <= header_entry_q[0];
+    header_number_q[1] <= header_number_q[0];
+  end
+
+  assign header_word = beat_data(header_stream_q[1], header_number_q[1], 1'b0, '0);
+
+  // End the RAM clear at a free cycle
+  always_comb begin
+    inject = '0;
+    inject.enable = init_end;
+  end
+
+  ebc_packetizer_region #(
+      .NumStreams     (NumStreams),
+      .SlotWidth      (SlotWidth),
+      .SizeWidth      (SizeWidth),
+      .WordBits       (WordBits),
+      .HalfWords      (1'b1),
+      .DescriptorDepth(DescriptorDepth)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .enable_i       (enable),
+      .slot_i         (slot),
+      .valid_i        (valid),
+      .first_i        (first),
+      .last_i         (last),
+      .half_i         (half),
+      .half_open_i    (half_open_q),
+      .word_i         (word),
+      .half_word_i    (half_word),
+      .expected_i     (expected),
+      .size_i         (size),
+      .start_o        (start),
+      .take_o         (take),
+      .close_o        (close),
+      .abort_o        (abort),
+      .pick_valid_o   (pick_valid),
+      .pick_stream_o  (pick_stream),
+      .pick_void_o    (pick_void),
+      .pick_addr_o    (pick_addr),
+      .pick_entry_o   (pick_entry),
+      .header_valid_i (header_valid_q[1]),
+      .header_stream_i(header_stream_q[1]),
+      .header_void_i  (header_void_q[1]),
+      .header_addr_i  (header_addr_q[1]),
+      .header_entry_i (header_entry_q[1]),
+      .header_word_i  (header_word),
+      .inject_i       (inject),
+      .init_done_o    (init_done),
+      .ecc_o          (ecc),
+      .desc_valid_o   (desc_valid),
+      .desc_pop_i     (desc_pop),
+      .desc_void_o    (desc_void),
+      .desc_size_o    (desc_size),
+      .read_en_i      (read_en),
+      .read_free_i    (read_free),
+      .read_valid_o   (read_valid),
+      .read_data_o    (read_data),
+      .drop_o         (drop)
+  );
+
+  // Read packets as the output does: skip a void one whole, read the others
+  // beat by beat with free stalls
+  assign desc_pop = desc_valid && pop_go && (!reading_q || (read_en && read_left_q == 1));
+  assign read_en = reading_q && read_go;
+  assign read_free = (SizeWidth + 1)'(read_en) +
+      ((desc_pop && desc_void) ? (SizeWidth + 1)'(desc_size) : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reading_q <= 1'b0;
+      reading_chosen_q <= 1'b0;
+      read_left_q <= '0;
+      read_beat_q <= '0;
+      check_valid_q <= '0;
+    end else begin
+      if (read_en) begin
+        read_left_q <= read_left_q - 1'b1;
+        read_beat_q <= read_beat_q + 1'b1;
+        if (read_left_q == 1) begin
+          reading_q <= 1'b0;
+        end
+      end
+      if (desc_pop && !desc_void) begin
+        reading_q <= 1'b1;
+        reading_chosen_q <= desc_count_q == chosen;
+        read_left_q <= desc_size;
+        read_beat_q <= '0;
+      end
+      check_valid_q <= {check_valid_q[0],
+                        read_en && reading_chosen_q && dut.read_addr == dut.u_ram.kept_addr};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    check_beat_q[0] <= read_beat_q;
+    check_beat_q[1] <= check_beat_q[0];
+  end
+
+  // Follow the chosen packet from its space to its descriptor
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_count_q <= '0;
+      desc_count_q <= '0;
+      chosen_alloc_q <= 1'b0;
+      chosen_closed_q <= 1'b0;
+      chosen_whole_q <= 1'b0;
+      chosen_stream_q <= '0;
+      chosen_number_q <= '0;
+      chosen_half_q <= 1'b0;
+      chosen_size_q <= '0;
+      for (int s = 0; s < int'(NumStreams); s++) begin
+        open_chosen_q[s] <= 1'b0;
+      end
+    end else begin
+      if (dut.alloc_any && dut.alloc_fits) begin
+        alloc_count_q <= alloc_count_q + 1'b1;
+        if (alloc_count_q == chosen) begin
+          chosen_alloc_q <= 1'b1;
+          chosen_stream_q <= dut.alloc_stream;
+          chosen_number_q <= number_q[dut.alloc_stream];
+          chosen_half_q <= half_open_q[dut.alloc_stream];
+          chosen_size_q <= size[dut.alloc_stream];
+          open_chosen_q[dut.alloc_stream] <= 1'b1;
+        end
+      end
+      for (int s = 0; s < int'(NumStreams); s++) begin
+        if (open_chosen_q[s] && (close[s] || abort[s])) begin
+          open_chosen_q[s] <= 1'b0;
+          chosen_closed_q <= 1'b1;
+          chosen_whole_q <= close[s] && words_q[s] == 3'(Words - 1);
+        end
+      end
+      if (desc_pop) begin
+        desc_count_q <= desc_count_q + 1'b1;
+      end
+    end
+  end
+
+  assign expected_beat = beat_data(chosen_stream_q, chosen_number_q, chosen_half_q,
+                                   check_beat_q[1]);
+
+  // Keep a beat from finishing before its packet has space. At full size a
+  // beat takes 32 words, far longer than the wait for the grant.
+  for (genvar s = 0; s < NumStreams; s++) begin : g_rate
+    always_comb begin
+      if (started_q) begin
+        assume (!(take[s] && dut.g_stream[s].beat_done && !dut.granted_q[s]));
+      end
+    end
+  end
+
+  always_comb begin
+    if (started_q) begin
+      // Check descriptors leave in the order of their space, whole or void
+      if (desc_valid && desc_count_q == chosen) begin
+        assert (chosen_alloc_q && chosen_closed_q);
+        assert (desc_size == chosen_size_q);
+        assert (desc_void == !chosen_whole_q);
+      end
+
+`ifdef REGION_DATA
+      // Check every beat read of the chosen packet is its own, in its place
+      if (check_valid_q[1]) begin
+        assert (read_valid && read_data == expected_beat);
+      end
+`endif
+    end
+  end
+
+endmodule
