@@ -2,11 +2,12 @@
 
 SBY ?= sby
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 900
-FORMAL_PROOFS := fifo_async commit ring_tx
+FORMAL_TIMEOUT ?= 360
+FORMAL_PROOFS := fifo_async ingest_time ingest_read commit ring_rx ring_tx ring_tx_order \
+  packetizer_region
 
-# Harnesses whose proofs do not close yet, run only by name
-FORMAL_OPEN := ring_tx_order ingest_read ring_rx
+# Harnesses whose proofs do not fit the time limit, run only by name
+FORMAL_OPEN := packetizer_region_data
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_OPEN))
 

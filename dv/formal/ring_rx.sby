@@ -8,8 +8,6 @@ smtbmc yices
 [script]
 read_slang -D SYNTHESIS -I . ebc_pkg.sv ebc_secded_pkg.sv ebc_ring_pkg.sv ebc_first_set.sv ram_1r1w_abstract.sv ebc_ring_rx.sv ring_rx_formal.sv --top ring_rx_formal
 prep -top ring_rx_formal
-memory_map
-opt_clean
 
 [files]
 rtl/include/ebc_assert.svh

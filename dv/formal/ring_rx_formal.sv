@@ -292,8 +292,11 @@ module ring_rx_formal (
         end
         if (owner_q[slot] == SlotQueued) begin
           assert (pointer_t'(entry_distance(owner_entry_q[slot])) < queued);
-          assert (dut.entries_q[owner_entry_q[slot]].slot == slot_t'(slot) &&
-                  dut.entries_q[owner_entry_q[slot]].fields.kind == 8'(RingData));
+        end
+        for (int other = slot + 1; other < int'(Slots); other++) begin
+          if (owner_q[slot] == SlotQueued && owner_q[other] == SlotQueued) begin
+            assert (owner_entry_q[slot] != owner_entry_q[other]);
+          end
         end
         assert (owner_q[slot] <= SlotEngine);
       end
@@ -320,7 +323,7 @@ module ring_rx_formal (
       end
       if (dut.check_q) begin
         assert (dut.check_fields_q.beam == 8'(check_tag_q) &&
-                (dut.check_fields_q.kind == 8'(RingSkip)) == check_skip_q);
+                dut.check_fields_q.kind == (check_skip_q ? 8'(RingSkip) : 8'(RingData)));
       end
       if (dut.busy_q) begin
         assert (dut.fields_q.beam == 8'(packet_tag_q) && dut.fields_q.kind == 8'(RingData));
@@ -328,6 +331,9 @@ module ring_rx_formal (
       if (dut.flit_q.sop) begin
         assert (dut.flit_q.data[7:0] == (flit_skip_q ? 8'(RingSkip) : 8'(RingData)) &&
                 dut.flit_q.data[15:8] == 8'(flit_tag_q));
+        assert (dut.flit_q.data[FlitWidth-33:16] == '0);
+      end else begin
+        assert (dut.flit_q.data == '0);
       end
     end
   end

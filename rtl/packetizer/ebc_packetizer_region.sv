@@ -450,4 +450,44 @@ module ebc_packetizer_region #(
                     clk_i, rst_ni)
   `EBC_ASSERT_NEVER(write_before_init_a, !init_done_o && write_valid_q, clk_i, rst_ni)
 
+  // Packet order and wholeness of the formal harness, checked in simulation
+`ifndef SYNTHESIS
+  logic        [OrderDepth-1:0] shadow_closed_q;
+  logic        [OrderDepth-1:0] shadow_void_q;
+  int unsigned                  shadow_words_q  [NumStreams];
+
+  // Record each packet's end against its place in the order
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_closed_q <= '0;
+      shadow_void_q   <= '0;
+      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+        shadow_words_q[stream] <= 0;
+      end
+    end else begin
+      if (alloc_any && alloc_fits) begin
+        shadow_closed_q[order_tail_index] <= 1'b0;
+      end
+      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+        if (start_o[stream]) begin
+          shadow_words_q[stream] <= 1;
+        end else if (take_o[stream]) begin
+          shadow_words_q[stream] <= shadow_words_q[stream] + 1;
+        end
+        if (abort_o[stream] || close_o[stream]) begin
+          shadow_closed_q[entry_q[stream]] <= 1'b1;
+          shadow_void_q[entry_q[stream]] <= abort_o[stream] ||
+              shadow_words_q[stream] + 1 != int'(expected_i[stream]);
+        end
+      end
+    end
+  end
+`endif
+
+  `EBC_ASSERT_NEVER(descriptor_unclosed_a, order_pop && !shadow_closed_q[order_head_index], clk_i,
+                    rst_ni)
+  `EBC_ASSERT_NEVER(descriptor_void_a,
+                    order_pop && order_void_q[order_head_index] != shadow_void_q[order_head_index],
+                    clk_i, rst_ni)
+
 endmodule

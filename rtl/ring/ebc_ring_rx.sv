@@ -352,4 +352,40 @@ module ebc_ring_rx (
   `EBC_ASSERT_KNOWN(pop_known_a, pop_i, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(pick_known_a, {pick_i, rewind_i}, clk_i, rst_ni)
 
+  // Slot ownership and queue order of the formal harness, checked in simulation
+`ifndef SYNTHESIS
+  entry_data_t accepted_q  [$];
+  logic        order_match;
+
+  // Mirror every accepted packet and drop it when it is popped
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accepted_q.delete();
+    end else begin
+      if (pop_i && accepted_q.size() != 0) begin
+        void'(accepted_q.pop_front());
+      end
+      if (check_good) begin
+        accepted_q.push_back('{fields: check_fields_q, slot: check_slot_q, unit_next: '0});
+      end
+    end
+  end
+
+  always_comb begin
+    int unsigned ahead;
+    ahead = int'(EntryWidth'(peek_q - rd_q));
+    order_match = ahead < accepted_q.size() && head_o == accepted_q[ahead].fields &&
+        (head_o.kind == 8'(RingSkip) || head_slot_o == accepted_q[ahead].slot);
+  end
+`endif
+
+  `EBC_ASSERT_NEVER(slot_taken_twice_a,
+                    take && !is_skip && used_q[free_slot] && !(busy_q && free_slot == slot_q),
+                    clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(cut_free_slot_a, cut && !used_q[slot_q], clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(check_free_slot_a, check_bad && check_data_q && !used_q[check_slot_q], clk_i,
+                    rst_ni)
+  `EBC_ASSERT_NEVER(drop_twice_a, cut && check_bad, clk_i, rst_ni)
+  `EBC_ASSERT(head_order_a, !head_valid_o || order_match, clk_i, rst_ni)
+
 endmodule
