@@ -2,20 +2,17 @@
 
 SBY ?= sby
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 360
-FORMAL_PROOFS := fifo_async ingest_time ingest_read commit ring_rx ring_tx ring_tx_order \
-  packetizer_region
+FORMAL_TIMEOUT ?= 540
+FORMAL_PROOFS := ring_rx packetizer_region_data packetizer_region ring_tx_order commit ring_tx \
+  ingest_read ingest_time fifo_async
 
-# Harnesses whose proofs do not fit the time limit, run only by name
-FORMAL_OPEN := packetizer_region_data
-
-.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_OPEN))
+.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
 # Run one proof. Anything but a pass, an undecided proof or a time-out
 # included, fails the target.
-$(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_OPEN)): formal-%:
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
 	@echo "formal: proving $*"
 	@start=$$(date +%s); \

@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 18
+depth 19
 
 [engines]
 abc bmc3

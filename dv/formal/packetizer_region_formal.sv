@@ -317,12 +317,15 @@ module packetizer_region_formal #(
   assign expected_beat = beat_data(chosen_stream_q, chosen_number_q, chosen_half_q,
                                    check_beat_q[1]);
 
-  // Keep a beat from finishing before its packet has space. At full size a
-  // beat takes 32 words, far longer than the wait for the grant.
+  // Keep a beat from finishing before its packet has space or before the
+  // stream's last beat was written. At full size a beat takes 32 words, far
+  // longer than either wait.
   for (genvar s = 0; s < NumStreams; s++) begin : g_rate
     always_comb begin
       if (started_q) begin
         assume (!(take[s] && dut.g_stream[s].beat_done && !dut.granted_q[s]));
+        assume (!(take[s] && dut.g_stream[s].beat_done && dut.hold_valid_q[s] &&
+                  !dut.hold_grant[s]));
       end
     end
   end

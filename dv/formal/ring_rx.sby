@@ -1,9 +1,9 @@
 [options]
 mode prove
-depth 3
+depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -I . ebc_pkg.sv ebc_secded_pkg.sv ebc_ring_pkg.sv ebc_first_set.sv ram_1r1w_abstract.sv ebc_ring_rx.sv ring_rx_formal.sv --top ring_rx_formal
