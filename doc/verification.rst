@@ -704,9 +704,7 @@ Formal proofs
 per proof (``make formal-<name>``), so ``make -j`` runs them side by side. Each
 prints ``TEST formal_<name> PASS`` or ``TEST formal_<name> FAIL``. A proof
 that ends undecided, finds a counterexample, or runs past ``FORMAL_TIMEOUT``
-(900 s) fails its target. The log of each proof is ``build/formal/<name>.log``.
-``make -j3 formal`` took 165 s here (``fifo_async`` 38 s, ``commit`` 163 s,
-``ring_tx`` 165 s) on the shared 8-core machine with a load average above 40.
+(540 s) fails its target. The log of each proof is ``build/formal/<name>.log``.
 
 Each proof reads the RTL with ``read_slang -D SYNTHESIS``, so the concurrent
 assertions of the RTL are left out. A harness module instantiates the unit at
@@ -719,50 +717,88 @@ returns it. Because the index is arbitrary, this holds for every item. The
 same properties are written as concurrent assertions at the end of the unit's
 module, and they run in every Verilator simulation of the unit.
 
+An induction proof holds for every reachable state. A bounded proof holds only
+for the first cycles after reset, and the text below the table gives what its
+depth reaches. The times in the table were measured by ``make -j2 formal`` on
+a shared machine with a load average of about 20, and the whole target took
+374 s.
+
 .. list-table::
    :header-rows: 1
 
    * - Property
      - Unit, size
-     - Proof
+     - Proof, depth
+     - Time
      - Assertion in the RTL
-   * - Words leave in the order written, none lost or repeated
-     - ``ebc_fifo_async``, 8 words of 4 bits
-     - Induction, depth 12
-     - ``fifo_order_a``
-   * - Never more than Depth words held, no read when empty
-     - ``ebc_fifo_async``
-     - Induction, depth 12
-     - ``fifo_no_overflow_a``, ``fifo_no_underflow_a``
-   * - Full and empty exact: each side's level is its own count less the other
-       side's count of two of its clock edges earlier
-     - ``ebc_fifo_async``
-     - Induction, depth 12
-     - ``fifo_full_exact_a``, ``fifo_empty_exact_a``
+   * - Words leave in the order written, none lost or repeated. Never more
+       than Depth words held, no read when empty. Full and empty exact: each
+       side's level is its own count less the other side's count of two of
+       its clock edges earlier
+     - ``ebc_fifo_async``, 8 words of 4 bits (``fifo_async``)
+     - Induction, 12
+     - 8 s
+     - ``fifo_order_a``, ``fifo_no_overflow_a``, ``fifo_no_underflow_a``,
+       ``fifo_full_exact_a``, ``fifo_empty_exact_a``
+   * - Each locked slot's count is the previous one plus one
+     - ``ebc_ingest_read``, one stream, count FIFO of 8 beats, playout delay
+       up to 4, no relock (``ingest_time``)
+     - Induction, 3
+     - 3 s
+     - ``time_step_a``, ``slot_count_step_a``
+   * - A beat is taken only in the slot of its own count, and a live beat at
+       the head in that slot is taken, so a slot without its beat is filled
+     - ``ebc_ingest_read``, as above (``ingest_read``)
+     - Bounded, 12
+     - 13 s
+     - ``take_own_slot_a``
+   * - Reason of every arm and cancel by the rules of the interface
+       specification, lowest code first. An accepted arm takes its count, a
+       refused one changes nothing. A target is locked from the cycle after
+       the commit of its arm to its copy, and only then. A target lands only
+       when T has reached C, and is copied only after it landed and T has
+       reached C + 8 Nmax
+     - ``ebc_commit``, 2 streams, 10 beams, Nmax 256 (``commit``)
+     - Bounded, 12
+     - 52 s
+     - ``commit_reason_a``, ``commit_count_a``, ``commit_lock_a``,
+       ``commit_unlock_a``, ``commit_land_a``, ``commit_release_a``
+   * - A data slot is given only when free and freed only by its owner, once.
+       A header entry holds one packet at a time, and a drop is one packet.
+       Accepted packets are offered at the head and popped in arrival order,
+       none lost or repeated
+     - ``ebc_ring_rx`` at its build size, 16 slots, 32 entries (``ring_rx``)
+     - Induction, 1
+     - 288 s alone, 474 s beside another proof, not in ``make formal``
+     - ``slot_taken_twice_a``, ``cut_free_slot_a``, ``check_free_slot_a``,
+       ``drop_twice_a``, ``head_order_a``, ``release_free_a``,
+       ``queue_overflow_a``
    * - Neither transmit queue overflows: at most 66 flits (2 packets) in
        the RAM, and the packet queue never refuses a finished packet
-     - ``ebc_ring_tx`` at its build size
-     - Induction, depth 3
+     - ``ebc_ring_tx`` at its build size (``ring_tx``)
+     - Induction, 3
+     - 45 s
      - ``queue_bound_a``, ``packet_overflow_a``
-   * - Reason of every arm and cancel by the rules of the interface
-       specification, lowest code first
-     - ``ebc_commit``, 2 streams, 10 beams, Nmax 256
-     - Bounded, depth 12
-     - ``commit_reason_a``
-   * - An accepted arm takes its count, a refused one changes nothing
-     - ``ebc_commit``
-     - Bounded, depth 12
-     - ``commit_count_a``
-   * - A target is locked from the cycle after the commit of its arm to its
-       copy, and only then
-     - ``ebc_commit``
-     - Bounded, depth 12
-     - ``commit_lock_a``, ``commit_unlock_a``
-   * - A target lands only when T has reached C, and is copied only after it
-       landed and T has reached C + 8 Nmax
-     - ``ebc_commit``
-     - Bounded, depth 12
-     - ``commit_land_a``, ``commit_release_a``
+   * - Flits leave in the order written, none lost or repeated, each header
+       at its place
+     - ``ebc_ring_tx`` at its build size (``ring_tx_order``)
+     - Induction, 3
+     - 88 s
+     - ``link_order_a``
+   * - Descriptors leave in the order that space was given. A packet leaves
+       whole only if it closed with all its words, and otherwise its
+       descriptor is void, so the reader skips its space whole
+     - ``ebc_packetizer_region``, 2 streams, 8 beats of space, packets of 4
+       words (``packetizer_region``)
+     - Bounded, 22
+     - 271 s
+     - ``descriptor_unclosed_a``, ``descriptor_void_a``
+   * - Every beat read of a packet is its own header or its own words, in
+       their places
+     - ``ebc_packetizer_region``, as above (``packetizer_region_data``)
+     - Bounded, 19
+     - 262 s
+     - none, the packetizer tests compare every packet
 
 The asynchronous FIFO is proved with ``multiclock on``: both clocks are free
 inputs, so every order of the two clocks' edges is covered, and one proof step
@@ -773,19 +809,18 @@ between the counts around the two synchronizers by Depth, and keep the tracked
 word in its memory slot. Metastability is not modelled, so a synchronizer
 stage takes exactly the value at its input.
 
-The transmit queue is proved at its build size, because its sizes come from
-package constants (512-bit flits, 33-flit packets, a RAM of 128 flits). Its RAM
-wrapper is replaced by an abstract RAM (``ram_1r1w_abstract.sv``) with the
-same read timing, whose clear after reset may end in any cycle. The engine's
-writes are assumed legal: whole packets, one flit a cycle, a header only
-between packets, the RAM error flag only on payload flits, and no write before
-the clear ends. Only the header kind, the RAM error flag and an 8-bit tag of
-each flit are free, because the queue decodes no other bit. The induction is
-strengthened by a ghost count of the flits of the waiting packets: the flits
-held equal the rest of the packet being sent, the waiting packets and the open
-packet, and they never exceed 34. With the reader idle at most one packet
-waits and no packet is open, and two or more waiting packets are all lone skip
-headers.
+The ingest harness plays the count FIFO of one stream and sends each beat's
+own 64-bit count as its data, so the beat at the head names its count and the
+check compares it with T when the beat is taken. Counts have 16 free bits:
+bits 12:0 and 33:32 are free and one bit fills bits 31:13, so counts differ by
+small and by large amounts and gaps of either size occur. The slot count
+continuity closes by induction. The take check is bounded to 12 cycles from
+reset. The first take can happen in cycle 7 (a cover run found one there), so
+the depth covers the lock and the first takes at playout delays of 0 to 4
+slots, with gaps in the counts. It does not reach a full skid buffer or a beat
+that waited long at the head. The check did not finish cycle 13 in 3 minutes
+with either ``abc bmc3`` or ``smtbmc yices``, and ``abc pdr`` gave no result in
+the 2 minutes it was run.
 
 The commit engine proof is a bounded check of 12 cycles from reset (``abc
 bmc3``). Within it a first command is committed in cycle 1 and decided in
@@ -794,58 +829,85 @@ its result checked in cycle 11. The first arm can land and be copied in
 between, because T is a free input. Every reason needs at most one earlier arm,
 so the depth reaches every reason, a cancel of a pending and of a draining arm,
 and the lock around the copy cycle. States that need three or more commands,
-such as two arms pending while a third is checked, are not reached. The
-k-induction and ``abc pdr`` runs of the same harness did not finish within 15
-minutes here.
+such as two arms pending while a third is checked, are not reached.
 
-The harness spreads 16 free bits over each count: bits 12:0 and 33:32 are
-free and one bit fills bits 31:13. Counts then fall on both sides of the
-8,192 boundary of a beam arm and of the carry between the two 32-bit compare
-halves, and C + 8 Nmax (2,048 with Nmax of 256) stays within the free low
-bits. The harness follows the control block's rules as assumptions: one check
-at a time, a relock only while no check runs and ``relock_ok_o`` is set, and
-bank lengths in the build's range that hold while a check runs. The reason is
-checked against the harness's own model of the arm state, which is checked in
-turn against ``armed_o`` every cycle.
+The harness spreads 16 free bits over each count in the same way as the
+ingest harness. Counts then fall on both sides of the 8,192 boundary of a beam
+arm and of the carry between the two 32-bit compare halves, and C + 8 Nmax
+(2,048 with Nmax of 256) stays within the free low bits. The harness follows
+the control block's rules as assumptions: one check at a time, a relock only
+while no check runs and ``relock_ok_o`` is set, and bank lengths in the
+build's range that hold while a check runs. The reason is checked against the
+harness's own model of the arm state, which is checked in turn against
+``armed_o`` every cycle.
+
+The receive queue is proved at its build size, because its sizes come from
+package constants. The RAM wrapper is replaced by the abstract RAM, and only
+the kind, an 8-bit tag and the CRC word of a header are free, so the CRC check
+can pass or fail while the payload rows are zero. The harness plays the engine:
+it picks only a waiting entry, rewinds, pops only the oldest entry after it was
+picked, and releases only a slot whose packet was popped, once. It keeps an
+owner for every data slot (free, receiving, checking, queued at an entry, held
+by the engine) and its own counts of the packets accepted, popped and picked.
+The induction (``smtbmc bitwuzla``, one step) is strengthened by tying every
+queued data entry to the owner of its slot, keeping the entries of queued slots
+distinct, tying the entry count to the packets held, and tying the header in
+progress and in the check stage to the harness's tag. Deeper induction with
+``smtbmc yices`` did not finish in 5 minutes. The proof passed in 288 s when it
+was run alone and in 474 s with ``make
+formal-ring_rx`` beside another proof, but in ``make -j2 formal`` it ran past
+540 s and failed. It is therefore left out of ``make formal`` and run by name
+with a longer limit (``make formal-ring_rx FORMAL_TIMEOUT=900``). The harness
+reads the header entries inside the module, so it must follow them if they move
+behind a RAM wrapper.
+
+The transmit queue is proved at its build size for the same reason (512-bit
+flits, 33-flit packets, a RAM of 128 flits). Its RAM wrapper is replaced by an
+abstract RAM (``ram_1r1w_abstract.sv``) with the same read timing, which keeps
+the word of one free address and whose clear after reset may end in any
+cycle. The engine's writes are assumed legal: whole packets, one flit a cycle,
+a header only between packets, the RAM error flag only on payload flits, and
+no write before the clear ends. Only the header kind, the RAM error flag and an
+8-bit tag of each flit are free, because the queue decodes no other bit. The
+induction is strengthened by a ghost count of the flits of the waiting
+packets: the flits held equal the rest of the packet being sent, the waiting
+packets and the open packet, and they never exceed 34. With the reader idle at
+most one packet waits and no packet is open, and two or more waiting packets
+are all lone skip headers. For the order the harness keeps the address of the
+tracked flit in the abstract RAM, ties the reads in flight to the flits sent,
+and places every header from the packet being sent and the waiting packets.
+``link_order_a`` does not exempt a flit read with a double-bit error in its
+data bits, which leaves the queue corrupted and flagged, and no test injects
+one there.
+
+The packetizer region is checked with two streams of packets of four words,
+of 256 bits or of 128 bits (two or four words to a beat, so packets of three
+or two beats of space), 8 beats of space, an order queue of 4 and a
+descriptor FIFO of 2. The harness writes each header two cycles after its
+pick, as the packetizer does, and reads packets as the output does, skipping
+a void packet's space whole. Each word carries its stream, packet number and
+place. A beat is assumed not to finish before its packet has space, or while
+the stream's previous beat still waits for the write port, which at full size
+(32 words a beat) is always so. The bounded check of 22 cycles from
+reset reaches packets of both widths from both streams at once, closes by
+``last`` and by the next start, refusals for lack of space, and the reuse of
+space and order entries. It does not reach the age limit (1,023 slots) or a
+full descriptor FIFO behind a stalled reader for long. The second proof (``-D REGION_DATA``) checks every
+beat that is read against the words written, which brings the 512-bit data
+path into the proof, so it stops at 19 cycles. That depth reaches the reads of
+the first one or two packets. ``abc pdr`` ran 9 minutes on the descriptor
+check without a result.
 
 Proofs not done
 ~~~~~~~~~~~~~~~
 
-The following proofs are not done, and ``make formal`` does not run them.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Properties
-     - State
-   * - ``ebc_ring_tx``
-     - Flits leave in the order written, none lost or repeated
-     - The harness tracks one flit (``-D TX_ORDER``) and is run by ``make
-       formal-ring_tx_order``, which does not close: ``abc pdr`` ran 10
-       minutes without a result, and a bounded check reached 20 cycles in 9
-       minutes, short of the 66 needed to fill the queue. The assertion
-       ``link_order_a`` at the end of ``ebc_ring_tx`` checks the order in
-       every simulation of the ring. It does not exempt a flit read with a
-       double-bit error in its data bits, which leaves the queue corrupted and
-       flagged, and no test injects one there.
-   * - ``ebc_packetizer_region``
-     - Only whole packets leave, in order, and a drop is whole
-     - Not started.
-   * - ``ebc_ring_rx``
-     - A header entry or data slot is owned by one packet at a time and freed
-       exactly once, accepted packets leave in order
-     - Not started.
-   * - ``ebc_ingest_read``
-     - A beat is taken only in the slot of its own count, a live beat at the
-       head in that slot is taken, and each locked slot's count is the
-       previous one plus one
-     - Harness written (``ingest_read_formal.sv``, one stream, a count FIFO of
-       eight beats, playout delay up to 4, no relock) and run by ``make
-       formal-ingest_read``, which does not finish. A bounded check (``smtbmc
-       bitwuzla``) passed 14 cycles here in 6 minutes and then did not finish
-       the next, which reaches only the first takes after the lock. Counts have the same 16 free bits as in the
-       commit proof. The write side is not covered.
+* The receive queue proof closes but does not fit the time limit, so
+  ``make formal`` does not run it.
+* The ingest take check, the commit engine and the packetizer region are
+  bounded, with the limits given above.
+* The beats read from the packetizer region are proved only for the first
+  packets after reset, and they have no assertion in the RTL.
+* The write side of the ingest FIFO (``ebc_ingest_write``) has no proof.
 
 Deliberate test bugs for the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -867,14 +929,38 @@ counterexample, so a failed induction step is never taken as a kill.
      - The write side takes the synchronized Gray read pointer as binary
      - 40
      - Caught in step 12 by the exact full level
-   * - ``ring_tx``
-     - The read pointer advances by two flits a read
-     - 20
-     - Caught in step 5 by the count of flits held
+   * - ``ingest_time``
+     - T advances by two in each slot
+     - 12
+     - Caught in step 6 by the tie of T to the output count
+   * - ``ingest_read``
+     - A head is due one slot before its count
+     - 12
+     - Caught in step 7 by the take of a live head in its slot
    * - ``commit``
      - The arm guard (1,024) and the cancel margin (256) swapped
      - 12
      - Caught in step 6 by the result, the arm state and the lock
+   * - ``ring_rx``
+     - A packet cut by the next header keeps its data slot
+     - 10
+     - Caught in step 5 by the slots in use
+   * - ``ring_tx``
+     - The read pointer advances by two flits a read
+     - 20
+     - Caught in step 5 by the count of flits held
+   * - ``ring_tx_order``
+     - The RAM is read one address ahead of the read pointer
+     - 12
+     - Caught in step 5 by the chosen flit's read in flight
+   * - ``packetizer_region``
+     - A packet that closes short of its words is not made void
+     - 22
+     - Caught in step 10 by the chosen descriptor's void flag
+   * - ``packetizer_region_data``
+     - A finished beat is written one place lower, over its header's place
+     - 19
+     - PRD_FAULT
 
 Deliberate test bugs
 --------------------

@@ -48,6 +48,8 @@ def run_row(proof, depth, path, old, new):
     script = os.path.join(tree, "dv/formal", f"{proof}.sby")
     with open(script) as handle:
         lines = handle.read().splitlines()
+    # Keep the engine of a proof that is bounded already
+    engine = "abc bmc3" if "abc bmc3" in lines else "smtbmc yices"
     bounded = []
     section = ""
     for line in lines:
@@ -57,7 +59,7 @@ def run_row(proof, depth, path, old, new):
             if section == "[options]":
                 bounded += ["mode bmc", f"depth {depth}"]
             elif section == "[engines]":
-                bounded.append("smtbmc yices")
+                bounded.append(engine)
             continue
         if section == "[engines]" and line.strip():
             continue
