@@ -960,7 +960,7 @@ counterexample, so a failed induction step is never taken as a kill.
    * - ``packetizer_region_data``
      - A finished beat is written one place lower, over its header's place
      - 19
-     - PRD_FAULT
+     - Caught in step 16 by a beat read of the chosen packet
 
 Deliberate test bugs
 --------------------
