@@ -2,19 +2,21 @@
 
 SBY ?= sby
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 900
-FORMAL_PROOFS := fifo_async commit ring_tx
+FORMAL_TIMEOUT ?= 540
+FORMAL_PROOFS := packetizer_region_data packetizer_region ring_tx_order commit ring_tx \
+  ingest_read ingest_time fifo_async
 
-# Harnesses whose proofs do not close yet, run only by name
-FORMAL_OPEN := ring_tx_order ingest_read
+# Proofs that close but not within the time limit on a loaded machine, run
+# only by name with a longer FORMAL_TIMEOUT
+FORMAL_LONG := ring_rx
 
-.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_OPEN))
+.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_LONG))
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
 # Run one proof. Anything but a pass, an undecided proof or a time-out
 # included, fails the target.
-$(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_OPEN)): formal-%:
+$(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_LONG)): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
 	@echo "formal: proving $*"
 	@start=$$(date +%s); \
