@@ -11,7 +11,11 @@ interface ebc_tb_link_if (
   logic         outage;
 
   // One-shot faults on the next data packet of a beam (any beam when negative):
-  // a header rewrite with the CRC made good again, or a cut after a flit
+  // a header rewrite with the CRC made good again, or a cut after a flit.
+  // A rewrite that moves the timestamp back only takes a packet whose flow
+  // already crossed the link intact at the new timestamp. The receiver has
+  // then decided that unit, so the forged header is late. Otherwise it could
+  // stand in for a unit lost to an earlier fault and be summed as that unit.
   logic         rewrite_pending;
   int           rewrite_beam;
   longint unsigned rewrite_from;
@@ -71,6 +75,13 @@ module ebc_tb_link #(
   logic            cutting;
   int unsigned     cut_at;
 
+  // Packet on the line, and the last unit of each flow that crossed whole and unchanged
+  int unsigned     packet_flow;
+  longint unsigned packet_unit;
+  int unsigned     packet_flits;
+  logic            packet_intact;
+  longint unsigned intact_unit[int unsigned];
+
   // Step a private generator so that links stay independent of the test's own
   function automatic int unsigned step(ref int unsigned value);
     value ^= value << 13;
@@ -122,6 +133,10 @@ module ebc_tb_link #(
     ctl.trace_header = '0;
     cutting = 1'b0;
     cut_at = 0;
+    packet_flow = 0;
+    packet_unit = 0;
+    packet_flits = 0;
+    packet_intact = 1'b0;
     ctl.trace_valid = 1'b0;
     ctl.trace_sop = 1'b0;
     ctl.trace_data = '0;
@@ -157,6 +172,10 @@ module ebc_tb_link #(
       flit_index = 0;
       cutting = 1'b0;
       if (resync && !ctl.outage) resync = 1'b0;
+      packet_flow = {data[15:8], data[23:16]};
+      packet_unit = data[87:24];
+      packet_flits = data[7:0] == 8'd1 ? 1 : ebc_pkg::RingPacketFlits;
+      packet_intact = 1'b1;
 
       // Apply a pending one-shot fault to a data packet that reaches the line
       if (!dropping && !resync && !ctl.outage && data[7:0] == 8'd0) begin
@@ -166,7 +185,9 @@ module ebc_tb_link #(
           ctl.cut_pending = 1'b0;
         end else if (ctl.rewrite_pending &&
                      (ctl.rewrite_beam < 0 || int'(data[15:8]) == ctl.rewrite_beam) &&
-                     data[87:24] >= ctl.rewrite_from) begin
+                     data[87:24] >= ctl.rewrite_from &&
+                     (ctl.rewrite_add >= 0 || (intact_unit.exists(packet_flow) &&
+                      intact_unit[packet_flow] >= packet_unit + longint'(ctl.rewrite_add)))) begin
           data = rewritten(data);
           rewrote = 1'b1;
           ctl.rewrite_pending = 1'b0;
@@ -187,6 +208,10 @@ module ebc_tb_link #(
       flip_pending = 1'b0;
     end
     if (valid) flit_index++;
+
+    // Remember the unit of a packet that crossed whole and unchanged
+    if (valid && (fate != FatePass || rewrote)) packet_intact = 1'b0;
+    if (valid && packet_intact && flit_index == packet_flits) intact_unit[packet_flow] = packet_unit;
 
     ctl.trace_valid <= valid;
     ctl.trace_sop <= sop;

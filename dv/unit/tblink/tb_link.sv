@@ -103,7 +103,11 @@ module tb_link;
     bit [479:0] mask;
     repeat (3) @(negedge clk);
 
-    // Move the timestamp back a unit and change the beam epoch, CRC made good
+    // Move the timestamp back a unit and change the beam epoch, CRC made good,
+    // once the unit before has crossed the link whole
+    sent = packet(0);
+    send(sent);
+    expect_flits("unit before the late rewrite", sent, RingPacketFlits);
     sent = packet(1);
     want = sent.copy();
     want.timestamp -= 512;
@@ -153,9 +157,23 @@ module tb_link;
     ctl.cut_pending = 1'b1;
     send(sent);
     expect_flits("packet cut after flit 5", sent, 6);
+    // A late rewrite must not take the unit after the cut one
     sent = packet(6);
+    arm_rewrite(-1, 0, '0, -512);
     send(sent);
     expect_flits("packet after the cut", sent, RingPacketFlits);
+    if (ctl.rewrite_pending !== 1'b1) begin
+      $display("  a late rewrite took the unit after a cut packet");
+      errors++;
+    end
+
+    // It takes the next unit, whose unit before crossed whole
+    sent = packet(7);
+    want = sent.copy();
+    want.timestamp -= 512;
+    want.seal();
+    send(sent);
+    expect_flits("late rewrite after a whole packet", want, RingPacketFlits);
 
     if (errors == 0) $display("TEST tb_link PASS");
     else $display("TEST tb_link FAIL (%0d errors)", errors);
