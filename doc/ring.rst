@@ -92,9 +92,11 @@ engine visits every flow in turn and does the following for unit ``next``:
 * If the node is a middle or tail node, it generates the unit at
   ``ready + deadline`` and ``next`` advances.
 
-Because ``next`` follows the time base whatever the local data, a stopped
-stream at a member node neither stalls its flows nor floods the ring when it
-restarts.
+The scan leaves unit ``next`` of a flow alone while a packet of that flow
+that arrived before the unit was due waits in the receive queue, because
+that packet's decision takes the unit (see Receive). Because ``next`` follows the time base whatever the
+local data, a stopped stream at a member node neither stalls its flows nor
+floods the ring when it restarts.
 
 Receive
 -------
@@ -122,8 +124,11 @@ first cycle in which the node's RAMs are all clear is taken. Payload rows are
 stored without their 8 reserved bits, so a forwarded packet carries zeros
 there and in the reserved bits of its header.
 
-A complete packet of flow (b, s) with timestamp p is checked in this order.
-The first check that fails decides.
+The arrival count of a packet is the value of T in the cycle in which its
+CRC check passes, two cycles after its last flit is at the link input. The
+engine can decide a packet later than that, but it decides it with T equal
+to its arrival count. A complete packet of flow (b, s) with timestamp p is
+checked in this order, and the first check that fails decides.
 
 .. list-table::
    :header-rows: 1
@@ -138,6 +143,9 @@ The first check that fails decides.
      - forwarded on the output of the same direction, hops plus one
    * - role is middle or tail and dir is this engine's direction
      - dropped, cause mismatch
+   * - ``next`` is above p or was not due at the arrival count
+     - unit ``next`` is handled as its deadline requires, and the check is
+       made again
    * - p at or after ``next``
      - dropped, cause late
    * - T at or after ``ready(p)``
@@ -151,13 +159,34 @@ cause mismatch right after the hop check. While
 the time base is unlocked no unit is ready, so a packet that reaches the late
 check is dropped as early.
 
+A unit is due at the arrival count when that count is at or after its
+``ready`` (a unit in which the node is not a member), ``ready +
+launch_delay`` (head) or ``ready + deadline`` (middle or tail). A due unit
+from ``next`` to p is handled exactly as the flow state section describes:
+it is passed, or generated from local data, and ``next`` advances. A unit
+generated this way is counted as generated, as a deadline is, and the units
+are taken in order until ``next`` is not due or is above p. When p itself
+was due, the packet is then dropped as late. As in the scan, only ``next`` is
+tested, so a later unit whose deadline is earlier after a settings switch
+waits for the units before it.
+
 A packet that passes every check is accepted. If p is above ``next``, the
-units from ``next`` to p - 512 were lost upstream. Of those in which the node
-is a member in this direction, the first is generated from local data and each
-of the others is sent as a skip packet. Then the accepted packet is combined
-with the local contribution, or forwarded if the local contribution is
-missing, and ``next`` becomes p + 512. A skip packet that is accepted is
-forwarded as it is, with hops plus one.
+units from ``next`` to p - 512 were lost upstream, and unit ``next`` was not
+due at the arrival count. Of those in which the node is a member in this
+direction, the first is generated from local data and each of the others is
+sent as a skip packet. Then the accepted packet is combined with the local
+contribution, or forwarded if the local contribution is missing, and
+``next`` becomes p + 512. A skip packet that is accepted is forwarded as it
+is, with hops plus one.
+
+Every outcome of a packet therefore follows from its arrival count and the
+settings, whenever the engine decides it and whichever flow the scan visits
+then. For example, a middle node with a deadline of 1,600 samples misses
+units u and u + 512 and receives unit u + 1,024. If the packet arrives at
+or after ``ready(u) + 1,600``, unit u is generated as its deadline requires,
+unit u + 512 as the first of the catch-up, and the packet is combined. If it
+arrives earlier, unit u is generated as the first of the catch-up and unit
+u + 512 is sent as a skip packet.
 
 This bounds the burst after an outage to one packet plus one flit for each
 skipped unit of each flow, and lets a single packet lost to a CRC error cost
@@ -356,7 +385,8 @@ decision order.
    * - Stage
      - Work
    * - 0
-     - Pick the candidate and read ``next`` of its flow
+     - Pick the candidate, read ``next`` of its flow, and take T, or the
+       arrival count for a received packet
    * - 1
      - Start the bank compares at p and at ``next``, ask the skew buffer for
        the chunk state of ``next``, subtract the low halves of T - ``next``,
@@ -388,10 +418,27 @@ sent, and it is picked again. Every decision therefore sees ``next`` as the
 previous decision on its flow wrote it. A candidate is also held back unless
 the job queue has room for it and every candidate ahead of it.
 
+Each header entry of the receive queue keeps the 16 low bits of the arrival
+count, and the receiver restores the upper bits from T when the entry is
+picked. This is exact while a packet waits less than 65,536 samples, and an
+assertion checks that the oldest entry has waited less than 32,768 samples.
+The engine counts the packets of each flow in the receive queue, from the
+cycle after their arrival count until they are popped, and keeps the
+arrival count of the packet that found the count at zero. A scan step whose
+unit is due leaves it alone when the count is not zero and that unit was not
+due at the kept arrival count. The kept count can be older than that of the
+oldest packet still waiting, so the scan may leave a unit to a packet that
+arrived after it was due, and that packet's first pass then takes it. A scan
+step that reads T in the cycle of an arrival count sees the same T as the
+packet, so the scan and the packet agree on which units were due.
+
 A catch-up is decided one lost unit per pass. The packet stays at the head of
-the receive queue, each pass generates or skips one unit and advances
-``next``, and the packet itself is decided in the pass that finds p equal to
-``next``. When a received packet leaves stage 5 without being popped (a
+the receive queue, each pass handles one unit and advances ``next``, and the
+packet itself is decided in the pass that finds p equal to ``next``. The
+passes whose unit was due at the arrival count come first and leave the
+first generation of the catch-up to the unit after them. Once a pass has
+found a unit that was not due, the rest of the packet's passes are catch-up
+passes. When a received packet leaves stage 5 without being popped (a
 catch-up pass or a replay), every received packet behind it in the pipeline is
 removed, and picking restarts from the head of the queue in the next cycle.
 
@@ -583,9 +630,12 @@ packet is picked between two steps, so at most 40 received packets and 39 scan
 candidates are decided ahead of a unit that has fallen due. With the eight jobs
 that can be queued at its deadline, each holding the row path for at most 33
 cycles, the job of a due unit starts within 3,000 cycles (1,715 samples) of its
-deadline. The scan passes a flow whose own received packet is in the pipeline,
-and that packet decides the unit unless it is dropped, so the bound holds
-unless dropped packets of the same flow meet the scan at every visit. When
+deadline. The scan passes a flow while a received packet of it is in the
+pipeline, or waits in the receive queue after arriving before the unit was
+due, and that packet decides the unit unless it is dropped before the due
+check. For such a unit the bound holds from the decision of the packets
+ahead of that packet, and it fails when dropped packets of the same flow
+meet the scan at every visit. When
 every flow of five beams in one direction comes due at one count behind a full
 job queue, the last of the 20 jobs starts about 924 cycles (528 samples) after
 the deadline.
@@ -665,7 +715,8 @@ node 1 or 2 from unit 0 or 1: a stopped stream, a stream epoch mismatch or a
 beam epoch mismatch. While time runs, any two of these events can happen on
 the links inside the chain: a lost packet, a CRC failure, or a link outage
 with its recovery. Packets may be delivered at any time, so late and early
-packets occur, and the catch-up sends skip packets.
+packets occur, and the catch-up sends skip packets. A delivered packet first
+takes the units that were due at its delivery, as the receive rules require.
 
 The model checks that every engine handles every unit exactly once and in
 order, that every packet sums contributions of one timestamp, one beam epoch
@@ -685,7 +736,9 @@ Pipeline model
 streams of one beam), stepped cycle by cycle as the direction engine section
 describes it: a decision pipeline of five stages that holds a candidate while
 one of its flow is in flight, one received packet in the pipeline at a time
-and taking turns with the scan, a catch-up of one lost unit per pass, a job queue
+and taking turns with the scan, decisions at the arrival, a scan that leaves
+a unit to a waiting packet that arrived before the unit was due, a catch-up
+of one lost unit per pass, a job queue
 that holds candidates back when it is full, a row path that reads one skew row
 per payload flit, and a link that sends a packet once it is complete. The
 receive queue holds two packets and the job queue four, where the RTL has 16
@@ -724,7 +777,7 @@ the read times agree.
 Findings
 ~~~~~~~~
 
-Both findings changed the rules above.
+Every finding changed the rules above.
 
 .. list-table::
    :header-rows: 1
@@ -751,6 +804,15 @@ Both findings changed the rules above.
      - The limit is ``min(15,000, 16 SkewRows - 1,800)``, and a larger
        DEADLINE returns PSLVERR. The model runs at that limit (4 cycles) and
        finds no error.
+   * - 3. A skew row is overwritten before it is read
+     - Found when decisions were first made at the arrival, with a scan that
+       left a flow alone while any packet of it waited. A unit lost to a CRC
+       error fell due, a skip packet of the next unit arrived after that, and
+       the scan left the unit to the packet, which waited behind the
+       catch-up of the other flow and read the unit's rows too late.
+     - The scan leaves a unit alone only while a waiting packet of its flow
+       arrived before the unit was due (Direction engine). It takes a unit
+       that was due at the packet's arrival, as the packet would.
 
 The ring unit test (``make test-ring-unit``) turns both findings into cases.
 ``ring_deadline_race`` completes packets around the deadline of the unit before

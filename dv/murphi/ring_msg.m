@@ -204,6 +204,15 @@ begin
   if p.hops < HOP_LIMIT then p.hops := p.hops + 1; endif;
 end;
 
+function scan_due(n: node_t; d: dir_t): boolean;
+var t: unit_t;
+begin
+  if next[n][d] >= UNITS then return false; endif;
+  t := next[n][d];
+  if !member(n, d, t) then return local_time(n) >= ready(t); endif;
+  return local_time(n) >= deadline(n, t);
+end;
+
 -- Receive checks, in the order of the specification
 
 procedure receive(n: node_t; d: dir_t; p: packet_t);
@@ -225,6 +234,15 @@ begin
   endif;
 
   if !(role(n, t) = MIDDLE | role(n, t) = TAIL) | dir_of(t) != d then return; endif;
+
+  -- Units that were due at the arrival go first, as the scan takes them
+  while next[n][d] <= t & scan_due(n, d) do
+    if !member(n, d, next[n][d]) then
+      mark_handled(n, d, next[n][d]);
+    else
+      generate(n, d, next[n][d]);
+    endif;
+  end;
   if t < next[n][d] then return; endif;
   if local_time(n) < ready(t) then return; endif;
   if p.beam_epoch != local_beam_epoch(n, t) | p.stream_epoch != local_stream_epoch(n, t) then
@@ -277,14 +295,6 @@ begin
   return (d = 0 & n < NODES - 1) | (d = 1 & n > 0);
 end;
 
-function scan_due(n: node_t; d: dir_t): boolean;
-var t: unit_t;
-begin
-  if next[n][d] >= UNITS then return false; endif;
-  t := next[n][d];
-  if !member(n, d, t) then return local_time(n) >= ready(t); endif;
-  return local_time(n) >= deadline(n, t);
-end;
 
 startstate "settings"
   now := 0;

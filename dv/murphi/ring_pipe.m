@@ -46,6 +46,10 @@ type
     skip: boolean;
     first_done: boolean;
     age: 0..1;
+    -- Units below due_below were due at the arrival, and early is the early
+    -- check made at the arrival
+    due_below: next_t;
+    early: boolean;
   end;
 
   -- A decision writes the units from first to last, last being the accepted
@@ -89,6 +93,9 @@ var
   scan: flow_t;
   scan_turn: boolean;
   pipe: array [stage_t] of decision_t;
+  -- Units due at the arrival of the first packet that found none of its flow
+  -- waiting, kept while packets of the flow wait
+  hold_due: array [flow_t] of next_t;
 
   -- writer and transmit queue
   writer: array [writer_slot_t] of decision_t;
@@ -231,6 +238,21 @@ begin
   return total;
 end;
 
+function waiting(f: flow_t): boolean;
+begin
+  return exists i: rx_slot_t do rx[i].state = COMPLETE & rx[i].crc_ok & rx[i].flow = f end;
+end;
+
+function due_count(at: time_t): next_t;
+var total: next_t;
+begin
+  total := 0;
+  for u: unit_t do
+    if at >= ready(u) + DEADLINE then total := total + 1; endif;
+  end;
+  return total;
+end;
+
 function oldest_complete(): rx_ref_t;
 var pick: rx_ref_t;
 begin
@@ -274,7 +296,18 @@ begin
     scan_turn := true;
     f := rx[slot].flow;
     t := rx[slot].ts;
-    if !rx[slot].crc_ok | t < next[f] | now < ready(t) then
+    if !rx[slot].crc_ok then
+      free_rx(slot);
+      return;
+    endif;
+
+    -- Units due at the arrival go first, each generated as its deadline
+    -- requires, and leave the first generation of the catch-up to the next
+    if next[f] < rx[slot].due_below & next[f] <= t then
+      start(f, next[f], next[f] + 1, false, true, RX_SLOTS);
+      return;
+    endif;
+    if t < next[f] | rx[slot].early then
       free_rx(slot);
       return;
     endif;
@@ -291,10 +324,12 @@ begin
   endif;
 
   -- Scan one flow per cycle for a passed deadline, passing a flow in flight
+  -- or one whose waiting packet arrived before the deadline
   f := scan;
   scan := (scan + 1) % FLOWS;
   scan_turn := false;
   if in_flight(f) | next[f] >= UNITS then return; endif;
+  if waiting(f) & next[f] >= hold_due[f] then return; endif;
   t := next[f];
   if now >= ready(t) + DEADLINE then
     start(f, t, t + 1, false, false, RX_SLOTS);
@@ -323,6 +358,8 @@ begin
     rx[slot].skip := skip;
     rx[slot].first_done := false;
     rx[slot].age := 1;
+    rx[slot].due_below := 0;
+    rx[slot].early := false;
   endif;
 end;
 
@@ -336,7 +373,14 @@ begin
     undefine up_ts;
     undefine up_crc_ok;
     undefine up_skip;
-    if !rx_dropping & rx_in < RX_SLOTS then rx[rx_in].state := COMPLETE; endif;
+    if !rx_dropping & rx_in < RX_SLOTS then
+      if rx[rx_in].crc_ok & !waiting(rx[rx_in].flow) then
+        hold_due[rx[rx_in].flow] := due_count(now);
+      endif;
+      rx[rx_in].state := COMPLETE;
+      rx[rx_in].due_below := due_count(now);
+      rx[rx_in].early := now < ready(rx[rx_in].ts);
+    endif;
     rx_in := RX_SLOTS;
     rx_dropping := false;
   endif;
@@ -358,6 +402,7 @@ startstate "reset"
   for f: flow_t do
     up_next[f] := 0;
     next[f] := 0;
+    hold_due[f] := 0;
     out_next[f] := 0;
   end;
   up_busy := false;

@@ -91,8 +91,11 @@ module ebc_ring #(
     localparam int unsigned Input = NumLinks - 1 - engine;
     localparam ring_dir_e EngineDir = engine == 0 ? DirEast : DirWest;
 
+    logic                        arrive;
+    ring_hdr_t                   arrive_fields;
     logic                        head_valid;
     ring_hdr_t                   head;
+    count_t                      head_arrival;
     slot_t                       head_slot;
     unit_t                       head_unit_next;
     entry_t                      head_entry;
@@ -122,9 +125,15 @@ module ebc_ring #(
         .inject_i           (inject_i),
         .init_done_o        (rx_ready[engine]),
         .node_ready_i       (node_ready_i),
+        .count_i            (time_i.count),
+        .locked_i           (time_i.locked),
+        .relock_i           (relock_i),
         .link_i             (link_i[Input]),
+        .arrive_o           (arrive),
+        .arrive_fields_o    (arrive_fields),
         .head_valid_o       (head_valid),
         .head_o             (head),
+        .head_arrival_o     (head_arrival),
         .head_slot_o        (head_slot),
         .head_unit_next_o   (head_unit_next),
         .head_entry_o       (head_entry),
@@ -160,8 +169,11 @@ module ebc_ring #(
         .stream_sw_i     (stream_sw_i),
         .beam_sw_i       (beam_sw_i),
         .cfg_i           (cfg_i),
+        .arrive_i        (arrive),
+        .arrive_fields_i (arrive_fields),
         .head_valid_i    (head_valid),
         .head_i          (head),
+        .head_arrival_i  (head_arrival),
         .head_slot_i     (head_slot),
         .head_unit_next_i(head_unit_next),
         .head_entry_i    (head_entry),

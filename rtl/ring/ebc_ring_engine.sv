@@ -13,8 +13,11 @@ module ebc_ring_engine #(
     input  ebc_pkg::stream_sw_t     [            NumStreams-1:0] stream_sw_i,
     input  ebc_pkg::beam_sw_t       [     ebc_pkg::NumBeams-1:0] beam_sw_i,
     input  ebc_pkg::ring_cfg_t                                   cfg_i,
+    input  logic                                                 arrive_i,
+    input  ebc_pkg::ring_hdr_t                                   arrive_fields_i,
     input  logic                                                 head_valid_i,
     input  ebc_pkg::ring_hdr_t                                   head_i,
+    input  ebc_pkg::count_t                                      head_arrival_i,
     input  ebc_ring_pkg::slot_t                                  head_slot_i,
     input  ebc_ring_pkg::unit_t                                  head_unit_next_i,
     input  ebc_ring_pkg::entry_t                                 head_entry_i,
@@ -54,6 +57,8 @@ module ebc_ring_engine #(
   localparam int unsigned LowUnitBits = 28;
   localparam int unsigned HighUnitBits = UnitWidth - LowUnitBits;
   localparam int unsigned Half = CountWidth / 2;
+  localparam int unsigned WaitWidth = $clog2(RxHeaderEntries + 1);
+  localparam int unsigned HighCountBits = CountWidth - ArrivalBits;
 
   typedef logic [BeamIdWidth-1:0] beam_id_t;
   typedef logic [StreamWidth-1:0] stream_index_t;
@@ -61,6 +66,7 @@ module ebc_ring_engine #(
   // Candidate carried through the checks
   typedef struct packed {
     logic                 rx;
+    logic                 hold;
     logic                 bad;
     beam_id_t             beam;
     stream_index_t        stream;
@@ -94,102 +100,119 @@ module ebc_ring_engine #(
   } unit_cfg_t;
 
   // Flow table and lock
-  unit_t                            next_q          [NumBeams][NumStreams];
-  logic                             tracking_q;
-  logic                             arm_q;
-  logic          [             2:0] init_q;
-  logic          [   LowUnitBits:0] init_low_q;
-  logic          [HighUnitBits-1:0] init_high_q;
-  logic                             init_negative_q;
-  logic                             init_start;
-  logic                             pipe_empty;
+  unit_t                             next_q            [NumBeams][NumStreams];
+  logic                              tracking_q;
+  logic                              arm_q;
+  logic          [              2:0] init_q;
+  logic          [    LowUnitBits:0] init_low_q;
+  logic          [ HighUnitBits-1:0] init_high_q;
+  logic                              init_negative_q;
+  logic                              init_start;
+  logic                              pipe_empty;
 
   // Candidate pipeline
-  logic          [        Stages:1] valid_q;
-  cand_t                            s1_q;
-  cand_t                            s2_q;
-  cand_t                            s3_q;
-  cand_t                            s4_q;
-  cand_t                            s5_q;
-  cand_t         [        Stages:1] held;
-  count_t                           time_q;
-  logic          [          Half:0] next_low_q;
-  logic          [          Half:0] unit_low_q;
-  logic          [          Half:0] gap_low_q;
-  logic          [        Half-1:0] time_high_q;
-  logic          [   LowUnitBits:0] inc_low_q;
-  count_t                           next_delta_q;
-  count_t                           unit_delta_q;
-  count_t                           gap_q;
-  logic                             gap_low_zero_q;
-  unit_t                            s3_inc_q;
-  unit_t                            s4_inc_q;
-  unit_t                            s5_inc_q;
-  unit_cfg_t                        s4_cfg_q;
-  unit_cfg_t                        s5_cfg_q;
-  unit_cfg_t                        unit_cfg;
-  count_t                           s4_next_delta_q;
-  logic                             s4_ready_p_q;
-  logic                             s4_late_q;
-  logic                             s4_same_q;
-  logic                             s5_ready_p_q;
-  logic                             s5_late_q;
-  logic                             s5_same_q;
-  logic                             s5_due_q;
-  logic                             s5_match_q;
-  logic                             s5_table_same_q;
-  logic                             s5_after_same_q;
-  logic                             s5_behind_q;
-  logic                             commit_q;
-  logic                             s5_stale;
+  logic          [         Stages:1] valid_q;
+  cand_t                             s1_q;
+  cand_t                             s2_q;
+  cand_t                             s3_q;
+  cand_t                             s4_q;
+  cand_t                             s5_q;
+  cand_t         [         Stages:1] held;
+  count_t                            time_q;
+  logic          [           Half:0] next_low_q;
+  logic          [           Half:0] unit_low_q;
+  logic          [           Half:0] gap_low_q;
+  logic          [         Half-1:0] time_high_q;
+  logic          [         Half-1:0] unit_high_q;
+  logic          [    LowUnitBits:0] inc_low_q;
+  count_t                            next_delta_q;
+  count_t                            unit_delta_q;
+  count_t                            gap_q;
+  logic                              gap_low_zero_q;
+  unit_t                             s3_inc_q;
+  unit_t                             s4_inc_q;
+  unit_t                             s5_inc_q;
+  unit_cfg_t                         s4_cfg_q;
+  unit_cfg_t                         s5_cfg_q;
+  unit_cfg_t                         unit_cfg;
+  count_t                            s4_next_delta_q;
+  logic                              s4_ready_p_q;
+  logic                              s4_late_q;
+  logic                              s4_same_q;
+  logic                              s5_ready_p_q;
+  logic                              s5_late_q;
+  logic                              s5_same_q;
+  logic                              s5_due_q;
+  logic                              s5_match_q;
+  logic                              s5_table_same_q;
+  logic                              s5_after_same_q;
+  logic                              s5_behind_q;
+  logic                              commit_q;
+  logic                              s5_stale;
 
   // Insertion
-  logic                             caught_q;
-  beam_id_t                         scan_beam_q;
-  stream_index_t                    scan_stream_q;
-  logic                             head_bad;
-  beam_id_t                         head_beam;
-  stream_index_t                    head_stream;
-  logic                             head_busy;
-  logic                             head_follows;
-  unit_t                            head_next;
-  logic                             scan_busy;
-  logic                             squash;
-  logic                             space_ok;
-  logic                             scan_want;
-  logic                             scan_turn_q;
-  logic          [  SpaceWidth-1:0] inflight;
-  logic                             pick_rx;
-  logic                             pick_scan;
-  logic                             scan_step;
-  cand_t                            pick;
+  logic          [    WaitWidth-1:0] waiting_q         [NumBeams][NumStreams];
+  arrival_t                          hold_arrival_q    [NumBeams][NumStreams];
+  logic                              arrive_bad;
+  beam_id_t                          arrive_beam;
+  stream_index_t                     arrive_stream;
+  logic                              arrive_first;
+  count_t                            count_q;
+  logic          [HighCountBits-1:0] count_high_less_q;
+  arrival_t                          scan_arrival;
+  count_t                            hold_time;
+  count_t                            unit_time_q;
+  count_t                            s4_unit_delta_q;
+  logic                              s5_hold_due_q;
+  logic                              caught_q;
+  logic                              catching_q;
+  beam_id_t                          scan_beam_q;
+  stream_index_t                     scan_stream_q;
+  logic                              head_bad;
+  beam_id_t                          head_beam;
+  stream_index_t                     head_stream;
+  logic                              head_busy;
+  logic                              head_follows;
+  unit_t                             head_next;
+  logic                              scan_busy;
+  logic                              squash;
+  logic                              space_ok;
+  logic                              scan_want;
+  logic                              scan_turn_q;
+  logic          [   SpaceWidth-1:0] inflight;
+  logic                              pick_rx;
+  logic                              pick_scan;
+  logic                              scan_step;
+  cand_t                             pick;
 
   // Bank selection
-  logic                             beam_p_valid;
-  logic                             beam_p_next;
-  beam_id_t                         beam_p_id;
-  logic                             beam_n_valid;
-  logic                             stream_p_valid;
-  logic                             stream_n_valid;
-  logic                             beam_n_next;
-  beam_id_t                         beam_n_id;
-  logic                             stream_p_next;
-  stream_index_t                    stream_p_id;
-  logic                             stream_n_next;
-  stream_index_t                    stream_n_id;
-  count_t                           s1_next_count;
-  count_t                           s1_unit_count;
+  logic                              beam_p_valid;
+  logic                              beam_p_next;
+  beam_id_t                          beam_p_id;
+  logic                              beam_n_valid;
+  logic                              stream_p_valid;
+  logic                              stream_n_valid;
+  logic                              beam_n_next;
+  beam_id_t                          beam_n_id;
+  logic                              stream_p_next;
+  stream_index_t                     stream_p_id;
+  logic                              stream_n_next;
+  stream_index_t                     stream_n_id;
+  count_t                            s1_next_count;
+  count_t                            s1_unit_count;
 
   // Decision
-  beam_cfg_t                        beam_p;
-  beam_cfg_t                        beam_n;
-  stream_cfg_t                      stream_p;
-  stream_cfg_t                      stream_n;
-  logic                             unused_fields;
-  logic                             commit;
-  logic                             replay;
-  logic                             catch_generate;
-  ring_hdr_t                        local_fields;
+  beam_cfg_t                         beam_p;
+  beam_cfg_t                         beam_n;
+  stream_cfg_t                       stream_p;
+  stream_cfg_t                       stream_n;
+  logic                              unused_fields;
+  logic                              commit;
+  logic                              replay;
+  logic                              due_pass;
+  logic                              catch_pass;
+  logic                              catch_generate;
+  ring_hdr_t                         local_fields;
 
   // Track the lock and restart the flows
   assign pipe_empty = valid_q == '0;
@@ -247,10 +270,70 @@ module ebc_ring_engine #(
   // a received packet behind a received packet, with next taken as the one
   // that the packet ahead will leave if it is accepted in sequence. Stage 5
   // replays the packet when that guess was wrong.
-  assign head_bad = 32'(head_i.beam) >= NumBeams || 32'(head_i.stream) >= NumStreams ||
-      head_i.kind > 8'(RingSkip) || head_i.timestamp[UnitShift-1:0] != '0;
+  function automatic logic fields_bad(ring_hdr_t fields);
+    return 32'(fields.beam) >= NumBeams || 32'(fields.stream) >= NumStreams ||
+        fields.kind > 8'(RingSkip) || fields.timestamp[UnitShift-1:0] != '0;
+  endfunction
+
+  assign head_bad = fields_bad(head_i);
   assign head_beam = head_bad ? '0 : beam_id_t'(head_i.beam);
   assign head_stream = head_bad ? '0 : stream_index_t'(head_i.stream);
+
+  // Count the packets of each flow in the receive queue. A packet is counted
+  // from the cycle after its arrival count until it is popped.
+  assign arrive_bad = fields_bad(arrive_fields_i);
+  assign arrive_beam = beam_id_t'(arrive_fields_i.beam);
+  assign arrive_stream = stream_index_t'(arrive_fields_i.stream);
+  assign arrive_first = arrive_i && !arrive_bad &&
+      (waiting_q[arrive_beam][arrive_stream] == '0 ||
+       (waiting_q[arrive_beam][arrive_stream] == WaitWidth'(1) && pop_o && !s5_q.bad &&
+        s5_q.beam == arrive_beam && s5_q.stream == arrive_stream));
+
+  // Keep the arrival count of the packet that found none of its flow
+  // waiting. The packets behind it arrived later, so the scan may hold a flow
+  // for longer than it must, never for less.
+  always_ff @(posedge clk_i) begin
+    if (arrive_first) begin
+      hold_arrival_q[arrive_beam][arrive_stream] <= time_i.count[ArrivalBits-1:0];
+    end
+  end
+
+  // Restore the upper bits of the held arrival count from T one cycle back
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      count_high_less_q <= '0;
+    end else begin
+      count_q <= time_i.count;
+      count_high_less_q <= time_i.count[CountWidth-1:ArrivalBits] - 1'b1;
+    end
+  end
+
+  assign scan_arrival = hold_arrival_q[scan_beam_q][scan_stream_q];
+  assign hold_time = {
+    scan_arrival > count_q[ArrivalBits-1:0] ? count_high_less_q : count_q[CountWidth-1:ArrivalBits],
+    scan_arrival
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int beam = 0; beam < NumBeams; beam++) begin
+        for (int stream = 0; stream < NumStreams; stream++) begin
+          waiting_q[beam][stream] <= '0;
+        end
+      end
+    end else begin
+      for (int beam = 0; beam < NumBeams; beam++) begin
+        for (int stream = 0; stream < NumStreams; stream++) begin
+          waiting_q[beam][stream] <= waiting_q[beam][stream] +
+              WaitWidth'(arrive_i && !arrive_bad && 32'(arrive_beam) == beam &&
+                         32'(arrive_stream) == stream) -
+              WaitWidth'(pop_o && !s5_q.bad && 32'(s5_q.beam) == beam &&
+                         32'(s5_q.stream) == stream);
+        end
+      end
+    end
+  end
 
   assign held = {s5_q, s4_q, s3_q, s2_q, s1_q};
 
@@ -312,6 +395,7 @@ module ebc_ring_engine #(
       pick.unit = head_i.timestamp[CountWidth-1:UnitShift];
       pick.unit_next = head_unit_next_i;
     end else begin
+      pick.hold   = waiting_q[scan_beam_q][scan_stream_q] != '0;
       pick.beam   = scan_beam_q;
       pick.stream = scan_stream_q;
       pick.next   = next_q[scan_beam_q][scan_stream_q];
@@ -352,13 +436,16 @@ module ebc_ring_engine #(
     end
   end
 
+  // Decide a received packet at its arrival count and a scan step at T. A
+  // scan step also compares its unit with the arrival of a waiting packet.
   always_ff @(posedge clk_i) begin
-    s1_q   <= pick;
-    time_q <= time_i.count;
-    s2_q   <= s1_q;
-    s3_q   <= s2_q;
-    s4_q   <= s3_q;
-    s5_q   <= s4_q;
+    s1_q <= pick;
+    time_q <= pick_rx ? head_arrival_i : time_i.count;
+    unit_time_q <= pick_rx ? head_arrival_i : hold_time;
+    s2_q <= s1_q;
+    s3_q <= s2_q;
+    s4_q <= s3_q;
+    s5_q <= s4_q;
   end
 
   // Subtract the low halves
@@ -366,8 +453,9 @@ module ebc_ring_engine #(
   assign s1_unit_count = {s1_q.unit, UnitShift'(0)};
 
   always_ff @(posedge clk_i) begin
+    unit_high_q <= unit_time_q[CountWidth-1:Half];
     next_low_q  <= {1'b0, time_q[Half-1:0]} - {1'b0, s1_next_count[Half-1:0]};
-    unit_low_q  <= {1'b0, time_q[Half-1:0]} - {1'b0, s1_unit_count[Half-1:0]};
+    unit_low_q  <= {1'b0, unit_time_q[Half-1:0]} - {1'b0, s1_unit_count[Half-1:0]};
     gap_low_q   <= {1'b0, s1_unit_count[Half-1:0]} - {1'b0, s1_next_count[Half-1:0]};
     time_high_q <= time_q[CountWidth-1:Half];
     inc_low_q   <= {1'b0, s1_q.next[LowUnitBits-1:0]} + 1'b1;
@@ -379,7 +467,7 @@ module ebc_ring_engine #(
       time_high_q - s2_q.next[UnitWidth-1-:Half] - Half'(next_low_q[Half]), next_low_q[Half-1:0]
     };
     unit_delta_q <= {
-      time_high_q - s2_q.unit[UnitWidth-1-:Half] - Half'(unit_low_q[Half]), unit_low_q[Half-1:0]
+      unit_high_q - s2_q.unit[UnitWidth-1-:Half] - Half'(unit_low_q[Half]), unit_low_q[Half-1:0]
     };
     gap_q <= {
       s2_q.unit[UnitWidth-1-:Half] - s2_q.next[UnitWidth-1-:Half] - Half'(gap_low_q[Half]),
@@ -501,6 +589,7 @@ module ebc_ring_engine #(
     s4_cfg_q <= unit_cfg;
     s4_inc_q <= s3_inc_q;
     s4_next_delta_q <= next_delta_q;
+    s4_unit_delta_q <= unit_delta_q;
     s4_ready_p_q <= !unit_delta_q[CountWidth-1] &&
         (unit_delta_q[CountWidth-2:Half] != '0 || unit_delta_q[Half-1:0] >= Half'(ReadyMargin));
     s4_late_q <= gap_q[CountWidth-1];
@@ -517,6 +606,9 @@ module ebc_ring_engine #(
     s5_due_q <= !s4_next_delta_q[CountWidth-1] && (s4_next_delta_q[CountWidth-2:Half] != '0 ||
                                                   s4_next_delta_q[Half-1:0] >=
                                                   Half'(s4_cfg_q.threshold_n));
+    s5_hold_due_q <= !s4_unit_delta_q[CountWidth-1] &&
+        (s4_unit_delta_q[CountWidth-2:Half] != '0 ||
+         s4_unit_delta_q[Half-1:0] >= Half'(s4_cfg_q.threshold_n));
     s5_match_q <= s4_cfg_q.beam_epoch_p == s4_q.fields.beam_epoch &&
         s4_cfg_q.stream_epoch_p == s4_q.fields.stream_epoch &&
         8'(s4_cfg_q.log2n_p) == s4_q.fields.log2n && s4_cfg_q.chunk_p == s4_q.fields.chunk;
@@ -561,6 +653,8 @@ module ebc_ring_engine #(
 
     commit = 1'b0;
     replay = 1'b0;
+    due_pass = 1'b0;
+    catch_pass = 1'b0;
     catch_generate = 1'b0;
     pop_o = 1'b0;
     release_o = 1'b0;
@@ -598,6 +692,17 @@ module ebc_ring_engine #(
         replay = 1'b1;
       end else if (!tracking_q) begin
         drop_o[DropEarly] = 1'b1;
+      end else if (s5_due_q && !s5_late_q && !catching_q) begin
+        due_pass = 1'b1;
+        commit   = 1'b1;
+        if (s5_cfg_q.member_n) begin
+          job_valid_o = 1'b1;
+          generated_o = 1'b1;
+          job.rows = 1'b1;
+          job.local_rows = s5_cfg_q.present_n;
+          job.fields.contributors = s5_cfg_q.present_n ? 8'd1 : 8'd0;
+          job.fields.flags[RingFlagBlank] = !s5_cfg_q.present_n;
+        end
       end else if (s5_late_q) begin
         drop_o[DropLate] = 1'b1;
       end else if (!s5_ready_p_q) begin
@@ -606,6 +711,7 @@ module ebc_ring_engine #(
         drop_o[DropMismatch] = 1'b1;
       end else if (!s5_same_q) begin
         commit = 1'b1;
+        catch_pass = 1'b1;
         if (s5_cfg_q.member_n) begin
           job_valid_o = 1'b1;
           if (!caught_q) begin
@@ -642,9 +748,9 @@ module ebc_ring_engine #(
           job.fields.hops = s5_q.fields.hops + 1'b1;
         end
       end
-      pop_o = !replay && (!commit || s5_same_q);
+      pop_o = !replay && !due_pass && (!commit || s5_same_q);
       release_o = pop_o && !job.up_rows && s5_q.fields.kind != 8'(RingSkip);
-    end else if (valid_q[Stages] && tracking_q && s5_due_q) begin
+    end else if (valid_q[Stages] && tracking_q && s5_due_q && !(s5_q.hold && !s5_hold_due_q)) begin
       commit = 1'b1;
       if (s5_cfg_q.member_n) begin
         job_valid_o = 1'b1;
@@ -662,14 +768,22 @@ module ebc_ring_engine #(
   assign squash   = valid_q[Stages] && s5_q.rx && !pop_o;
   assign rewind_o = squash;
 
-  // Generate only the first unit of a gap
+  // Generate only the first unit of a gap, and take units due at the
+  // arrival only ahead of the first catch-up pass
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      caught_q <= 1'b0;
+      caught_q   <= 1'b0;
+      catching_q <= 1'b0;
     end else if (pop_o) begin
-      caught_q <= 1'b0;
-    end else if (catch_generate) begin
-      caught_q <= 1'b1;
+      caught_q   <= 1'b0;
+      catching_q <= 1'b0;
+    end else begin
+      if (catch_generate) begin
+        caught_q <= 1'b1;
+      end
+      if (catch_pass) begin
+        catching_q <= 1'b1;
+      end
     end
   end
 
@@ -679,6 +793,9 @@ module ebc_ring_engine #(
   `EBC_ASSERT_NEVER(scan_and_rx_a, pick_rx && pick_scan, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(pop_not_oldest_a, pop_o && s5_q.entry != oldest_entry_i, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(commit_while_init_a, commit && init_q != '0, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(due_after_catch_a, due_pass && catching_q, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(waiting_wrap_a, pop_o && !s5_q.bad && waiting_q[s5_q.beam][s5_q.stream] == '0,
+                    clk_i, rst_ni)
   `EBC_ASSERT_NEVER(stat_cmp_skew_a, valid_q[3] && !beam_p_valid, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(cmp_skew_a, {beam_n_valid, stream_p_valid, stream_n_valid} != {3{beam_p_valid}},
                     clk_i, rst_ni)

@@ -13,6 +13,11 @@ package ebc_ring_pkg;
   // five-beam load, so eight are too few.
   localparam int unsigned RxDataSlots = 16;
 
+  // Low bits of the arrival count kept with each received packet. The engine
+  // restores the upper bits from T, which holds while a packet waits less than
+  // 2^16 samples.
+  localparam int unsigned ArrivalBits = 16;
+
   // RAMs of one engine in RAM group 9. The RAM is given in the upper bits of
   // the error address, so that the error capture names it.
   localparam int unsigned QueueReceive = 0;
@@ -27,6 +32,7 @@ package ebc_ring_pkg;
   typedef logic [$clog2(RingPayloadFlits)-1:0] row_t;
   typedef logic [$clog2(MaxStreams)-1:0] stream_id_t;
   typedef logic [CountWidth-$clog2(ChunkSamples)-1:0] unit_t;
+  typedef logic [ArrivalBits-1:0] arrival_t;
 
   // One decision handed from the checks to the row path
   typedef struct packed {

@@ -6,9 +6,15 @@ module ebc_ring_rx (
     input  ebc_pkg::ecc_inject_t inject_i,
     output logic                 init_done_o,
     input  logic                 node_ready_i,
+    input  ebc_pkg::count_t      count_i,
+    input  logic                 locked_i,
+    input  logic                 relock_i,
     input  ebc_pkg::ring_flit_t  link_i,
+    output logic                 arrive_o,
+    output ebc_pkg::ring_hdr_t   arrive_fields_o,
     output logic                 head_valid_o,
     output ebc_pkg::ring_hdr_t   head_o,
+    output ebc_pkg::count_t      head_arrival_o,
     output ebc_ring_pkg::slot_t  head_slot_o,
     output ebc_ring_pkg::unit_t  head_unit_next_o,
     output ebc_ring_pkg::entry_t head_entry_o,
@@ -52,6 +58,7 @@ module ebc_ring_rx (
   localparam int unsigned FillWidth = $clog2(Entries + 1);
   localparam crc_masks_t HeaderMasks = crc_masks(HeaderBits);
   localparam crc_masks_t RowMasks = crc_masks(FlitWidth);
+  localparam int unsigned HighCountBits = CountWidth - ArrivalBits;
 
   typedef logic [EntryWidth:0] pointer_t;
   typedef logic [FillWidth-1:0] fill_t;
@@ -61,61 +68,66 @@ module ebc_ring_rx (
     ring_hdr_t fields;
     slot_t     slot;
     unit_t     unit_next;
+    arrival_t  arrival;
   } entry_data_t;
 
-  ring_flit_t                  flit_q;
-  logic                        ram_ready;
+  ring_flit_t                      flit_q;
+  logic                            ram_ready;
 
   // Packet in progress
-  logic                        busy_q;
-  slot_t                       slot_q;
-  logic        [ RowWidth-1:0] row_q;
-  logic        [         31:0] crc_q;
-  logic        [         31:0] crc_expect_q;
-  logic        [         31:0] crc_next;
-  ring_hdr_t                   fields_q;
-  logic        [LowUnitBits:0] low_next_q;
+  logic                            busy_q;
+  slot_t                           slot_q;
+  logic        [     RowWidth-1:0] row_q;
+  logic        [             31:0] crc_q;
+  logic        [             31:0] crc_expect_q;
+  logic        [             31:0] crc_next;
+  ring_hdr_t                       fields_q;
+  logic        [    LowUnitBits:0] low_next_q;
 
   // Check stage
-  logic                        check_q;
-  logic                        check_data_q;
-  slot_t                       check_slot_q;
-  logic        [         31:0] check_crc_q;
-  logic        [         31:0] check_expect_q;
-  ring_hdr_t                   check_fields_q;
-  logic        [LowUnitBits:0] check_low_q;
-  logic                        check_good;
-  logic                        check_bad;
+  logic                            check_q;
+  logic                            check_data_q;
+  slot_t                           check_slot_q;
+  logic        [             31:0] check_crc_q;
+  logic        [             31:0] check_expect_q;
+  ring_hdr_t                       check_fields_q;
+  logic        [    LowUnitBits:0] check_low_q;
+  logic                            check_good;
+  logic                            check_bad;
 
   // Data slots and header entries
-  logic        [    Slots-1:0] used_q;
-  logic        [    Slots-1:0] used_d;
-  logic        [    Slots-1:0] avail;
-  logic                        free_any;
-  slot_t                       free_slot;
-  fill_t                       fill_q;
-  logic                        entry_room;
-  entry_data_t                 entries_q      [Entries];
-  entry_data_t                 head_entry;
-  pointer_t                    wr_q;
-  pointer_t                    rd_q;
-  pointer_t                    peek_q;
+  logic        [        Slots-1:0] used_q;
+  logic        [        Slots-1:0] used_d;
+  logic        [        Slots-1:0] avail;
+  logic                            free_any;
+  slot_t                           free_slot;
+  fill_t                           fill_q;
+  logic                            entry_room;
+  entry_data_t                     entries_q         [Entries];
+  entry_data_t                     head_entry;
+  pointer_t                        wr_q;
+  pointer_t                        rd_q;
+  pointer_t                        peek_q;
+  count_t                          count_q;
+  logic        [HighCountBits-1:0] count_high_less_q;
+  arrival_t                        oldest_arrival;
+  logic                            jumped_q;
 
   // Flit classes
-  logic                        is_header;
-  logic                        is_skip;
-  logic                        is_row;
-  logic                        is_last;
-  logic                        cut;
-  logic                        take;
-  ring_hdr_t                   in_fields;
-  logic        [LowUnitBits:0] in_low_next;
+  logic                            is_header;
+  logic                            is_skip;
+  logic                            is_row;
+  logic                            is_last;
+  logic                            cut;
+  logic                            take;
+  ring_hdr_t                       in_fields;
+  logic        [    LowUnitBits:0] in_low_next;
 
-  logic                        ram_wr;
-  logic        [AddrWidth-1:0] ram_wr_addr;
-  logic        [AddrWidth-1:0] ram_rd_addr;
-  logic        [  RowBits-1:0] ram_rd_data;
-  ecc_event_t                  ram_err;
+  logic                            ram_wr;
+  logic        [    AddrWidth-1:0] ram_wr_addr;
+  logic        [    AddrWidth-1:0] ram_rd_addr;
+  logic        [      RowBits-1:0] ram_rd_data;
+  ecc_event_t                      ram_err;
 
   // Register the link. Flits are ignored until every RAM of the node has been
   // cleared, so that the first flit taken is the one after LOCK.ram_ready.
@@ -270,8 +282,37 @@ module ebc_ring_rx (
             check_low_q[LowUnitBits]
             ),
             check_low_q[LowUnitBits-1:0]
-          }
+          },
+          arrival: count_i[ArrivalBits-1:0]
       };
+    end
+  end
+
+  // Tell the engine which flow has one more packet waiting
+  assign arrive_o = check_good;
+  assign arrive_fields_o = check_fields_q;
+
+  // Keep T and its upper bits less one, to restore the arrival count of the
+  // packet at the head
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      count_high_less_q <= '0;
+    end else begin
+      count_q <= count_i;
+      count_high_less_q <= count_i[CountWidth-1:ArrivalBits] - 1'b1;
+    end
+  end
+
+  // Note a jump of T while packets wait, which voids the age check until the
+  // queue has emptied
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jumped_q <= 1'b0;
+    end else if (!locked_i || relock_i) begin
+      jumped_q <= 1'b1;
+    end else if (rd_q == wr_q) begin
+      jumped_q <= 1'b0;
     end
   end
 
@@ -301,6 +342,12 @@ module ebc_ring_rx (
   assign head_o = head_entry.fields;
   assign head_slot_o = head_entry.slot;
   assign head_unit_next_o = head_entry.unit_next;
+  assign head_arrival_o = {
+    head_entry.arrival > count_q[ArrivalBits-1:0] ? count_high_less_q :
+        count_q[CountWidth-1:ArrivalBits],
+    head_entry.arrival
+  };
+  assign oldest_arrival = entries_q[rd_q[EntryWidth-1:0]].arrival;
   assign head_entry_o = peek_q[EntryWidth-1:0];
   assign oldest_entry_o = rd_q[EntryWidth-1:0];
 
@@ -337,6 +384,10 @@ module ebc_ring_rx (
   assign init_done_o = ram_ready;
 
   `EBC_ASSERT_NEVER(pop_empty_a, pop_i && rd_q == wr_q, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(
+      arrival_age_a,
+      rd_q != wr_q && !jumped_q && count_i[ArrivalBits-1:0] - oldest_arrival >= arrival_t'(1 << (ArrivalBits - 1)),
+      clk_i, rst_ni)
   `EBC_ASSERT_NEVER(pick_empty_a, pick_i && !head_valid_o, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(pop_past_pick_a, pop_i && rd_q == peek_q && !rewind_i, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(fill_overflow_a, 32'(fill_q) > Entries, clk_i, rst_ni)

@@ -98,11 +98,17 @@ module tb_ring;
     int         bad_flit;
     bit         may_overflow;
     bit         overflow_generates;
+    longint     landing;
   endclass
+
+  // A packet counts as arrived when its CRC check passes, two cycles after
+  // its last flit is at the link input
+  localparam int ArrivalCycles = 2;
 
   ring_model                  model;
   injection                   plan            [      2] [            $];
   injection                   sending         [      2];
+  injection                   landing         [            $];
   logic       [FlitWidth-1:0] send_flits      [      2] [            $];
   int                         send_index      [      2];
 
@@ -357,11 +363,18 @@ module tb_ring;
         link_in[link].data  = send_flits[link][send_index[link]];
         send_index[link]++;
         if (send_index[link] == send_flits[link].size()) begin
-          model.receive(link, sending[link].packet, sending[link].crc_bad, count,
-                        sending[link].may_overflow, sending[link].overflow_generates);
+          sending[link].landing = cycle_index + ArrivalCycles;
+          landing.push_back(sending[link]);
           sending[link] = null;
         end
       end
+    end
+
+    // Hand the model the packets whose check is in this cycle
+    while (landing.size() > 0 && landing[0].landing <= cycle_index) begin
+      injection item = landing.pop_front();
+      model.receive(item.link, item.packet, item.crc_bad, count, item.may_overflow,
+                    item.overflow_generates);
     end
   endfunction
 
@@ -592,10 +605,7 @@ module tb_ring;
       record_queue_error();
     end
     slots = $countones(dut.g_engine[0].u_rx.used_q);
-    if (dut.g_engine[0].u_engine.valid_q[5] && dut.g_engine[0].u_engine.s5_q.rx &&
-        dut.g_engine[0].u_engine.commit && !dut.g_engine[0].u_engine.s5_same_q &&
-        dut.g_engine[0].u_engine.s5_due_q)
-      due_catch_ups++;
+    if (dut.g_engine[0].u_engine.due_pass) due_catch_ups++;
     if (slots > most_slots) most_slots = slots;
   endfunction
 
@@ -651,6 +661,7 @@ module tb_ring;
     default_settings();
     foreach (plan[k]) plan[k].delete();
     foreach (sending[k]) sending[k] = null;
+    landing.delete();
     foreach (frame_flags[s]) frame_flags[s].delete();
     foreach (rx_packet[k]) begin
       rx_packet[k]   = null;
@@ -1245,20 +1256,21 @@ module tb_ring;
       return ready_at(70) + 2000;
     endfunction
 
-    // Every east flow loses unit 2, so twenty units fall due at one count and
-    // fill the job queue. Beam 4 also loses unit 3, and its unit 4 arrives
-    // right after that count. The model generates unit 2 at its deadline and
-    // unit 3 as the first of the catch-up, which a catch-up decided before
-    // the scan reaches unit 2 must match.
+    // Beams 0 to 3 stop sending after unit 1, so sixteen units fall due at
+    // each deadline and fill the job queue. Beam 4 falls due 10 samples
+    // later and loses units 2 and 3, and skip packets of its unit 4 arrive
+    // right after its deadline, while the full job queue holds the scan. The
+    // scan leaves beam 4 to the waiting packets, so each packet's first pass
+    // must generate unit 2, which was due at its arrival, and its next pass
+    // unit 3 as the first of the catch-up.
     function longint test_late_catch_up();
-      for (int b = 0; b < 5; b++) set_beam(b, RoleMiddle, DirEast, 1600);
+      for (int b = 0; b < 5; b++) set_beam(b, RoleMiddle, DirEast, b == 4 ? 1610 : 1600);
       for (int index = -1; index < 8; index++) begin
         for (int b = 0; b < 5; b++) begin
-          if (index == 2 || (b == 4 && index == 3)) continue;
-          if (b == 4 && index == 4) send_unit(b, index, 1600 - 2 * ChunkSamples + 5, 0);
-          else send_unit(b, index, 300 + 4 * Spacing * b);
+          if (index < 2 || (b == 4 && index > 4)) send_unit(b, index, 300 + 4 * Spacing * b);
         end
       end
+      for (int s = 0; s < Streams; s++) send(1, ready_at(2) + 1611, upstream_skip(4, s, unit_at(4)));
       return ready_at(8) + 3000;
     endfunction
 
@@ -1372,7 +1384,8 @@ module tb_ring;
       end
     end
     if (index >= 0 && CaseNames[index] == "late_catch_up") begin
-      $display("  %0d catch-up passes found their unit past its deadline", due_catch_ups);
+      $display("  %0d passes of a received packet generated a unit due at its arrival",
+               due_catch_ups);
       if (due_catch_ups == 0) begin
         $display("TEST ring_late_catch_up_reached FAIL");
         failed_tests++;
