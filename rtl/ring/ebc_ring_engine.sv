@@ -270,18 +270,26 @@ module ebc_ring_engine #(
   // a received packet behind a received packet, with next taken as the one
   // that the packet ahead will leave if it is accepted in sequence. Stage 5
   // replays the packet when that guess was wrong.
-  function automatic logic fields_bad(ring_hdr_t fields);
-    return 32'(fields.beam) >= NumBeams || 32'(fields.stream) >= NumStreams ||
-        fields.kind > 8'(RingSkip) || fields.timestamp[UnitShift-1:0] != '0;
+  function automatic logic fields_bad(logic [7:0] kind, logic [7:0] beam, logic [7:0] stream,
+                                      logic [UnitShift-1:0] offset);
+    return 32'(beam) >= NumBeams || 32'(stream) >= NumStreams || kind > 8'(RingSkip) ||
+        offset != '0;
   endfunction
 
-  assign head_bad = fields_bad(head_i);
+  assign head_bad = fields_bad(
+      head_i.kind, head_i.beam, head_i.stream, head_i.timestamp[UnitShift-1:0]
+  );
   assign head_beam = head_bad ? '0 : beam_id_t'(head_i.beam);
   assign head_stream = head_bad ? '0 : stream_index_t'(head_i.stream);
 
   // Count the packets of each flow in the receive queue. A packet is counted
   // from the cycle after its arrival count until it is popped.
-  assign arrive_bad = fields_bad(arrive_fields_i);
+  assign arrive_bad = fields_bad(
+      arrive_fields_i.kind,
+      arrive_fields_i.beam,
+      arrive_fields_i.stream,
+      arrive_fields_i.timestamp[UnitShift-1:0]
+  );
   assign arrive_beam = beam_id_t'(arrive_fields_i.beam);
   assign arrive_stream = stream_index_t'(arrive_fields_i.stream);
   assign arrive_first = arrive_i && !arrive_bad &&
@@ -633,7 +641,7 @@ module ebc_ring_engine #(
   assign s5_stale = s5_behind_q && commit_q ? !s5_after_same_q : !s5_table_same_q;
 
   // Settings fields that no check reads
-  assign unused_fields = ^{time_i.slot, beam_p, stream_p, stream_n, s5_cfg_q};
+  assign unused_fields = ^{time_i.slot, beam_p, stream_p, stream_n, s5_cfg_q, arrive_fields_i};
 
   // Header of a unit made here
   always_comb begin
