@@ -688,16 +688,17 @@ under the build folder.
      - Time
    * - ``ring_msg``
      - no error
-     - 1,510,021
-     - 199 s
+     - 1,503,969
+     - 215 s
    * - ``ring_pipe``
      - no error
-     - 1,168,140
-     - 87 s
+     - 3,212,088
+     - 115 s
 
-The figures were measured with ``make model`` (two threads) on a heavily loaded
-8-core machine, so the times are only a guide. The ``ring_pipe`` figures are
-from the pick order in which received packets and scan steps take turns.
+The figures were measured with ``make model`` (two threads, run as
+``make model-ring_msg`` and ``make model-ring_pipe``) on a heavily loaded
+machine, so the times are only a guide. They are from the rules in which a
+packet is decided at its arrival count.
 
 Message model
 ~~~~~~~~~~~~~
