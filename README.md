@@ -235,10 +235,11 @@ Targets not met or not measured:
   The default build's `ring`
   and the reduced build's `resampler`, `control`, `pfb`, `fft`, `packetizer`,
   `spectrometer` and `ring` have no figures. The ring stops at the flow's
-  memory check, because `ebc_ring_rx` keeps a 7,008-bit entry array and
-  `ebc_ring_rows` a 4,728-bit job array in flops. Timing is before placement,
-  so it holds cell delays only, and the glue of the top level between units
-  is budgeted but not timed.
+  memory check, because `ebc_ring_rx` keeps a 7,520-bit entry array and
+  `ebc_ring_rows` a 4,728-bit job array in flops. (The entry array was 7,008
+  bits in the synthesis run, before each entry kept its arrival count.)
+  Timing is before placement, so it holds cell delays only, and the glue of
+  the top level between units is budgeted but not timed.
 - Negative synthesis slack (figures above): `model_eval` selects `step_o`
   from `time_i` in the same cycle, so 452 paths run from input to output;
   `channel` adds `time_i` into `ref0_q` straight from the port; the
