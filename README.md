@@ -290,18 +290,6 @@ cases):
   tb13 and four-node tests of CI hit them, and which bins no test can reach,
   has not been decided (`doc/verification.rst`, Coverage).
 
-- `ring_random_b`: a middle node generated two units of a stream that stops
-  at the next arm after the control block had released the stream's old
-  bank at C + 8 Nmax, so the units went out without local data. The launch
-  delay and the deadline are now limited to
-  `min(15,000, 16 SkewRows - 1,800, 6 Nmax - 2,228)` (`doc/ring.rst`,
-  Limits), which is 3,916 in the four-node test build, and the random test
-  draws within that limit. Its first CI run with the limit stopped on the
-  reference model's check that an arrival was too close to a deadline to
-  call (53 samples, inside the 64 the model allowed for the engine's pick
-  order). A node now decides every received packet at its arrival count, so
-  the model allows only 8 samples for the testbench's estimate of that count
-  and decides this case. The test has not been run on that RTL.
 - `ring_middle_reset_midpacket`: after a core reset of a middle node, the
   next node sent one unit of a catch-up as a skip packet where the model
   generated it. The RTL took a unit that was past its deadline, and not yet
