@@ -295,16 +295,17 @@ cases):
   the step's action distribution and on the stream index), so the tests went
   on with steps that were not drawn, and `top_random_e` had shadow writes
   refused. Not triaged.
-- `ring_faults_a` and `ring_faults_c`: in their first run a late rewrite
-  (timestamp one unit back, CRC made good) took a packet whose flow's
-  previous unit the receiver had dropped as a mismatch after an earlier
-  rewrite on the same link, so the receiver still waited for that unit and
-  summed the forged packet as it. The RTL and the model agreed, and the
-  test's check that a partial sum holds one timestamp flagged the forged
-  header. The link model now moves a timestamp back only on a packet whose
-  flow crossed the link intact at the new timestamp. Neither test has been
-  run since. `ring_faults_b` stopped on the reference model's check that a
-  skew-buffer row was written too close to an injection edge to call.
+- `ring_faults_c`: in its first run a late rewrite (timestamp one unit
+  back, CRC made good) took a packet whose flow's previous unit the receiver
+  had dropped as a mismatch after an earlier rewrite on the same link, so
+  the receiver still waited for that unit and summed the forged packet as
+  it. The RTL and the model agreed, and the test's check that a partial sum
+  holds one timestamp flagged the forged header. The link model now moves a
+  timestamp back only on a packet whose flow crossed the link intact at the
+  new timestamp, with which `ring_faults_a` (the same cause) passes.
+  `ring_faults_c` has not been run since. `ring_faults_b` stopped on the
+  reference model's check that a skew-buffer row was written too close to
+  an injection edge to call.
 - `ring_outage_five_beams` did not run in its first CI run, because the
   top-level dispatch lacked its name (now added).
 - The other four-node tests (`ring_basic`, `ring_skew_ded_crc`, `ring_late`,
