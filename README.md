@@ -295,15 +295,18 @@ cases):
   the step's action distribution and on the stream index), so the tests went
   on with steps that were not drawn, and `top_random_e` had shadow writes
   refused. Not triaged.
-- `ring_faults_c`: in its first run a late rewrite (timestamp one unit
-  back, CRC made good) took a packet whose flow's previous unit the receiver
-  had dropped as a mismatch after an earlier rewrite on the same link, so
-  the receiver still waited for that unit and summed the forged packet as
-  it. The RTL and the model agreed, and the test's check that a partial sum
-  holds one timestamp flagged the forged header. The link model now moves a
-  timestamp back only on a packet whose flow crossed the link intact at the
-  new timestamp, with which `ring_faults_a` (the same cause) passes.
-  `ring_faults_c` has not been run since. `ring_faults_b` stopped on the
+- `ring_faults_c`: its first run failed on a late rewrite (timestamp one
+  unit back, CRC made good) that took a packet whose flow's previous unit
+  the receiver had dropped as a mismatch after an earlier rewrite on the
+  same link, so the receiver summed the forged packet as that unit. The RTL
+  and the model agreed. The link model now moves a timestamp back only on a
+  packet whose flow crossed the link intact at the new timestamp, with which
+  `ring_faults_a` (the same cause) passes. On this release's ring RTL every
+  link packet of `ring_faults_c` matches the model, but the test fails at
+  node 3, the node its seed resets: the scoreboard expects each tail flow to
+  continue in order across the reset, and the hit check expects drops in
+  counters that the reset cleared. Both checks must leave out the reset
+  node from its reset to its landing. `ring_faults_b` stopped on the
   reference model's check that a skew-buffer row was written too close to
   an injection edge to call.
 - `ring_outage_five_beams` did not run in its first CI run, because the
