@@ -815,10 +815,16 @@ Every finding changed the rules above.
        arrived before the unit was due (Direction engine). It takes a unit
        that was due at the packet's arrival, as the packet would.
 
-The ring unit test (``make test-ring-unit``) turns both findings into cases.
+The ring unit test (``make test-ring-unit``) turns the findings into cases.
 ``ring_deadline_race`` completes packets around the deadline of the unit before
 them and sends skip packets back to back, and ``ring_deadline_burst`` generates
 every flow of five beams at the largest deadline after four of them caught up.
+``ring_late_catch_up`` sends skip packets of four flows right after the
+deadline of a lost unit while a full job queue holds the scan, so each
+packet's first pass must generate that unit as its deadline requires and
+its next pass the first unit of the catch-up. The case fails on the rules
+before the arrival count, where the catch-up took the due unit as its first
+and skipped the next one.
 
 ``ring_pipe`` checks in every state it reaches that the transmit queue holds at
 most two packets, which agrees with the bound of 66 flits given above.
