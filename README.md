@@ -235,10 +235,11 @@ Targets not met or not measured:
   The default build's `ring`
   and the reduced build's `resampler`, `control`, `pfb`, `fft`, `packetizer`,
   `spectrometer` and `ring` have no figures. The ring stops at the flow's
-  memory check, because `ebc_ring_rx` keeps a 7,008-bit entry array and
-  `ebc_ring_rows` a 4,728-bit job array in flops. Timing is before placement,
-  so it holds cell delays only, and the glue of the top level between units
-  is budgeted but not timed.
+  memory check, because `ebc_ring_rx` keeps a 7,520-bit entry array and
+  `ebc_ring_rows` a 4,728-bit job array in flops. (The entry array was 7,008
+  bits in the synthesis run, before each entry kept its arrival count.)
+  Timing is before placement, so it holds cell delays only, and the glue of
+  the top level between units is budgeted but not timed.
 - Negative synthesis slack (figures above): `model_eval` selects `step_o`
   from `time_i` in the same cycle, so 452 paths run from input to output;
   `channel` adds `time_i` into `ref0_q` straight from the port; the
@@ -289,41 +290,25 @@ cases):
   tb13 and four-node tests of CI hit them, and which bins no test can reach,
   has not been decided (`doc/verification.rst`, Coverage).
 
-- `ring_random_b`: a middle node generated two units of a stream that stops
-  at the next arm after the control block had released the stream's old
-  bank at C + 8 Nmax, so the units went out without local data. The launch
-  delay and the deadline are now limited to
-  `min(15,000, 16 SkewRows - 1,800, 6 Nmax - 2,228)` (`doc/ring.rst`,
-  Limits), which is 3,916 in the four-node test build, and the random test
-  draws within that limit. In its first CI run with the limit the reference
-  model stopped on its own check that a packet's arrival was too close to a
-  deadline to call, so whether the limit removes the symptom is not known.
-- `ring_middle_reset_midpacket`: after a core reset of a middle node, the
-  next node sends one unit of the catch-up as a skip packet where the model
-  generates it from local data. Taken through the catch-up rule, the counters
-  fit a packet decided after the deadline of its flow's next unit but before
-  the scan reached that unit, which the RTL then took as the first lost unit.
-  The rule does not say whether a unit is past its deadline at the packet's
-  arrival or at its decision, and the model takes the arrival. A fix that took
-  the decision made the ring unit case `outage_due` fail and was taken out.
-  Fitting the model needs the arrival count of each packet in the receive
-  queue and a scan that leaves a flow alone while such a packet waits. The
-  new pick order may remove the symptom, but the case has not been run with
-  it.
-- `ring_late_catch_up_reached`: the ring unit case `late_catch_up` was meant
-  to reproduce the case above at unit level, but the scan reaches the flow
-  first, so the race is not reached.
 - `top_random_d` and `top_random_e`: in their first run the step and stream
   classes failed to randomize (Verilator reports unsatisfied constraints on
   the step's action distribution and on the stream index), so the tests went
   on with steps that were not drawn, and `top_random_e` had shadow writes
   refused. Not triaged.
-- `ring_faults_a` and `ring_faults_c`: in their first run a link carried a
-  packet of one unit holding a node's contribution for the next unit, which
-  the test reports as a sum of two timestamps. Whether the RTL, the link
-  model's header rewrite or the reference model is wrong has not been
-  decided. `ring_faults_b` stopped on the reference model's check that a
-  skew-buffer row was written too close to an injection edge to call.
+- `ring_faults_c`: its first run failed on a late rewrite (timestamp one
+  unit back, CRC made good) that took a packet whose flow's previous unit
+  the receiver had dropped as a mismatch after an earlier rewrite on the
+  same link, so the receiver summed the forged packet as that unit. The RTL
+  and the model agreed. The link model now moves a timestamp back only on a
+  packet whose flow crossed the link intact at the new timestamp, with which
+  `ring_faults_a` (the same cause) passes. On this release's ring RTL every
+  link packet of `ring_faults_c` matches the model, but the test fails at
+  node 3, the node its seed resets: the scoreboard expects each tail flow to
+  continue in order across the reset, and the hit check expects drops in
+  counters that the reset cleared. Both checks must leave out the reset
+  node from its reset to its landing. `ring_faults_b` stopped on the
+  reference model's check that a skew-buffer row was written too close to
+  an injection edge to call.
 - `ring_outage_five_beams` did not run in its first CI run, because the
   top-level dispatch lacked its name (now added).
 - The other four-node tests (`ring_basic`, `ring_skew_ded_crc`, `ring_late`,
