@@ -133,6 +133,8 @@ def main():
     files = build_files(args.build)
     file_set = set(files)
     exclusions = read_exclusions(args.exclusions)
+    bin_rules = [item for item in exclusions if item["kind"] == "bin"]
+    exclusions = [item for item in exclusions if item["kind"] != "bin"]
 
     # Drop the folders that the exclusion file says are not units
     skipped = set()
@@ -221,8 +223,17 @@ def main():
         if not bins:
             failures.append(f"covergroup {name} ({path}) has no bins in the data")
         for bin_name, count in sorted(bins.items()):
-            if count == 0:
+            rule = next((item for item in bin_rules if fnmatch.fnmatch(path, item["files"])
+                         and item["text"] == f"{name}.{bin_name}"), None)
+            if rule:
+                rule["hits"] += 1
+                print(f"coverage: bin {name}.{bin_name} excluded ({rule['reason']})"
+                      f"{', but it has samples' if count else ''}")
+            elif count == 0:
                 failures.append(f"bin {name}.{bin_name} ({path}) has no sample")
+    for rule in bin_rules:
+        if rule["hits"] == 0:
+            failures.append(f"exclusion {rule['where']} matches no covergroup bin")
     for path, name, bin_name in sorted(groups):
         if (path, name) not in declared:
             failures.append(f"bin {name}.{bin_name} ({path}) belongs to no covergroup declared under {args.testbench}")

@@ -28,6 +28,14 @@ class ebc_tb_env;
   int unsigned first_phase = 240;
   int unsigned last_phase = 271;
 
+  // CI forms load the first 256 branches, 224 gains and the eight phases around the default
+  // delay, because a broadcast table word costs about 26 core cycles. +LONG=1 loads the sizes
+  // above, and a test that needs whole tables sets whole_tables.
+  bit long_form = 1'b0;
+  bit whole_tables = 1'b0;
+  localparam int unsigned ShortBranches = 256;
+  localparam int unsigned ShortGains = 224;
+
   // Streams that get their own range instead, because a broadcast word costs one write per stream
   bit [3:0] own_phases = '0;
   int unsigned own_first_phase[4];
@@ -68,6 +76,7 @@ class ebc_tb_env;
     nif.link_junk_percent = 0;
     branches = 1 << max_log2n;
     gain_channels = 7 * branches / 8;
+    void'($value$plusargs("LONG=%d", long_form));
     coverage = new();
     cp.coverage = coverage;
   endfunction
@@ -254,6 +263,7 @@ class ebc_tb_env;
   task bring_up();
     int unsigned accesses;
     longint unsigned cycles;
+    shorten_tables();
     cp.poll(RegLock, 32'h2, 32'h2, 20000, "RAMs ready");
     ebc_tb_log::info($sformatf("%s: RAMs ready, loading tables", name));
     cp.write(RegNodeId, node);
@@ -283,6 +293,17 @@ class ebc_tb_env;
     check_time();
     ebc_tb_log::info($sformatf("%s: tables loaded and locked", name));
   endtask
+
+  // Cut the table loads of a CI form
+  function void shorten_tables();
+    if (long_form || whole_tables) return;
+    if (branches > ShortBranches) branches = ShortBranches;
+    if (gain_channels > ShortGains) gain_channels = ShortGains;
+    if (first_phase == 240 && last_phase == 271) begin
+      first_phase = 252;
+      last_phase  = 259;
+    end
+  endfunction
 
   // A posted table write that no unit answered is dropped and only marked in STATUS
   task check_table_timeout();

@@ -122,6 +122,7 @@ class ebc_tb_test;
       end
       // The whole coefficient table goes to stream 0, the others get the default phases
       if (name == "top_table_refused") begin
+        envs[i].whole_tables = 1'b1;
         envs[i].first_tap = 0;
         envs[i].last_tap = 7;
         envs[i].own_phases = 4'b0001;
@@ -132,16 +133,29 @@ class ebc_tb_test;
       // Phases that each ramp passes through, with a margin for the last frames
       if (name == "top_delay_cross") begin
         envs[i].own_phases = 4'b0111;
-        envs[i].own_first_phase = '{740, 820, 900, 0};
-        envs[i].own_last_phase = '{200, 290, 400, 0};
+        if (envs[i].long_form) begin
+          envs[i].own_first_phase = '{740, 820, 900, 0};
+          envs[i].own_last_phase  = '{200, 290, 400, 0};
+        end else begin
+          envs[i].own_first_phase = '{948, 976, 920, 0};
+          envs[i].own_last_phase  = '{48, 76, 8, 0};
+        end
       end
+
+      // Each stream gets the phases of its own delay in the CI form
       if (name == "top_interp_cross") begin
-        envs[i].first_phase = 860;
-        envs[i].last_phase  = 160;
+        if (envs[i].long_form) begin
+          envs[i].first_phase = 860;
+          envs[i].last_phase  = 160;
+        end else begin
+          envs[i].own_phases = 4'b1111;
+          envs[i].own_first_phase = '{984, 944, 968, 46};
+          envs[i].own_last_phase  = '{80, 40, 978, 56};
+        end
       end
       if (name.substr(0, 9) == "top_random") begin
         envs[i].first_phase = 64 * int'(seed % 15);
-        envs[i].last_phase  = envs[i].first_phase + 63;
+        envs[i].last_phase  = envs[i].first_phase + (envs[i].long_form ? 63 : 31);
       end
       if (max_log2n > 10) begin
         envs[i].first_tap = 7;
@@ -202,6 +216,8 @@ class ebc_tb_test;
     // Leave out two packets in the middle of the ninth frame
     from = start + 8 * nmax() + nmax() / 2;
     env.gateway.skip(from, from + 128);
+    env.coverage.sample_impairment(0);
+    env.coverage.sample_corner(2);
     ebc_tb_log::info($sformatf("gap of counts %0d to %0d", from, from + 127));
     env.wait_count(start + 11 * nmax());
     if (env.tracker.fills_below(from + 128) - env.tracker.fills_below(from) != 128)
@@ -209,6 +225,7 @@ class ebc_tb_test;
 
     // Step the gateway latency up by 12 samples and back, which loses 11 or 12 counts
     ebc_tb_log::info("gateway latency steps to 12 samples");
+    env.coverage.sample_impairment(1);
     env.gateway.latency = 12;
     env.wait_count(start + 12 * nmax());
     ebc_tb_log::info("gateway latency steps back to 0");
@@ -226,12 +243,23 @@ class ebc_tb_test;
     bring_up_all();
     for (int s = 0; s < num_streams; s++) cfg[s] = env.stream_cfg(s, ebc_pkg::FmtC8, 16'h0300 + s);
 
-    // Cross an integer sample in the second valid frame, upward and downward
-    cfg[0].delay_diff[0] = ebc_pkg::diff_t'(longint'(2.734375 * 2.0 ** 39));
-    cfg[0].delay_diff[1] = ebc_pkg::diff_t'(64'sd1 <<< 46);
+    // Cross an integer sample in the second valid frame, upward and downward. The CI form
+    // moves a quarter as fast from a quarter as far, so that it loads fewer phases.
+    if (env.long_form) begin
+      cfg[0].delay_diff[0] = ebc_pkg::diff_t'(longint'(2.734375 * 2.0 ** 39));
+      cfg[0].delay_diff[1] = ebc_pkg::diff_t'(64'sd1 <<< 46);
+    end else begin
+      cfg[0].delay_diff[0] = ebc_pkg::diff_t'(longint'(2.93359375 * 2.0 ** 39));
+      cfg[0].delay_diff[1] = ebc_pkg::diff_t'(64'sd1 <<< 44);
+    end
     if (num_streams > 1) begin
-      cfg[1].delay_diff[0] = ebc_pkg::diff_t'(longint'(3.265625 * 2.0 ** 39));
-      cfg[1].delay_diff[1] = -ebc_pkg::diff_t'(64'sd1 <<< 46);
+      if (env.long_form) begin
+        cfg[1].delay_diff[0] = ebc_pkg::diff_t'(longint'(3.265625 * 2.0 ** 39));
+        cfg[1].delay_diff[1] = -ebc_pkg::diff_t'(64'sd1 <<< 46);
+      end else begin
+        cfg[1].delay_diff[0] = ebc_pkg::diff_t'(longint'(3.06640625 * 2.0 ** 39));
+        cfg[1].delay_diff[1] = -ebc_pkg::diff_t'(64'sd1 <<< 44);
+      end
     end
 
     // Run into the window edge, where the delay is clamped
@@ -266,7 +294,10 @@ class ebc_tb_test;
     env.sink.stall(3000);
     repeat (6000) @(posedge env.nif.clk_core);
     env.sink.low_percent = 0;
+    env.coverage.sample_impairment(4);
+    env.coverage.sample_impairment(3);
     env.finish(4, 8);
+    if (env.total_missing() > 0) env.coverage.sample_corner(4);
     if (env.total_missing() == 0) ebc_tb_log::error("backpressure caused no dropped packet");
     if (env.sink.cut_packets != 0) ebc_tb_log::error("a packet was cut");
   endtask
@@ -760,6 +791,7 @@ class ebc_tb_test;
     env.core_reset_release(8);
     env.bring_up();
     ebc_tb_log::info($sformatf("first beat held for %0d ingest cycles", env.gateway.longest_hold));
+    if (env.gateway.longest_hold > 0) env.coverage.sample_impairment(2);
     env.start_all(ebc_pkg::FmtC8, 16'h0A00, start);
 
     // No slot is filled once the stream runs
@@ -944,8 +976,37 @@ class ebc_tb_test;
       env.cp.change_stream(s, cfg, at, reason);
       expect_reason(reason, ebc_ref_commit::ReasonOk, $sformatf("length arm of stream %0d", s));
     end
+    if (env.long_form && max_log2n == 13) walk_lengths(env, at);
     env.wait_count(at + 3 * 8192);
     env.finish(4, 8);
+  endtask
+
+  // Walk the four streams through every ordered pair of lengths, one arm per stream a round.
+  // With the starts from the reset length and the arms above, the walks take every pair.
+  task walk_lengths(ebc_tb_env env, inout longint unsigned at);
+    int unsigned walk[4][8];
+    int unsigned reason;
+    walk[0] = '{12, 11, 9, 10, 10, 12, 13, 9};
+    walk[1] = '{10, 11, 8, 8, 12, 10, 8, 10};
+    walk[2] = '{12, 9, 9, 11, 12, 8, 9, 13};
+    walk[3] = '{13, 10, 9, 8, 11, 11, 13, 9};
+    for (int round = 0; round < 8; round++) begin
+      ebc_tb_log::info($sformatf("length walk, round %0d of 8", round + 1));
+      at = '0;
+      for (int s = 0; s < num_streams; s++) begin
+        ebc_pkg::stream_cfg_t cfg;
+        env.cp.wait_released(s);
+        cfg = env.cp.cfg[s];
+        cfg.log2n = ebc_pkg::log2n_t'(walk[s][round]);
+        cfg.out_fmt = (round + s) % 2 == 0 ? ebc_pkg::FmtC4 : ebc_pkg::FmtC8;
+        cfg.epoch = cfg.epoch + 16'h0010;
+        cfg.model_load = 1'b0;
+        if (at == 0) env.cp.next_landing(8192, at);
+        else at += 8192;
+        env.cp.change_stream(s, cfg, at, reason);
+        expect_reason(reason, ebc_ref_commit::ReasonOk, $sformatf("walk arm of stream %0d", s));
+      end
+    end
   endtask
 
   // Arms that must be refused leave everything as it was
@@ -971,6 +1032,7 @@ class ebc_tb_test;
     env.cp.read_time(now);
     env.cp.arm(4'b0001, '0, next_multiple(now, 1024) - 2048, reason);
     expect_reason(reason, ebc_ref_commit::ReasonPast, "arm in the past");
+    if (reason == ebc_ref_commit::ReasonPast) env.coverage.sample_corner(3);
     env.cp.read(RegStatus, value);
     if (!value[EBC_STATUS_ARM_REJECT_SHIFT])
       ebc_tb_log::error("STATUS.arm_reject is clear after a refused arm");
@@ -1010,6 +1072,44 @@ class ebc_tb_test;
     expect_reason(reason, ebc_ref_commit::ReasonTooLate, "late cancel");
     env.wait_count(at + 10 * nmax());
     env.finish(chunks(12), 8);
+    relock_cancels(env);
+  endtask
+
+  // With every stream stopped, a relock cancels an arm that keeps stream 0 stopped and reports it
+  task relock_cancels(ebc_tb_env env);
+    ebc_pkg::stream_cfg_t cfg;
+    longint unsigned at;
+    bit [31:0] value;
+    bit [31:0] unused;
+    bit error;
+    int unsigned reason;
+    for (int s = 0; s < num_streams; s++) env.cp.wait_released(s);
+    cfg = env.cp.commit.shadow_cfg(0);
+    cfg.enable = 1'b0;
+    cfg.epoch = 16'h0EC0;
+    env.cp.write_stream(0, cfg);
+    env.cp.next_landing(8192, at);
+    env.cp.arm(4'b0001, '0, at + 8192, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "arm of a stopped stream");
+    if (env.cp.commit.relock_refused()) begin
+      ebc_tb_log::error("the model refuses the relock, the case cannot run");
+      return;
+    end
+    env.cp.write(RegStatus, EBC_STATUS_ARM_REJECT_MASK);
+    env.cp.transfer(1'b1, RegRelock, 32'h1, 4'hF, unused, error);
+    if (error) ebc_tb_log::error("RELOCK write returned PSLVERR with every stream stopped");
+    void'(env.cp.commit.relock());
+    env.cp.read(RegArmResult, value);
+    env.coverage.sample_arm(int'(value[3:0]), value[4]);
+    if (value[3:0] != 4'(ebc_ref_commit::ReasonRelock) || !value[4])
+      ebc_tb_log::error($sformatf("ARM_RESULT reads 0x%08h after a relock that cancelled an arm",
+                                  value));
+    env.cp.read(RegArmPending, value);
+    if (value != 0) ebc_tb_log::error($sformatf("ARM_PENDING reads 0x%08h after the relock", value));
+    env.cp.read(RegStatus, value);
+    if (!value[EBC_STATUS_ARM_REJECT_SHIFT])
+      ebc_tb_log::error("STATUS.arm_reject is clear after a relock that cancelled an arm");
+    ebc_tb_log::info("relock cancelled the pending arm");
   endtask
 
   // Two arms at one count, and two arms on one stream
@@ -1267,13 +1367,20 @@ class ebc_tb_test;
     longint unsigned start;
     int unsigned playout;
     int unsigned actions;
+    int unsigned steps;
     env = envs[0];
     env.scoreboard.allow_drops = 1'b1;
+    steps = 10;
+    void'($value$plusargs("STEPS=%d", steps));
     stream_rand = new();
     stream_rand.max_log2n = max_log2n;
-    stream_rand.first_phase = env.first_phase + 16;
-    stream_rand.phase_span = 32;
-    stream_rand.rate_limit = 60;
+
+    // Load one band of phases and keep the delays in its middle half
+    env.first_phase = 64 * int'(seed % 15);
+    env.last_phase = env.first_phase + (env.long_form ? 63 : 31);
+    stream_rand.first_phase = env.first_phase + (env.long_form ? 16 : 8);
+    stream_rand.phase_span = env.long_form ? 32 : 16;
+    stream_rand.rate_limit = env.long_form ? 60 : 30;
     impairment = new();
     backpressure = new();
     step = new();
@@ -1286,12 +1393,18 @@ class ebc_tb_test;
     bring_up_all_with_playout(playout);
     random_start(env, stream_rand, start);
 
+    ebc_tb_log::info($sformatf("%s: %0d steps, playout %0d", name, steps, playout));
     actions = 0;
-    while (actions < 10) begin
+    while (actions < steps) begin
       if (step.randomize() != 1) ebc_tb_log::error("action randomize failed");
       actions++;
-      ebc_tb_log::info(
-          $sformatf("random step %0d: %s on stream %0d", actions, step.action.name(), step.stream));
+      ebc_tb_log::info($sformatf(
+                       "random step %0d of %0d: %s on stream %0d",
+                       actions,
+                       steps,
+                       step.action.name(),
+                       step.stream
+                       ));
       case (step.action)
         ebc_tb_rand_action::ActChange: random_change(env, stream_rand, step);
         ebc_tb_rand_action::ActPast: random_bad_arm(env, step, 0);

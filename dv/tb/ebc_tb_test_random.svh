@@ -5,18 +5,30 @@ typedef class ebc_tb_test;
 // Stream settings over every phase and up to the largest delay rate
 class ebc_tb_rand_wide_stream extends ebc_tb_rand_stream;
   bit allow_cross = 1'b1;
-  rand bit cross_soon;
   rand int delay_curve;
 
-  // Start close to an integer, moving toward it, so that short runs still cross one
+  // Crossing draws start within cross_margin phases of an integer and move toward it
+  int unsigned cross_margin = 64;
+  int cross_rate = 16385;
+  int cross_rate_limit = 65535;
+  int steady_rate_limit = 65535;
+  bit cross_soon;
+  bit cross_up;
+  int unsigned draws = 0;
+
+  // Solvers of this simulator take a dist as a hard choice of one bucket, which then
+  // conflicts with the other constraints, so the crossing is chosen here instead
+  function void pre_randomize();
+    cross_soon = allow_cross && draws % 2 == 0;
+    cross_up = draws % 4 == 0;
+    rate_limit = cross_soon ? cross_rate_limit : steady_rate_limit;
+    near_integer = cross_soon;
+    draws++;
+  endfunction
+
   constraint c_cross {
-    cross_soon dist {
-      1 := 1,
-      0 := 1
-    };
-    !allow_cross -> !cross_soon;
-    cross_soon -> (delay_rate > 16384 && delay_frac >= 960) ||
-        (delay_rate < -16384 && delay_frac < 64);
+    (cross_soon && cross_up) -> (delay_rate >= cross_rate && delay_frac >= 1024 - cross_margin);
+    (cross_soon && !cross_up) -> (delay_rate <= -cross_rate && delay_frac < cross_margin);
   }
 
   function new();
@@ -56,7 +68,10 @@ class ebc_tb_rand_node_action;
     ActCoreReset
   } action_e;
 
-  rand action_e action;
+  localparam int unsigned NumKinds = 17;
+
+  action_e action;
+  rand int unsigned ticket;
   rand int unsigned stream;
   rand int unsigned other;
   rand int unsigned lead_frames;
@@ -64,39 +79,39 @@ class ebc_tb_rand_node_action;
   rand int unsigned reset_cycles;
   rand int unsigned gap_offset;
   rand int unsigned gap_length;
+  rand bit long_gap;
   rand int unsigned latency;
   int unsigned num_streams = 4;
   int unsigned max_latency = 12;
-  int unsigned core_weight = 1;
+  bit allow_core_reset = 1'b1;
 
   // The first steps of a run take every kind once, in a random order
   bit forced = 1'b0;
   action_e forced_action;
 
-  constraint c_forced {forced -> action == forced_action;}
+  int unsigned ticket_limit;
 
-  constraint c_action {
-    action dist {
-      ActChange := 5,
-      ActSegment := 2,
-      ActPast := 1,
-      ActMisaligned := 1,
-      ActDuplicate := 1,
-      ActBusy := 1,
-      ActCancel := 1,
-      ActCancelLate := 1,
-      ActStopStart := 2,
-      ActGap := 2,
-      ActLatency := 1,
-      ActStale := 1,
-      ActBackpressure := 2,
-      ActTable := 1,
-      ActRegisters := 1,
-      ActIngestReset := 1,
-      ActCoreReset := core_weight
-    };
-  }
+  // Weight of each kind of step
+  function int unsigned weight(int unsigned kind);
+    if (!allow_core_reset && kind == int'(ActCoreReset)) return 0;
+    case (action_e'(kind))
+      ActChange: return 5;
+      ActSegment, ActStopStart, ActGap, ActBackpressure: return 2;
+      default: return 1;
+    endcase
+  endfunction
+
+  // Draw a ticket over the summed weights and map it to a kind afterwards, because this
+  // simulator solves a dist as a hard choice of one bucket, which the forced kind contradicts
+  function void pre_randomize();
+    ticket_limit = 0;
+    for (int unsigned k = 0; k < NumKinds; k++) ticket_limit += weight(k);
+  endfunction
+
+  constraint c_ticket {ticket < ticket_limit;}
   constraint c_streams {
+    stream inside {[0 : 3]};
+    other inside {[0 : 3]};
     stream < num_streams;
     other < num_streams;
     other != stream;
@@ -110,12 +125,26 @@ class ebc_tb_rand_node_action;
   // Short gaps and gaps past the loss-of-lock limit, off the chunk grid
   constraint c_gap {
     gap_offset inside {[1 : 1023]};
-    gap_length dist {
-      [1 : 200] := 2,
-      [ebc_pkg::LossOfLockDefault + 1 : 600] := 1
-    };
+    !long_gap -> gap_length inside {[1 : 200]};
+    long_gap -> gap_length inside {[ebc_pkg::LossOfLockDefault + 1 : 600]};
   }
   constraint c_latency {latency inside {[1 : max_latency]};}
+
+  function void post_randomize();
+    int unsigned left;
+    if (forced) begin
+      action = forced_action;
+      return;
+    end
+    left = ticket;
+    for (int unsigned k = 0; k < NumKinds; k++) begin
+      if (left < weight(k)) begin
+        action = action_e'(k);
+        return;
+      end
+      left -= weight(k);
+    end
+  endfunction
 endclass
 
 class ebc_tb_test_random;
@@ -130,6 +159,7 @@ class ebc_tb_test_random;
   int unsigned max_log2n;
   int unsigned steps = 9;
   bit wide = 1'b0;
+  bit stopped = 1'b0;
   int unsigned playout;
   ebc_tb_rand_node_action::action_e kinds[$];
 
@@ -192,17 +222,21 @@ class ebc_tb_test_random;
                      ));
 
     // Load every resampler phase for wide delays, which takes about 680,000 cycles, or else
-    // one band of 64 phases, inside which the delays stay in the middle 32 with slow rates
+    // the 48 phases around an integer. Steady delays then stay in phases 16 to 23 with slow
+    // rates, and crossing ones start within 8 phases of the integer and move 250 to 400
+    // units per step, so that they cross within about 34,000 samples.
     if (wide) begin
       env.first_phase = 0;
       env.last_phase  = ebc_pkg::ResamplerPhases - 1;
     end else begin
-      env.first_phase = 64 * int'(seed % 15);
-      env.last_phase = env.first_phase + 63;
-      stream_rand.first_phase = env.first_phase + 16;
-      stream_rand.phase_span = 32;
-      stream_rand.rate_limit = 60;
-      stream_rand.allow_cross = 1'b0;
+      env.first_phase = ebc_pkg::ResamplerPhases - 16;
+      env.last_phase = 31;
+      stream_rand.first_phase = 16;
+      stream_rand.phase_span = 8;
+      stream_rand.steady_rate_limit = 20;
+      stream_rand.cross_margin = 8;
+      stream_rand.cross_rate = 250;
+      stream_rand.cross_rate_limit = 400;
     end
     if (max_log2n > 10) begin
       env.first_tap = 7;
@@ -213,6 +247,7 @@ class ebc_tb_test_random;
     power_up();
     forget_counts();
     start_all(start);
+    if (stopped) return;
 
     // Take every kind of step once first, from kind 9 on odd seeds, then draw freely, so that
     // two short seeds of nine steps each cover every kind
@@ -230,7 +265,7 @@ class ebc_tb_test_random;
       bit [3:0] steady_before;
       step.forced = index <= kinds.size();
       if (step.forced) step.forced_action = kinds[index-1];
-      if (step.randomize() != 1) ebc_tb_log::error("step randomize failed");
+      if (!drawn(step.randomize(), "step")) return;
       pick_streams();
       ebc_tb_log::info($sformatf(
                        "random step %0d of %0d: %s on stream %0d",
@@ -266,6 +301,7 @@ class ebc_tb_test_random;
         ebc_tb_rand_node_action::ActCoreReset: core_reset();
         default: ;
       endcase
+      if (stopped) return;
       env.wait_count(env.tracker.time_base_estimate() + step.wait_chunks * ebc_pkg::ChunkSamples);
       if (step.action != ebc_tb_rand_node_action::ActCoreReset)
         attribute_drops(stale_before, window_before, steady_before);
@@ -295,7 +331,7 @@ class ebc_tb_test_random;
   task start_all(output longint unsigned start);
     int unsigned streams[$];
     for (int s = 0; s < num_streams; s++) begin
-      if (stream_rand.randomize() != 1) ebc_tb_log::error("stream randomize failed");
+      if (!drawn(stream_rand.randomize(), "stream settings")) return;
       env.cp.write_stream(s, stream_rand.wide_cfg());
       streams.push_back(s);
     end
@@ -393,7 +429,7 @@ class ebc_tb_test_random;
     int unsigned reason;
     env.cp.wait_released(step.stream);
     old_cfg = env.cp.cfg[step.stream];
-    if (stream_rand.randomize() != 1) ebc_tb_log::error("stream randomize failed");
+    if (!drawn(stream_rand.randomize(), "stream settings")) return;
     if (segment) begin
       cfg = old_cfg;
       cfg.delay_diff = stream_rand.wide_cfg().delay_diff;
@@ -476,7 +512,7 @@ class ebc_tb_test_random;
     longint unsigned at;
     int unsigned reason;
     env.cp.wait_released(step.stream);
-    if (stream_rand.randomize() != 1) ebc_tb_log::error("stream randomize failed");
+    if (!drawn(stream_rand.randomize(), "stream settings")) return;
     cfg = stream_rand.wide_cfg();
     cfg.enable = env.cp.cfg[step.stream].enable;
     env.cp.write_stream(step.stream, cfg);
@@ -513,14 +549,14 @@ class ebc_tb_test_random;
     longint unsigned stop;
     longint unsigned start;
     if (!env.cp.cfg[step.stream].enable) begin
-      if (stream_rand.randomize() != 1) ebc_tb_log::error("stream randomize failed");
+      if (!drawn(stream_rand.randomize(), "stream settings")) return;
       env.cp.start_stream(step.stream, stream_rand.wide_cfg(), start);
       return;
     end
     env.cp.stop_stream(step.stream, stop);
     if (stop == '1) return;
     env.wait_count(stop + ebc_pkg::ChunkSamples * (1 + step.lead_frames));
-    if (stream_rand.randomize() != 1) ebc_tb_log::error("stream randomize failed");
+    if (!drawn(stream_rand.randomize(), "stream settings")) return;
     env.cp.start_stream(step.stream, stream_rand.wide_cfg(), start);
   endtask
 
@@ -551,7 +587,7 @@ class ebc_tb_test_random;
 
   task output_backpressure();
     int unsigned missing_before;
-    if (backpressure.randomize() != 1) ebc_tb_log::error("backpressure randomize failed");
+    if (!drawn(backpressure.randomize(), "backpressure")) return;
 
     // The first backpressure step of a run stalls long enough to drop
     if (step.forced && backpressure.stall < 20000) backpressure.stall += 20000;
@@ -621,6 +657,9 @@ class ebc_tb_test_random;
     longint unsigned start;
     int unsigned reason;
 
+    // Take the crossings of the model that the reset replaces
+    sample_corners();
+
     // Start no packet after the current one, so that the node stays unlocked after the reset
     env.gateway.pause_at(env.gateway.due() + 16);
     env.core_reset(step.reset_cycles);
@@ -676,6 +715,14 @@ class ebc_tb_test_random;
                      ));
     test.compare_counters(env, 1'b0, "at the end");
   endtask
+
+  // A draw that fails to solve ends the test, because its fields were never drawn
+  function bit drawn(int result, string what);
+    if (result == 1) return 1'b1;
+    ebc_tb_log::error($sformatf("%s failed to randomize, the test stops", what));
+    stopped = 1'b1;
+    return 1'b0;
+  endfunction
 
   function void expect_reason(int unsigned seen, int unsigned expected, string what);
     if (seen != expected)

@@ -236,6 +236,9 @@ class ebc_tb_rand_stream;
   int unsigned first_phase = 0;
   int unsigned phase_span = 1024;
   int rate_limit = 65000;
+
+  // Set by a subclass for a draw near an integer, which it constrains itself
+  bit near_integer = 1'b0;
   rand bit [3:0] log2n;
   rand bit c4;
   rand bit dither;
@@ -251,8 +254,8 @@ class ebc_tb_rand_stream;
   constraint c_length {log2n inside {[8 : max_log2n]};}
   constraint c_delay {
     delay_whole inside {[-120 : 119]};
-    delay_frac >= first_phase;
-    delay_frac < first_phase + phase_span;
+    !near_integer -> delay_frac >= first_phase;
+    !near_integer -> delay_frac < first_phase + phase_span;
   }
 
   // Units of 2^-24 samples per 64-sample step, inside the +-2^-8 of the first difference
