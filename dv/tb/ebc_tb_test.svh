@@ -137,8 +137,8 @@ class ebc_tb_test;
           envs[i].own_first_phase = '{740, 820, 900, 0};
           envs[i].own_last_phase  = '{200, 290, 400, 0};
         end else begin
-          envs[i].own_first_phase = '{948, 976, 920, 0};
-          envs[i].own_last_phase  = '{48, 76, 8, 0};
+          envs[i].own_first_phase = '{948, 960, 920, 0};
+          envs[i].own_last_phase  = '{72, 76, 8, 0};
         end
       end
 
@@ -149,8 +149,8 @@ class ebc_tb_test;
           envs[i].last_phase  = 160;
         end else begin
           envs[i].own_phases = 4'b1111;
-          envs[i].own_first_phase = '{984, 944, 968, 46};
-          envs[i].own_last_phase  = '{80, 40, 978, 56};
+          envs[i].own_first_phase = '{984, 924, 968, 46};
+          envs[i].own_last_phase  = '{100, 40, 978, 56};
         end
       end
       if (name.substr(0, 9) == "top_random") begin
