@@ -1117,6 +1117,7 @@ class ebc_tb_test;
     ebc_tb_env env;
     longint unsigned start;
     longint unsigned at;
+    longint unsigned last;
     ebc_pkg::stream_cfg_t cfg;
     int unsigned reason;
     env = envs[0];
@@ -1149,7 +1150,24 @@ class ebc_tb_test;
     // A locked shadow bank refuses writes
     cfg.epoch = 16'h0F82;
     env.cp.write_stream(0, cfg);
-    env.wait_count(at + 10 * nmax());
+
+    // Streams 2 and 3 go to 512 points, then to 256 and 1,024 points after their release
+    last = at + 8 * nmax();
+    for (int round = 0; round < 2 && num_streams > 3; round++) begin
+      for (int s = 2; s < 4; s++) begin
+        longint unsigned landing;
+        env.cp.wait_released(s);
+        cfg = env.cp.cfg[s];
+        cfg.log2n = round == 0 ? 4'd9 : (s == 2 ? 4'd8 : 4'd10);
+        cfg.epoch = 16'h0F90 + 16'(2 * round + s);
+        cfg.model_load = 1'b0;
+        env.cp.next_landing(1024, landing);
+        env.cp.change_stream(s, cfg, landing, reason);
+        expect_reason(reason, ebc_ref_commit::ReasonOk, $sformatf("length arm of stream %0d", s));
+        if (landing > last) last = landing;
+      end
+    end
+    env.wait_count(last + 2 * nmax());
     env.finish(chunks(12), 8);
   endtask
 
