@@ -289,7 +289,11 @@ class ebc_tb_test_random;
         ebc_tb_rand_node_action::ActStopStart: stop_start();
         ebc_tb_rand_node_action::ActGap: gap();
         ebc_tb_rand_node_action::ActLatency: latency_step(1'b0);
-        ebc_tb_rand_node_action::ActStale: latency_step(1'b1);
+        ebc_tb_rand_node_action::ActStale: begin
+          settle_enables();
+          steady_before = running_mask();
+          latency_step(1'b1);
+        end
         ebc_tb_rand_node_action::ActBackpressure: output_backpressure();
         ebc_tb_rand_node_action::ActTable: table_traffic();
         ebc_tb_rand_node_action::ActRegisters: register_traffic();
@@ -575,7 +579,6 @@ class ebc_tb_test_random;
   // A latency step that the playout absorbs, or one that makes beats stale for a while
   task latency_step(bit stale);
     int unsigned latency;
-    if (stale) settle_enables();
     latency = stale ? playout + 20 : step.latency;
     env.coverage.sample_impairment(1);
     ebc_tb_log::info($sformatf("gateway latency steps to %0d samples", latency));
