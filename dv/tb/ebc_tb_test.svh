@@ -955,7 +955,7 @@ class ebc_tb_test;
     bring_up_all();
     for (int s = 0; s < num_streams; s++) begin
       ebc_pkg::stream_cfg_t cfg;
-      cfg = env.stream_cfg(s, s == 3 ? ebc_pkg::FmtC4 : ebc_pkg::FmtC8, 16'h0D00 + s);
+      cfg = env.stream_cfg(s, s == 1 ? ebc_pkg::FmtC4 : ebc_pkg::FmtC8, 16'h0D00 + s);
       cfg.log2n = ebc_pkg::log2n_t'(first_length[s] > max_log2n ? max_log2n : first_length[s]);
       env.cp.write_stream(s, cfg);
       streams.push_back(s);
@@ -968,6 +968,7 @@ class ebc_tb_test;
       ebc_pkg::stream_cfg_t cfg;
       cfg = env.cp.cfg[s];
       cfg.log2n = ebc_pkg::log2n_t'(second_length[s] > max_log2n ? max_log2n : second_length[s]);
+      cfg.out_fmt = s % 2 == 0 ? ebc_pkg::FmtC4 : ebc_pkg::FmtC8;
       cfg.epoch = cfg.epoch + 16'h0010;
       cfg.model_load = 1'b0;
       env.cp.wait_released(s);
