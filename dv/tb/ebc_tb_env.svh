@@ -279,7 +279,9 @@ class ebc_tb_env;
                      ));
     accesses = cp.accesses;
     cycles   = cp.access_cycles;
-    cp.load_resampler(4'((1 << num_streams) - 1) & ~own_phases, first_phase, last_phase);
+    // A table write that selects no stream is refused, so skip the broadcast when every stream has its own
+    if ((4'((1 << num_streams) - 1) & ~own_phases) != 0)
+      cp.load_resampler(4'((1 << num_streams) - 1) & ~own_phases, first_phase, last_phase);
     for (int s = 0; s < num_streams; s++)
       if (own_phases[s]) cp.load_resampler(4'(1 << s), own_first_phase[s], own_last_phase[s]);
     ebc_tb_log::info($sformatf(
