@@ -279,7 +279,7 @@ class ebc_tb_env;
                      ));
     accesses = cp.accesses;
     cycles   = cp.access_cycles;
-    // A table write that selects no stream is refused, so skip the broadcast when every stream has its own
+    // Skip the broadcast when every stream loads its own phases, because a write to no stream is refused
     if ((4'((1 << num_streams) - 1) & ~own_phases) != 0)
       cp.load_resampler(4'((1 << num_streams) - 1) & ~own_phases, first_phase, last_phase);
     for (int s = 0; s < num_streams; s++)
