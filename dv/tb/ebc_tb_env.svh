@@ -33,6 +33,7 @@ class ebc_tb_env;
   // above, and a test that needs whole tables sets whole_tables.
   bit long_form = 1'b0;
   bit whole_tables = 1'b0;
+  bit all_gains = 1'b0;
   localparam int unsigned ShortBranches = 256;
   localparam int unsigned ShortGains = 224;
 
@@ -300,7 +301,7 @@ class ebc_tb_env;
   function void shorten_tables();
     if (long_form || whole_tables) return;
     if (branches > ShortBranches) branches = ShortBranches;
-    if (gain_channels > ShortGains) gain_channels = ShortGains;
+    if (gain_channels > ShortGains && !all_gains) gain_channels = ShortGains;
     if (first_phase == 240 && last_phase == 271) begin
       first_phase = 252;
       last_phase  = 259;

@@ -130,6 +130,9 @@ class ebc_tb_test;
         envs[i].own_last_phase[0] = ebc_pkg::ResamplerPhases - 1;
       end
 
+      // The strong tones must reach a channel with a loaded gain to saturate the requantizer
+      if (name == "top_counters") envs[i].all_gains = 1'b1;
+
       // Phases that each ramp passes through, with a margin for the last frames
       if (name == "top_delay_cross") begin
         envs[i].own_phases = 4'b0111;
