@@ -15,7 +15,8 @@ module ring_rx_formal (
     input logic        release_head,
     input logic [ 3:0] release_slot,
     input logic        rows_release,
-    input logic [ 3:0] rows_release_slot
+    input logic [ 3:0] rows_release_slot,
+    input logic [63:0] count
 );
 
   import ebc_pkg::*;
@@ -103,13 +104,19 @@ module ring_rx_formal (
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .inject_i           (inject),
+      .count_i            (count),
+      .locked_i           (1'b1),
+      .relock_i           (1'b0),
       .init_done_o        (init_done),
       .node_ready_i       (node_ready),
       .link_i             (link),
+      .arrive_o           (),
+      .arrive_fields_o    (),
       .head_valid_o       (head_valid),
       .head_o             (head),
       .head_slot_o        (head_slot),
       .head_unit_next_o   (head_unit_next),
+      .head_arrival_o     (),
       .head_entry_o       (head_entry),
       .oldest_entry_o     (oldest_entry),
       .pick_i             (pick),

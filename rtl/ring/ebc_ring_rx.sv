@@ -417,7 +417,8 @@ module ebc_ring_rx (
         void'(accepted_q.pop_front());
       end
       if (check_good) begin
-        accepted_q.push_back('{fields: check_fields_q, slot: check_slot_q, unit_next: '0});
+        accepted_q.push_back('{fields: check_fields_q, slot: check_slot_q, unit_next: '0,
+                             arrival: '0});
       end
     end
   end
