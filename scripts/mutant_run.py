@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -14,14 +15,20 @@ HAND = "dv/mutants/hand.tsv"
 CASES = "dv/mutants/cases.tsv"
 UNITS = "dv/mutants/units.txt"
 KNOWN = "dv/known_failures.txt"
+TOP_LIST = "dv/tests/cases/top_tests.txt"
 ROOT = "build/mutants"
 TIME_LIMIT = 1800
 OUTCOMES = {
     "killed": "killed",
     "survived": "survived",
     "unplaced": "cannot be placed",
-    "undecided": "not decided (build error, time-out or runner error)",
+    "undecided": "not decided (build error, crash, time-out or runner error)",
 }
+
+# Signs of a simulator that died without a check, which is never a kill
+CRASH = re.compile(r"Segmentation fault|Bus error|Killed|terminate called|std::bad_alloc"
+                   r"|exited with status (?!1\b)\d+|\] Error (?:13[2-9]|1[4-9]\d)\b")
+CHECK = re.compile(r"Assertion failed|Verilog \$stop|Verilog \$fatal")
 
 
 def read_tsv(path):
@@ -50,11 +57,10 @@ def load_rows(path=TABLE, units=True):
 def load_cases():
     """Row to named case: the make target and the variables that pick the case."""
     cases = {}
-    if os.path.isfile(CASES):
-        for fields in read_tsv(CASES):
-            ident, target = fields[0], fields[1]
-            arguments = fields[2].split() if len(fields) > 2 and fields[2] != "-" else []
-            cases[ident] = (target, arguments)
+    for fields in read_tsv(CASES):
+        ident, target = fields[0], fields[1]
+        arguments = fields[2].split() if len(fields) > 2 and fields[2] != "-" else []
+        cases[ident] = (target, arguments)
     return cases
 
 
@@ -66,6 +72,26 @@ def load_known():
             if line.strip() and not line.startswith("#"):
                 names.add(line.split()[0])
     return names
+
+
+def top_build(target):
+    """The top-level simulator that a tb-run target needs, or None for a unit target."""
+    if not target.startswith("tb-run-"):
+        return None
+    name = target[len("tb-run-"):]
+    for fields in read_tsv(TOP_LIST):
+        words = fields[0].split()
+        if words and words[0] == name:
+            return words[1]
+    return None
+
+
+def build_key(target, arguments):
+    """Rows with the same key build the same simulator, apart from their fault."""
+    build = top_build(target)
+    if build:
+        return f"tb/{build}"
+    return " ".join([target] + [item for item in arguments if not item.startswith("CASE=")])
 
 
 def copy_tree(target):
@@ -116,65 +142,91 @@ def apply_fault(root, row):
     return number, None
 
 
-def run_make(target, ident, arguments, log_name):
+def copy_environment():
+    """Environment of a copy's make: its own job count, and the compiler cache of the tree.
+
+    The make that started this script passes its job server in MAKEFLAGS,
+    which would let every copy take all of its slots, so it is removed. The
+    cache base is the tree, which holds every copy, so that a copy's C++ that
+    the fault leaves unchanged is found in the cache.
+    """
+    environment = {name: value for name, value in os.environ.items()
+                   if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+    environment.setdefault("CCACHE_BASEDIR", os.getcwd())
+    environment.setdefault("CCACHE_NOHASHDIR", "1")
+    return environment
+
+
+def run_make(target, arguments, log_name, jobs):
     # Put the case's variables last, so that they can override the defaults
     # Build the copies without coverage, which only slows them
-    command = ["make", "--no-print-directory", arguments[0], "BUILD=build", "JOBS=1",
+    command = ["make", "--no-print-directory", f"-j{jobs}", arguments[0], "BUILD=build",
                "COV_VFLAGS=", *arguments[1:]]
+    start = time.monotonic()
     try:
         result = subprocess.run(command, cwd=target, capture_output=True, text=True,
-                                timeout=TIME_LIMIT)
+                                timeout=TIME_LIMIT, env=copy_environment())
         output = result.stdout + result.stderr
         status = result.returncode
     except subprocess.TimeoutExpired as expired:
-        output = (expired.stdout or b"").decode(errors="replace") if isinstance(
-            expired.stdout, bytes) else (expired.stdout or "")
+        output = expired.stdout or ""
+        if isinstance(output, bytes):
+            output = output.decode(errors="replace")
         status = None
     with open(os.path.join(ROOT, log_name), "w") as handle:
         handle.write(" ".join(command) + "\n" + output)
-    return status, output
+    return status, output, time.monotonic() - start
 
 
-def judge(status, output, known):
+def judge(status, output, known, target):
     """Return (killed, reason), or (None, reason) when the run decides nothing."""
     if status is None:
         return None, f"wall-clock limit of {TIME_LIMIT} s, which is not a kill"
     lines = output.splitlines()
     if any("hit the wall-clock limit" in line for line in lines):
-        return None, "a top-level test hit its wall-clock limit, which is not a kill"
-    failed_tests = [line.split()[1] for line in lines
-                    if line.startswith("TEST ") and len(line.split()) > 2
-                    and line.split()[2] == "FAIL" and line.split()[1] not in known]
-    if failed_tests:
-        return True, f"killed by {failed_tests[0]}"
-    stops = [line for line in lines
-             if "Assertion failed" in line or "Verilog $stop" in line or "Verilog $fatal" in line]
+        return None, "the test hit its wall-clock limit, which is not a kill"
+    stops = [line for line in lines if CHECK.search(line)]
     if stops:
-        return True, f"killed at run time: {stops[0].strip()[:120]}"
+        return True, f"killed by an assertion: {stops[0].strip()[:120]}"
     if "%Error" in output and not any(line.startswith("TEST ") for line in lines):
         return None, "does not build, which is not a kill"
+    crash = CRASH.search(output)
+    failed = [line.split()[1] for line in lines
+              if line.startswith("TEST ") and len(line.split()) > 2
+              and line.split()[2] == "FAIL" and line.split()[1] not in known]
+    if top_build(target):
+        # A top-level test fails by a check only when the testbench printed its verdict
+        name = target[len("tb-run-"):]
+        if f"{name}: TEST {name} FAIL" in output:
+            return True, f"killed by {name}"
+        if failed:
+            return None, f"{name} failed without the testbench's verdict, which is not a kill"
+    if failed and crash:
+        return None, f"{failed[0]} failed in a crash ({crash.group(0)}), which is not a kill"
+    if failed:
+        return True, f"killed by {failed[0]}"
     if status != 0:
         return None, f"failed without a FAIL line (exit {status})"
     return False, "survived"
 
 
-def run_row(row, cases, known):
-    """Run one row on its own copy, keep its logs beside the copies and delete the copy."""
+def run_row(row, cases, known, jobs):
+    """Run one row on its own copy, keep its log beside the copies and delete the copy."""
     ident = row[0]
     target = os.path.join(ROOT, ident)
     start = time.monotonic()
     try:
-        outcome, reason = apply_and_run(row, target, cases, known)
+        outcome, reason = apply_and_run(row, target, cases, known, jobs)
     except Exception as error:  # a runner error is a failure, never a kill
         outcome, reason = "undecided", f"runner error, which is not a kill: {error}"
     finally:
-        # The copy's build takes hundreds of megabytes; only the logs are kept
+        # The copy's build takes hundreds of megabytes; only the log is kept
         shutil.rmtree(target, ignore_errors=True)
     return ident, outcome, f"{reason} ({time.monotonic() - start:.0f} s)"
 
 
-def apply_and_run(row, target, cases, known):
-    ident, suite = row[0], row[7]
+def apply_and_run(row, target, cases, known, jobs):
+    ident = row[0]
     shutil.rmtree(target, ignore_errors=True)
     copy_tree(target)
 
@@ -183,26 +235,53 @@ def apply_and_run(row, target, cases, known):
     if problem:
         return "unplaced", f"cannot be placed, {problem}"
 
-    # Run the named case first, then the whole suite if it does not catch the fault
-    if ident in cases:
-        case_target, arguments = cases[ident]
-        status, output = run_make(target, ident, [case_target, *arguments], f"{ident}.log")
-        killed, reason = judge(status, output, known)
-        case_name = " ".join([case_target, *arguments])
-        if killed:
-            return "killed", f"{reason} in {case_name}"
-        # A hand-placed row's case is its whole test already
-        if case_target == suite and not any(item.startswith("CASE=") for item in arguments):
-            return "survived" if killed is False else "undecided", f"{reason} in {case_name}"
-        print(f"mutants: {ident} {reason} in its named case ({case_name}), "
-              f"running the whole of {suite}", flush=True)
-    else:
-        print(f"mutants: {ident} has no named case, running the whole of {suite}", flush=True)
-    status, output = run_make(target, ident, [suite], f"{ident}.suite.log")
-    killed, reason = judge(status, output, known)
+    # Run the named case, and nothing else
+    if ident not in cases:
+        return "undecided", f"no named case in {CASES}"
+    case_target, arguments = cases[ident]
+    status, output, _ = run_make(target, [case_target, *arguments], f"{ident}.log", jobs)
+    killed, reason = judge(status, output, known, case_target)
+    case_name = " ".join([case_target, *arguments])
     if killed:
-        return "killed", f"{reason} in the whole of {suite}"
-    return "survived" if killed is False else "undecided", f"{reason} in the whole of {suite}"
+        return "killed", f"{reason} in {case_name}"
+    return "survived" if killed is False else "undecided", f"{reason} in {case_name}"
+
+
+def schedule(items, key_of, priority_of, work, jobs, heavy=lambda item: False):
+    """Run work on every item, jobs at a time, yielding each result as it ends.
+
+    The first item of each key runs alone and the others of that key wait for
+    it, so that the C++ they share is compiled once and then taken from the
+    compiler cache. Heavy items (top-level builds) run one at a time, to keep
+    the memory and cores of the machine for the others.
+    """
+    waiting = {}
+    ready = []
+    for item in sorted(items, key=priority_of):
+        key = key_of(item)
+        if key in waiting:
+            waiting[key].append(item)
+        else:
+            waiting[key] = []
+            ready.append(item)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        running = {}
+        while ready or running:
+            ready.sort(key=priority_of)
+            busy = any(heavy(item) for item in running.values())
+            for item in list(ready):
+                if len(running) >= jobs:
+                    break
+                if heavy(item) and busy:
+                    continue
+                busy = busy or heavy(item)
+                ready.remove(item)
+                running[pool.submit(work, item)] = item
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                item = running.pop(future)
+                ready += waiting.pop(key_of(item), [])
+                yield future.result()
 
 
 def report(name, prefix, results, known):
@@ -218,59 +297,69 @@ def report(name, prefix, results, known):
     return unlisted
 
 
-def check_product(cases, known, jobs):
+def check_product(cases, known, jobs, top_jobs):
     """Run every named case on an unchanged copy, where each must pass."""
-    targets = {}
+    runs = {}
     for ident, (target, arguments) in sorted(cases.items()):
-        targets.setdefault(target, {}).setdefault(" ".join(arguments), []).append(ident)
+        runs.setdefault((target, " ".join(arguments)), []).append(ident)
 
-    def run_target(target):
-        copy = os.path.join(ROOT, f"product_{target}")
+    def run_case(entry):
+        (target, arguments), idents = entry
+        name = f"{target} {arguments}".strip()
+        copy = os.path.join(ROOT, "product_" + re.sub(r"[^A-Za-z0-9]+", "_", name))
         shutil.rmtree(copy, ignore_errors=True)
         copy_tree(copy)
-        results = []
         try:
-            for arguments, idents in targets[target].items():
-                status, output = run_make(copy, target, [target, *arguments.split()],
-                                          f"product_{target}_{len(results)}.log")
-                failed, reason = judge(status, output, known)
-                passed = failed is False
-                results.append((f"{target} {arguments}".strip(), idents, passed, reason))
+            make_jobs = top_jobs if top_build(target) else 1
+            log = os.path.basename(copy) + ".log"
+            status, output, seconds = run_make(copy, [target, *arguments.split()], log, make_jobs)
+            failed, reason = judge(status, output, known, target)
         finally:
             shutil.rmtree(copy, ignore_errors=True)
-        return results
+        return name, idents, failed is False, f"{reason} ({seconds:.0f} s)"
+
+    def key_of(entry):
+        return build_key(entry[0][0], entry[0][1].split())
+
+    def priority_of(entry):
+        return top_build(entry[0][0]) is None, key_of(entry)
 
     failures = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for results in pool.map(run_target, sorted(targets)):
-            for case, idents, passed, reason in results:
-                name = case.replace(" ", "_").replace("=", "_")
-                verdict = "passes" if passed else f"does not pass ({reason})"
-                print(f"mutants: product {case} for {' '.join(idents)} {verdict}", flush=True)
-                print(f"TEST mutants_product_{name} {'PASS' if passed else 'FAIL'}", flush=True)
-                failures += not passed
+    def heavy(entry):
+        return top_build(entry[0][0]) is not None
+
+    for name, idents, passed, reason in schedule(runs.items(), key_of, priority_of, run_case,
+                                                 jobs, heavy):
+        verdict = f"passes {reason[len('survived '):]}" if passed else f"does not pass, {reason}"
+        print(f"mutants: product {name} for {' '.join(idents)} {verdict}", flush=True)
+        print(f"TEST mutants_product_{re.sub(r'[^A-Za-z0-9]+', '_', name)} "
+              f"{'PASS' if passed else 'FAIL'}", flush=True)
+        failures += not passed
     return 1 if failures else 0
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("jobs", nargs="?", type=int, default=2)
+    parser.add_argument("--top-jobs", type=int, default=2,
+                        help="make jobs of a copy that builds a top-level simulator")
     parser.add_argument("--rows", nargs="*", help="run only these rows")
     parser.add_argument("--product", action="store_true",
                         help="run the named cases on the unchanged tree instead")
     args = parser.parse_args()
+    os.makedirs(ROOT, exist_ok=True)
+    cases = load_cases()
+    known = load_known()
     if args.product:
-        os.makedirs(ROOT, exist_ok=True)
-        return check_product(load_cases(), load_known(), args.jobs)
+        if args.rows:
+            cases = {ident: case for ident, case in cases.items() if ident in args.rows}
+        return check_product(cases, known, args.jobs, args.top_jobs)
 
     drawn = load_rows()
     hand = load_rows(HAND, units=False) if os.path.isfile(HAND) else []
     if args.rows:
         drawn = [row for row in drawn if row[0] in args.rows]
         hand = [row for row in hand if row[0] in args.rows]
-    cases = load_cases()
-    known = load_known()
-    os.makedirs(ROOT, exist_ok=True)
     print(f"mutants: {len(drawn)} drawn and {len(hand)} hand-placed deliberate test bugs, "
           f"{args.jobs} at a time", flush=True)
     if not drawn and not args.rows:
@@ -281,19 +370,31 @@ def main():
         print("TEST mutants_hand FAIL")
         return 1
 
-    # Start the slow rows first so that the run ends sooner
-    order = sorted(drawn + hand, key=lambda row: row[7] not in ("test-ring-unit",)
-                   and not row[7].startswith("tb-run-"))
+    def key_of(row):
+        target, arguments = cases.get(row[0], (row[7], []))
+        return build_key(target, arguments)
+
+    # Start the top-level rows and the slow ring rows first so that the run ends sooner
+    def priority_of(row):
+        target = cases.get(row[0], (row[7], []))[0]
+        return (top_build(target) is None, target != "test-ring-unit", row[0])
+
+    def work(row):
+        target = cases.get(row[0], (row[7], []))[0]
+        return run_row(row, cases, known, args.top_jobs if top_build(target) else 1)
+
+    hand_names = {row[0] for row in hand}
     results = {}
     start = time.monotonic()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_row, row, cases, known) for row in order]
-        for future in concurrent.futures.as_completed(futures):
-            ident, outcome, reason = future.result()
-            results[ident] = (ident, outcome, reason)
-            prefix = "hand" if ident in {row[0] for row in hand} else "mutant"
-            print(f"mutants: {ident} {reason}", flush=True)
-            print(f"TEST {prefix}_{ident} {'PASS' if outcome == 'killed' else 'FAIL'}", flush=True)
+    def heavy(row):
+        return top_build(cases.get(row[0], (row[7], []))[0]) is not None
+
+    for ident, outcome, reason in schedule(drawn + hand, key_of, priority_of, work, args.jobs,
+                                           heavy):
+        results[ident] = (ident, outcome, reason)
+        prefix = "hand" if ident in hand_names else "mutant"
+        print(f"mutants: {ident} {reason}", flush=True)
+        print(f"TEST {prefix}_{ident} {'PASS' if outcome == 'killed' else 'FAIL'}", flush=True)
 
     open_drawn = report("drawn", "mutant", [results[row[0]] for row in drawn], known)
     open_hand = report("hand-placed", "hand", [results[row[0]] for row in hand], known)

@@ -40,7 +40,8 @@ def prepare(ident, row, root):
     shutil.copytree(CONFIG_DIR, os.path.join(gold, CONFIG_DIR))
     shutil.copytree(os.path.join(gold, "rtl"), os.path.join(work, "gate", "rtl"))
 
-    # Give each side the shared file list, read relative to its own tree
+    # Give each side the shared file list and the view modules, read relative to its own tree
+    shutil.copytree(CONFIG_DIR, os.path.join(work, "gate", CONFIG_DIR))
     for side in ("gold", "gate"):
         shutil.copy2("rtl/common.f", os.path.join(work, side, "common.f"))
 
@@ -84,26 +85,69 @@ def read_settings(config):
     return settings
 
 
+def side_script(settings, prefix):
+    """Yosys commands that read one side and reduce it to a flat netlist."""
+    top = settings["top"][0]
+    # The view modules of the proofs are read from gold on both sides
+    files = " ".join(f"gold/{name}" if name.startswith("dv/") and prefix else f"{prefix}{name}"
+                     for name in settings["files"])
+    blackbox = " ".join(f"--blackboxed-module {name}" for name in settings["blackbox"])
+    script = [
+        f"read_slang -D SYNTHESIS --unroll-limit=100000 -F {prefix}common.f {files} "
+        f"--top {top} {' '.join(settings['options'])} {blackbox}",
+        f"prep -top {top}",
+        "flatten",
+    ]
+    # Turn each RAM wrapper into ports, so that both sides share its outputs
+    script += [f"expose -evert t:{name}" for name in settings["blackbox"]]
+    # Map register arrays to flops, because the SAT models take no memories
+    script += ["memory_map", "opt -full"]
+    return script
+
+
+def same_netlist(config, work, limit):
+    """Reduce each side to a netlist in its own folder, and tell whether the two are the same.
+
+    Both sides run the same commands on files at the same relative paths, so a
+    fault that synthesis removes leaves the written netlists identical, which
+    proves the sides equivalent without a solver.
+    """
+    settings = read_settings(config)
+    processes = {}
+    for side in ("gold", "gate"):
+        script = side_script(settings, "") + ["opt_clean -purge", "autoname", "write_verilog -noattr netlist.v"]
+        with open(os.path.join(work, side, "netlist.ys"), "w") as handle:
+            handle.write("\n".join(script) + "\n")
+        processes[side] = subprocess.Popen(["yosys", "-q", "-l", "netlist.log", "netlist.ys"],
+                                           cwd=os.path.join(work, side), stdout=subprocess.DEVNULL,
+                                           stderr=subprocess.STDOUT, start_new_session=True)
+    deadline = time.monotonic() + limit
+    try:
+        for process in processes.values():
+            process.wait(timeout=max(1, deadline - time.monotonic()))
+    except subprocess.TimeoutExpired:
+        for process in processes.values():
+            if process.poll() is None:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+        return None
+    if any(process.returncode != 0 for process in processes.values()):
+        return None
+    netlists = []
+    for side in ("gold", "gate"):
+        with open(os.path.join(work, side, "netlist.v")) as handle:
+            netlists.append(handle.read())
+    return netlists[0] == netlists[1]
+
+
 def equiv_script(config):
     """Yosys script that proves gold and gate equivalent by register correspondence."""
     settings = read_settings(config)
     top = settings["top"][0]
     script = []
     for side in ("gold", "gate"):
-        # The view modules of the proofs are read from gold on both sides
-        files = " ".join(f"gold/{name}" if name.startswith("dv/") else f"{side}/{name}"
-                         for name in settings["files"])
-        blackbox = " ".join(f"--blackboxed-module {name}" for name in settings["blackbox"])
-        script += [
-            f"read_slang -D SYNTHESIS --unroll-limit=100000 -F {side}/common.f {files} "
-            f"--top {top} {' '.join(settings['options'])} {blackbox}",
-            f"prep -top {top}",
-            "flatten",
-        ]
-        # Turn each RAM wrapper into ports, so that both sides share its outputs
-        script += [f"expose -evert t:{name}" for name in settings["blackbox"]]
-        # Map register arrays to flops, because the SAT models take no memories
-        script += ["memory_map", "opt -full", f"rename {top} {side}", f"design -stash {side}"]
+        script += side_script(settings, f"{side}/")
+        script += [f"rename {top} {side}", f"design -stash {side}"]
     script += [
         "design -copy-from gold -as gold gold",
         "design -copy-from gate -as gate gate",
@@ -220,7 +264,17 @@ def run_one(name, ident, config, root, jobs, limit, resume, expect_equivalent):
         print(f"eqy: {name} proving {row[3]}:{number} against the product", flush=True)
     start = time.monotonic()
     if config.endswith(".equiv"):
-        status, output = prove_equiv(config, work, limit)
+        # Try the same netlist first, and the solver only when the netlists differ
+        same = None if resume else same_netlist(config, work, limit)
+        seconds = f"{time.monotonic() - start:.0f} s"
+        if same is None and not resume:
+            return f"a side did not synthesize within {limit} s, see {work}/*/netlist.log", False
+        if same and expect_equivalent:
+            return f"proved equivalent in {seconds}, the netlists are the same", True
+        if same:
+            return f"the control fault left the netlist unchanged in {seconds}", False
+        print(f"eqy: {name} netlists differ after {seconds}, running the solver", flush=True)
+        status, output = prove_equiv(config, work, max(1, limit - (time.monotonic() - start)))
         reached = "Executing EQUIV_STATUS pass" in output
         proved = status == 0 and reached and "Equivalence successfully proven!" in output
         refuted = status != 0 and reached and "unproven $equiv cells" in output
