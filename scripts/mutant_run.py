@@ -157,15 +157,35 @@ def copy_environment():
     return environment
 
 
+def compiled_files(stats_log):
+    """Count the C++ files that a copy compiled and those it took from the cache."""
+    compiled = total = 0
+    if os.path.isfile(stats_log):
+        with open(stats_log) as handle:
+            for block in handle.read().split("\n# ")[0:]:
+                results = block.split("\n")[1:]
+                if "cache_miss" in results:
+                    compiled += 1
+                    total += 1
+                elif "direct_cache_hit" in results or "preprocessed_cache_hit" in results:
+                    total += 1
+    return compiled, total
+
+
 def run_make(target, arguments, log_name, jobs):
     # Put the case's variables last, so that they can override the defaults
     # Build the copies without coverage, which only slows them
     command = ["make", "--no-print-directory", f"-j{jobs}", arguments[0], "BUILD=build",
                "COV_VFLAGS=", *arguments[1:]]
+    environment = copy_environment()
+    stats_log = os.path.abspath(os.path.join(ROOT, log_name + ".ccache"))
+    if os.path.isfile(stats_log):
+        os.remove(stats_log)
+    environment["CCACHE_STATSLOG"] = stats_log
     start = time.monotonic()
     try:
         result = subprocess.run(command, cwd=target, capture_output=True, text=True,
-                                timeout=TIME_LIMIT, env=copy_environment())
+                                timeout=TIME_LIMIT, env=environment)
         output = result.stdout + result.stderr
         status = result.returncode
     except subprocess.TimeoutExpired as expired:
@@ -173,9 +193,11 @@ def run_make(target, arguments, log_name, jobs):
         if isinstance(output, bytes):
             output = output.decode(errors="replace")
         status = None
+    compiled, total = compiled_files(stats_log)
     with open(os.path.join(ROOT, log_name), "w") as handle:
         handle.write(" ".join(command) + "\n" + output)
-    return status, output, time.monotonic() - start
+        handle.write(f"mutants: compiled {compiled} of {total} C++ files, the rest from the cache\n")
+    return status, output, time.monotonic() - start, f"{compiled} of {total} C++ files compiled"
 
 
 def judge(status, output, known, target):
@@ -239,9 +261,9 @@ def apply_and_run(row, target, cases, known, jobs):
     if ident not in cases:
         return "undecided", f"no named case in {CASES}"
     case_target, arguments = cases[ident]
-    status, output, _ = run_make(target, [case_target, *arguments], f"{ident}.log", jobs)
+    status, output, _, compiled = run_make(target, [case_target, *arguments], f"{ident}.log", jobs)
     killed, reason = judge(status, output, known, case_target)
-    case_name = " ".join([case_target, *arguments])
+    case_name = " ".join([case_target, *arguments]) + f", {compiled}"
     if killed:
         return "killed", f"{reason} in {case_name}"
     return "survived" if killed is False else "undecided", f"{reason} in {case_name}"
@@ -312,7 +334,8 @@ def check_product(cases, known, jobs, top_jobs):
         try:
             make_jobs = top_jobs if top_build(target) else 1
             log = os.path.basename(copy) + ".log"
-            status, output, seconds = run_make(copy, [target, *arguments.split()], log, make_jobs)
+            status, output, seconds, _ = run_make(copy, [target, *arguments.split()], log,
+                                                  make_jobs)
             failed, reason = judge(status, output, known, target)
         finally:
             shutil.rmtree(copy, ignore_errors=True)
@@ -377,7 +400,8 @@ def main():
     # Start the top-level rows and the slow ring rows first so that the run ends sooner
     def priority_of(row):
         target = cases.get(row[0], (row[7], []))[0]
-        return (top_build(target) is None, target != "test-ring-unit", row[0])
+        return (top_build(target) is None, top_build(target) == "ring",
+                target != "test-ring-unit", row[0])
 
     def work(row):
         target = cases.get(row[0], (row[7], []))[0]
