@@ -882,24 +882,35 @@ Deliberate test bugs
 ``dv/mutants/table.tsv`` holds one-line faults drawn with ``shuf`` across the
 units, half of them in control logic. These are deliberate test bugs, and
 rows are only ever added. Each is applied to its own copy of the tree, where
-only the unit testbench that the row needs is built and the row's named case
-from ``dv/mutants/cases.tsv`` is run. A unit testbench runs one case when you
-give ``CASE=<name>`` to its make target, and a name that matches no case fails.
-Units with several builds also take ``CONTROL_CONFIGS``, ``COMMIT_CONFIGS`` or
-``COUNTERS_CONFIGS``. When the named case does not catch the bug, the runner
-says so and runs the whole unit test. The scrubber's testbench checks its
-activity across all of its phases, so it runs whole for its rows.
+only the simulator that the row needs is built, without coverage, and only
+the row's named case from ``dv/mutants/cases.tsv`` is run. A unit testbench
+runs one case when you give ``CASE=<name>`` to its make target, and a name
+that matches no case fails. Units with several builds also take
+``CONTROL_CONFIGS``, ``COMMIT_CONFIGS`` or ``COUNTERS_CONFIGS``. The
+scrubber's testbench checks its activity across all of its phases, so it runs
+whole for its rows. A row that its named case does not catch survives, and no
+other test is tried.
+
+The copies share the compiler cache of the tree (``CCACHE_BASEDIR`` is the
+tree), so a copy compiles only the C++ files that its fault changes. The
+first row of each simulator runs before the other rows of that simulator, so
+that the unchanged files are compiled once. A one-line fault in the
+single-node top level changes one of the 219 C++ files of ``tb10``. Each
+row's log, ``build/mutants/<row>.log``, ends with the number of C++ files the
+copy compiled. Each unit copy builds with one make job, and ``MUTANT_JOBS``
+rows run at once. A top-level row builds with two jobs, and only one
+top-level row runs at a time.
 
 ``make mutants`` fails if a row that is not killed is missing from
 ``dv/known_failures.txt``, where each such row is listed with its reason. It
-prints one count line for
-the drawn rows and one for the hand-placed rows of ``dv/mutants/hand.tsv``,
-which are faults placed against the top-level invariants and never counted
-with the drawn ones. The runner keeps each row's logs as
-``build/mutants/<row>.log`` (and ``<row>.suite.log`` for the whole unit) and
-deletes the row's copy after its run. An error of the runner, a build error or
-a wall-clock time-out is never taken as a kill, and neither is the failure of
-a case listed in ``dv/known_failures.txt``. ``make mutants-cases`` checks that
-every named case passes on the unchanged tree.
-``dv/mutants/survivors.rst`` records what happened to every survivor, which
-rows were placed again after their lines moved, and the equivalence proofs.
+prints one count line for the drawn rows and one for the hand-placed rows of
+``dv/mutants/hand.tsv``, which are faults placed against the top-level
+invariants and never counted with the drawn ones. A kill needs a failed check
+(a ``TEST ... FAIL`` line or an assertion, and for a top-level test the
+testbench's own verdict, where the cycle watchdog counts). An error of the
+runner, a build error, a crash or a wall-clock time-out is never taken as a
+kill, and neither is the failure of a case listed in
+``dv/known_failures.txt``. ``make mutants-cases`` checks that every named case
+passes on the unchanged tree. ``dv/mutants/survivors.rst`` records what
+happened to every survivor, which rows were placed again after their lines
+moved, and the equivalence proofs.

@@ -6,11 +6,11 @@ JOBS ?= 2
 
 EQY_MUTANTS ?= M16 M21 M26 M27 M31 M40 M67 M80
 
-# Proofs that take a few minutes at most, run by make mutants
+# Proofs that take a minute at most, run by make mutants
 EQY_CI ?= M16 M21 M26 M27 M31 M40 M67 M80
 
 # Wall-clock seconds for each proof, past which it counts as not proved
-EQY_TIME_LIMIT ?= 1800
+EQY_TIME_LIMIT ?= 600
 
 # Set EQY_RESUME=1 to continue the eqy proofs left in the build folder
 EQY_RESUME ?=
