@@ -18,6 +18,7 @@ KNOWN = "dv/known_failures.txt"
 TOP_LIST = "dv/tests/cases/top_tests.txt"
 ROOT = "build/mutants"
 TIME_LIMIT = 1800
+PROCESSOR_TIME = []
 OUTCOMES = {
     "killed": "killed",
     "survived": "survived",
@@ -172,11 +173,22 @@ def compiled_files(stats_log):
     return compiled, total
 
 
+def processor_seconds(output):
+    """User and system time of a copy's make, from the last line of the shell's times."""
+    matches = re.findall(r"^(\d+)m([\d.]+)s (\d+)m([\d.]+)s$", output, re.MULTILINE)
+    if not matches:
+        return 0.0
+    minutes_user, user, minutes_system, system = matches[-1]
+    return 60 * (int(minutes_user) + int(minutes_system)) + float(user) + float(system)
+
+
 def run_make(target, arguments, log_name, jobs):
     # Put the case's variables last, so that they can override the defaults
     # Build the copies without coverage, which only slows them
     command = ["make", "--no-print-directory", f"-j{jobs}", arguments[0], "BUILD=build",
                "COV_VFLAGS=", *arguments[1:]]
+    # Let the shell report the processor time of make and everything it ran
+    shell = ["sh", "-c", '"$@"; status=$?; times; exit $status', "sh", *command]
     environment = copy_environment()
     stats_log = os.path.abspath(os.path.join(ROOT, log_name + ".ccache"))
     if os.path.isfile(stats_log):
@@ -184,7 +196,7 @@ def run_make(target, arguments, log_name, jobs):
     environment["CCACHE_STATSLOG"] = stats_log
     start = time.monotonic()
     try:
-        result = subprocess.run(command, cwd=target, capture_output=True, text=True,
+        result = subprocess.run(shell, cwd=target, capture_output=True, text=True,
                                 timeout=TIME_LIMIT, env=environment)
         output = result.stdout + result.stderr
         status = result.returncode
@@ -194,10 +206,13 @@ def run_make(target, arguments, log_name, jobs):
             output = output.decode(errors="replace")
         status = None
     compiled, total = compiled_files(stats_log)
+    cpu = processor_seconds(output)
+    PROCESSOR_TIME.append(cpu)
     with open(os.path.join(ROOT, log_name), "w") as handle:
         handle.write(" ".join(command) + "\n" + output)
         handle.write(f"mutants: compiled {compiled} of {total} C++ files, the rest from the cache\n")
-    return status, output, time.monotonic() - start, f"{compiled} of {total} C++ files compiled"
+    note = f"{compiled} of {total} C++ files compiled, {cpu:.0f} s of processor time"
+    return status, output, time.monotonic() - start, note
 
 
 def judge(status, output, known, target):
@@ -422,7 +437,8 @@ def main():
 
     open_drawn = report("drawn", "mutant", [results[row[0]] for row in drawn], known)
     open_hand = report("hand-placed", "hand", [results[row[0]] for row in hand], known)
-    print(f"mutants: finished after {time.monotonic() - start:.0f} s", flush=True)
+    print(f"mutants: finished after {time.monotonic() - start:.0f} s, "
+          f"{sum(PROCESSOR_TIME):.0f} s of processor time in the copies", flush=True)
     # Pass only when every row not killed is listed with its reason
     return 1 if open_drawn or open_hand else 0
 
