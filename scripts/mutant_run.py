@@ -129,6 +129,8 @@ def find_line(lines, place, old):
 def apply_fault(root, row):
     ident, file, place, old, new = row[0], row[3], row[4], row[5], row[6]
     source = os.path.join(root, file)
+    if not os.path.isfile(source):
+        return None, f"{file} is gone"
     with open(source) as handle:
         lines = handle.readlines()
     number, problem = find_line(lines, place, old)
