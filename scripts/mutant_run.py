@@ -236,6 +236,8 @@ def judge(status, output, known, target):
     if top_build(target):
         # A top-level test fails by a check only when the testbench printed its verdict
         name = target[len("tb-run-"):]
+        if f"{name}: TEST {name} FAIL" in output and name in known:
+            return None, f"{name} is listed in {KNOWN}, so its failure is no kill"
         if f"{name}: TEST {name} FAIL" in output:
             return True, f"killed by {name}"
         if failed:
