@@ -183,7 +183,7 @@ does not install:
 | `make mutants-eqy` | every equivalence proof of surviving deliberate test bugs with all of its controls (`make mutants` runs the proofs with two controls) | see `dv/mutants/survivors.rst` |
 | `make formal-faults` | each proof's harness on a copy with its deliberate test bug (`dv/formal/faults.tsv`), which must fail | not recorded |
 | `make formal-ring_tx_order`, `make formal-ingest_read` | the harnesses whose proofs do not finish yet | never |
-| `make mutants-cases` | every named case of the deliberate test bugs on the unchanged tree, where each must pass | not recorded |
+| `make mutants-cases` | every named case of the deliberate test bugs on the unchanged tree, where each must pass | the channel, beam and channelizer cases only (`dv/mutants/survivors.rst`) |
 
 ## Measured results
 
@@ -271,13 +271,19 @@ Targets not met or not measured:
   `make test`, and the deliberate test bugs' copies are built without
   coverage. The random tests `ring_random_a` to `_c` and `top_random_a` to
   `_c` still run at full length in CI.
-- `make mutants` should take well under 10 minutes of CI, and this has not
-  been measured. A full `make mutants MUTANT_JOBS=8` has not been run since
-  the named cases were added. The rows that were run took 3 to 21 minutes
-  each on the shared machine at a load of about 45, and each ring row and
-  each hand-placed row builds its own unit or top-level simulator (one of
-  them the four-node harness), so the target is likely to stay above 10
-  minutes on 8 cores (`dv/mutants/survivors.rst`).
+- `make mutants` has not been timed as one whole run. On the shared 6-core
+  machine at a load of 20 to 35, with two rows at a time, the proofs of
+  `EQY_CI` and their controls took 2 to 3 minutes beside the rows. A unit
+  row whose simulator was already in the compiler cache took 5 to 70 s of
+  wall clock (2 to 70 s of processor time), and the first copy of a unit
+  simulator up to 1,324 s (the resampler, 569 s of processor time, its C++ at
+  `-O2`). The single-node hand-placed rows took 511 s and 515 s each once
+  `tb10` was in the cache (H4: 247 s of processor time, one of 226 C++ files
+  compiled). The first `tb10` copy and the four-node copy of H2 compile
+  every C++ file of their simulator, because no build without coverage is in
+  the cache of a CI run, and the four-node one was not run here. These two
+  builds make the longest chain of `make mutants`, so the aim of 15 minutes
+  on four jobs is not shown (`dv/mutants/survivors.rst`).
 
 Tests that fail and stay in (listed in `dv/known_failures.txt` with their
 cases):
