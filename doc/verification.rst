@@ -894,8 +894,9 @@ other test is tried.
 The copies share the compiler cache of the tree (``CCACHE_BASEDIR`` is the
 tree), so a copy compiles only the C++ files that its fault changes. The
 first row of each simulator runs before the other rows of that simulator, so
-that the unchanged files are compiled once. A one-line fault in the
-single-node top level changes one of the 219 C++ files of ``tb10``. Each
+that the unchanged files are compiled once. The copies of H3 and H4, two
+one-line faults in the single-node top level, each compiled one of the 226
+C++ files of ``tb10``. Each
 row's log, ``build/mutants/<row>.log``, ends with the number of C++ files the
 copy compiled. Each unit copy builds with one make job, and ``MUTANT_JOBS``
 rows run at once. A top-level row builds with two jobs, and only one

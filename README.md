@@ -272,8 +272,8 @@ Targets not met or not measured:
   coverage. The random tests `ring_random_a` to `_c` and `top_random_a` to
   `_c` still run at full length in CI.
 - `make mutants` has not been timed as one whole run. On the shared 6-core
-  machine at a load of 20 to 35, with two rows at a time, the proofs of
-  `EQY_CI` and their controls took 2 to 3 minutes beside the rows. A unit
+  machine at a load of 20 to 35, with two rows at a time, each proof of
+  `EQY_CI` and each control took under a minute beside the rows. A unit
   row whose simulator was already in the compiler cache took 5 to 70 s of
   wall clock (2 to 70 s of processor time), and the first copy of a unit
   simulator up to 1,324 s (the resampler, 569 s of processor time, its C++ at
