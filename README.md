@@ -274,10 +274,12 @@ Targets not met or not measured:
 - `make mutants` has not been timed as one whole run. On the shared 6-core
   machine at a load of 20 to 35, with two rows at a time, each proof of
   `EQY_CI` and each control took under a minute beside the rows. A unit
-  row whose simulator was already in the compiler cache took 5 to 70 s of
-  wall clock (2 to 70 s of processor time), and the first copy of a unit
-  simulator up to 1,324 s (the resampler, 569 s of processor time, its C++ at
-  `-O2`). The single-node hand-placed rows took 511 s and 515 s each once
+  row whose simulator was already in the compiler cache took 2 to 147 s of
+  processor time (5 to 350 s of wall clock), the most when the fault changed
+  a header so that most files were compiled again (M39, 21 of 24), and the
+  first copy of a unit simulator up to 569 s (the resampler, 1,324 s of wall
+  clock, its C++ at `-O2`). One run of 75 of the rows, two at a time, took
+  2,778 s of wall clock and 2,497 s of processor time. The single-node hand-placed rows took 511 s and 515 s each once
   `tb10` was in the cache (H4: 247 s of processor time, one of 226 C++ files
   compiled). The first `tb10` copy and the four-node copy of H2 compile
   every C++ file of their simulator, because no build without coverage is in
@@ -353,6 +355,10 @@ details in `dv/mutants/survivors.rst`):
   cycles where the reorder output is valid. For M40 a second proof by
   induction shows that the channel-order assertion never sees the changed
   reset value (figures in `dv/mutants/survivors.rst`).
+- The hand-placed row H2 (the ring engine ignores the stream epoch) is not
+  decided, because its copy needs the four-node harness built without
+  coverage and that build was not run. H1, H3 and H4 are killed by
+  `top_reconfig`, `top_basic` and `top_arm_copy`.
 - M08, M09, M14, M22, M23, M24, M33, M41, M43, M45, M46, M50 and M58 can no
   longer be placed, because their lines were rewritten or moved to shared
   files. Each fault runs again as a new row on the line that now does its
