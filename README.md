@@ -183,7 +183,7 @@ does not install:
 | `make mutants-eqy` | every equivalence proof of surviving deliberate test bugs with all of its controls (`make mutants` runs the proofs with two controls) | see `dv/mutants/survivors.rst` |
 | `make formal-faults` | each proof's harness on a copy with its deliberate test bug (`dv/formal/faults.tsv`), which must fail | not recorded |
 | `make formal-ring_tx_order`, `make formal-ingest_read` | the harnesses whose proofs do not finish yet | never |
-| `make mutants-cases` | every named case of the deliberate test bugs on the unchanged tree, where each must pass | the channel, beam and channelizer cases only (`dv/mutants/survivors.rst`) |
+| `make mutants-cases` | every named case of the deliberate test bugs on the unchanged tree, where each must pass | every case of the drawn rows, the top-level tests of the hand-placed rows not run (`dv/mutants/survivors.rst`) |
 
 ## Measured results
 
