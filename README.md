@@ -183,7 +183,7 @@ does not install:
 | `make mutants-eqy` | every equivalence proof of surviving deliberate test bugs with all of its controls (`make mutants` runs the proofs with two controls) | see `dv/mutants/survivors.rst` |
 | `make formal-faults` | each proof's harness on a copy with its deliberate test bug (`dv/formal/faults.tsv`), which must fail | not recorded |
 | `make formal-ring_rx FORMAL_TIMEOUT=900` | the receive queue's proof by induction, too long for `make formal` | passed in 288 s |
-| `make mutants-cases` | every named case of the deliberate test bugs on the unchanged tree, where each must pass | not recorded |
+| `make mutants-cases` | every named case of the deliberate test bugs on the unchanged tree, where each must pass | every case of the drawn rows, the top-level tests of the hand-placed rows not run (`dv/mutants/survivors.rst`) |
 
 ## Measured results
 
@@ -272,13 +272,21 @@ Targets not met or not measured:
   `make test`, and the deliberate test bugs' copies are built without
   coverage. The random tests `ring_random_a` to `_c` and `top_random_a` to
   `_c` still run at full length in CI.
-- `make mutants` should take well under 10 minutes of CI, and this has not
-  been measured. A full `make mutants MUTANT_JOBS=8` has not been run since
-  the named cases were added. The rows that were run took 3 to 21 minutes
-  each on the shared machine at a load of about 45, and each ring row and
-  each hand-placed row builds its own unit or top-level simulator (one of
-  them the four-node harness), so the target is likely to stay above 10
-  minutes on 8 cores (`dv/mutants/survivors.rst`).
+- `make mutants` has not been timed as one whole run. On the shared 6-core
+  machine at a load of 20 to 35, with two rows at a time, each proof of
+  `EQY_CI` and each control took under a minute beside the rows. A unit
+  row whose simulator was already in the compiler cache took 2 to 147 s of
+  processor time (5 to 350 s of wall clock), the most when the fault changed
+  a header so that most files were compiled again (M39, 21 of 24), and the
+  first copy of a unit simulator up to 569 s (the resampler, 1,324 s of wall
+  clock, its C++ at `-O2`). One run of 75 of the rows, two at a time, took
+  2,778 s of wall clock and 2,497 s of processor time. The single-node hand-placed rows took 511 s and 515 s each once
+  `tb10` was in the cache (H4: 247 s of processor time, one of 226 C++ files
+  compiled). The first `tb10` copy and the four-node copy of H2 compile
+  every C++ file of their simulator, because no build without coverage is in
+  the cache of a CI run, and the four-node one was not run here. These two
+  builds make the longest chain of `make mutants`, so the aim of 15 minutes
+  on four jobs is not shown (`dv/mutants/survivors.rst`).
 
 Tests that fail and stay in (listed in `dv/known_failures.txt` with their
 cases):
@@ -326,12 +334,16 @@ details in `dv/mutants/survivors.rst`):
 - M05 and M70 are waived, the two waivers that the table allows. Each reads
   one element past a packed port, which gives X in four-state simulation and
   0 in Verilator. M70 is the fault of M08 placed again.
-- M16, M21, M26, M27, M40, M67 and M80 are proved equivalent by yosys
-  equivalence checks that run in `make mutants`, M16 only on the cycles where
-  the reorder output is valid. For M40 a second proof by induction shows that
-  the channel-order assertion never sees the changed reset value. M31 is
-  proved by `make mutants-eqy` outside CI (figures in
-  `dv/mutants/survivors.rst`).
+- M16, M21, M26, M27, M31, M40, M67 and M80 are proved equivalent by yosys
+  checks that run in `make mutants`, each in under a minute. All but M16 give
+  the same netlist on both sides, and M16 is proved by the solver, only on the
+  cycles where the reorder output is valid. For M40 a second proof by
+  induction shows that the channel-order assertion never sees the changed
+  reset value (figures in `dv/mutants/survivors.rst`).
+- The hand-placed row H2 (the ring engine ignores the stream epoch) is not
+  decided, because its copy needs the four-node harness built without
+  coverage and that build was not run. H1, H3 and H4 are killed by
+  `top_reconfig`, `top_basic` and `top_arm_copy`.
 - M08, M09, M14, M22, M23, M24, M33, M41, M43, M45, M46, M50 and M58 can no
   longer be placed, because their lines were rewritten or moved to shared
   files. Each fault runs again as a new row on the line that now does its
