@@ -185,10 +185,13 @@ def processor_seconds(output):
 
 
 def run_make(target, arguments, log_name, jobs):
-    # Put the case's variables last, so that they can override the defaults
-    # Build the copies without coverage, which only slows them
+    # Put the case's variables last, so that they can override the defaults.
+    # Build unit copies without coverage, which only slows them, and top-level
+    # copies with it, so that they compile the same C++ as make test and find
+    # all but the changed files in the cache.
+    coverage = [] if top_build(arguments[0]) else ["COV_VFLAGS="]
     command = ["make", "--no-print-directory", f"-j{jobs}", arguments[0], "BUILD=build",
-               "COV_VFLAGS=", *arguments[1:]]
+               *coverage, *arguments[1:]]
     # Let the shell report the processor time of make and everything it ran
     shell = ["sh", "-c", '"$@"; status=$?; times; exit $status', "sh", *command]
     environment = copy_environment()
@@ -416,11 +419,11 @@ def main():
         target, arguments = cases.get(row[0], (row[7], []))
         return build_key(target, arguments)
 
-    # Start the top-level rows and the slow ring rows first so that the run ends sooner
+    # Start the slow ring rows first, and the top-level rows last, when the
+    # simulators of make test are in the cache
     def priority_of(row):
         target = cases.get(row[0], (row[7], []))[0]
-        return (top_build(target) is None, top_build(target) == "ring",
-                target != "test-ring-unit", row[0])
+        return (top_build(target) is not None, target != "test-ring-unit", row[0])
 
     def work(row):
         target = cases.get(row[0], (row[7], []))[0]
