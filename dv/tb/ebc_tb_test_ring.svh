@@ -31,6 +31,11 @@ class ebc_tb_test_ring;
   // FFT schedule of every stream, or the length's default when negative
   int fft_schedule = -1;
 
+  // The long form (+LONG) keeps the full waits. The CI form ends each wait at
+  // the first count from which its checks still hold, so that the beams go off
+  // at the first landing that the arm before them allows.
+  bit long_form = 1'b0;
+
   function new(string name, longint unsigned seed, ebc_tb_env envs[$], int unsigned num_streams,
                int unsigned max_log2n);
     this.name = name;
@@ -42,6 +47,12 @@ class ebc_tb_test_ring;
     this.log2n = max_log2n;
     delay_limit = ebc_ref_delay_limit(max_log2n);
     prng = new(mix64(seed ^ 64'h7269_6E67));
+    long_form = $test$plusargs("LONG");
+  endfunction
+
+  // Wait of the CI form or of the long form
+  function int unsigned span(int unsigned ci_value, int unsigned long_value);
+    return long_form ? long_value : ci_value;
   endfunction
 
   static task run_named(string name, longint unsigned seed, ebc_tb_env envs[$],
@@ -279,7 +290,7 @@ class ebc_tb_test_ring;
     add_beam(9, "MH-T", 1, 0, 608);
     make_plan(16'h0D00);
     start();
-    wait_units(24);
+    wait_units(span(9, 24));
     finish(0);
   endtask
 
@@ -323,7 +334,7 @@ class ebc_tb_test_ring;
         link.flip_percent = 0;
       end
     join
-    wait_units(40);
+    wait_units(span(0, 40));
     finish(40);
 
     // The case must have happened
@@ -357,7 +368,7 @@ class ebc_tb_test_ring;
     link = ring.link(1, 0);
     link.latency = 3400;
     ebc_tb_log::info("link 1E latency steps to 3400 cycles");
-    wait_units(24);
+    wait_units(span(9, 24));
     finish(0);
     if (ring.ring.nodes[1].drops[0][ebc_pkg::DropLate] == 0 ||
         ring.ring.nodes[2].drops[0][ebc_pkg::DropLate] == 0)
@@ -397,7 +408,6 @@ class ebc_tb_test_ring;
   endtask
 
   task test_link_outage();
-    virtual ebc_tb_link_if link;
     longint unsigned flits_before;
     longint unsigned skips_before;
     longint unsigned burst;
@@ -417,12 +427,9 @@ class ebc_tb_test_ring;
     start();
     wait_units(8);
 
-    // Cut the link from node 0 to node 1 for 100 us (43,750 core cycles)
-    link = ring.link(0, 0);
-    link.outage = 1'b1;
-    ebc_tb_log::info("link 0E outage for 43750 cycles");
-    repeat (43750) @(posedge envs[0].nif.clk_core);
-    link.outage = 1'b0;
+    // Cut the link from node 0 to node 1 for 100 us (43,750 core cycles), or
+    // 20 us in the CI form, which still outlasts every deadline of the plan
+    outage_link_0e(span(8750, 43750));
     arrivals = ring.agent(0, 0).arrivals;
 
     // Measure what node 1 sends while it catches up
@@ -437,8 +444,18 @@ class ebc_tb_test_ring;
     if (burst > bound) ebc_tb_log::error("the catch-up burst exceeds its bound");
     if (ring.ring.nodes[1].skips_sent[0] == skips_before)
       ebc_tb_log::error("node 1 sent no skip packet after the outage");
-    wait_units(80);
+    wait_units(span(0, 80));
     finish(40);
+  endtask
+
+  // Take link 0E down for a number of core cycles
+  task outage_link_0e(int unsigned cycles);
+    virtual ebc_tb_link_if link;
+    link = ring.link(0, 0);
+    link.outage = 1'b1;
+    ebc_tb_log::info($sformatf("link 0E outage for %0d cycles", cycles));
+    repeat (cycles) @(posedge envs[0].nif.clk_core);
+    link.outage = 1'b0;
   endtask
 
   // Five beams each way at the largest length, and link 0E down for 100 us, so
@@ -446,7 +463,6 @@ class ebc_tb_test_ring;
   // model predicts no tag miss, so every unit whose rows were in the buffer at
   // its deadline must be summed.
   task test_outage_five_beams();
-    virtual ebc_tb_link_if link;
     bring_up();
     for (int b = 0; b < 5; b++) add_beam(b, "HMMT", 0, b % 2, 150 + 100 * b);
     for (int b = 5; b < 10; b++) add_beam(b, "TMMH", 1, b % 2, 150 + 100 * (b - 5));
@@ -454,13 +470,10 @@ class ebc_tb_test_ring;
     start();
     wait_units(8);
 
-    // Cut the link from node 0 to node 1 for 100 us (43,750 core cycles)
-    link = ring.link(0, 0);
-    link.outage = 1'b1;
-    ebc_tb_log::info("link 0E outage for 43750 cycles");
-    repeat (43750) @(posedge envs[0].nif.clk_core);
-    link.outage = 1'b0;
-    wait_units(80);
+    // Cut the link from node 0 to node 1 for 100 us (43,750 core cycles), or
+    // 20 us in the CI form, which still outlasts every deadline of the plan
+    outage_link_0e(span(8750, 43750));
+    wait_units(span(0, 80));
     finish(40);
 
     // Report the rows lost, which the counters compare with the model
@@ -488,7 +501,7 @@ class ebc_tb_test_ring;
     envs[1].cp.write(16'(EBC_RING_CFG), 32'd2);
     ring.ring.nodes[1].hop_limit = 2;
     start();
-    wait_units(24);
+    wait_units(span(9, 24));
     finish(0);
     if (ring.ring.nodes[1].drops[0][ebc_pkg::DropHops] == 0)
       ebc_tb_log::error("node 1 dropped no packet at the hop limit");
@@ -547,7 +560,7 @@ class ebc_tb_test_ring;
     end
     ring.land_beams(change, 10'h021, 0, at);
     ebc_tb_log::info($sformatf("membership of beams 0 and 5 changes at %0d", at));
-    wait_all(ring.ring.nodes[0].ready(at) + 8 * 512);
+    wait_all(ring.ring.nodes[0].ready(at) + span(2, 8) * 512);
 
     // Stream 1 of node 2 alone takes a new epoch, as after an arm refused elsewhere
     envs[2].cp.stop_stream(1, stop);
@@ -557,7 +570,7 @@ class ebc_tb_test_ring;
     envs[2].cp.start_stream(1, cfg, restart);
     ebc_tb_log::info($sformatf("node2: stream 1 restarts at %0d with epoch 0x%04h", restart,
                                cfg.epoch));
-    wait_all(ring.ring.nodes[0].ready(restart + 8 * nmax()) + 4096);
+    wait_all(ring.ring.nodes[0].ready(restart + 8 * nmax()) + span(1000, 4096));
     finish(40);
     if (ring.ring.nodes[2].drops[0][ebc_pkg::DropMismatch] == 0)
       ebc_tb_log::error("node 2 dropped no packet of the other stream epoch");
@@ -591,7 +604,7 @@ class ebc_tb_test_ring;
     ring.land_beams_streams(change, 10'h003, shorter, 4'b0100, 0, at);
     ebc_tb_log::info($sformatf("beams 0 and 1 change members and stream 2 goes to 256 points at %0d",
                                at));
-    wait_all(ring.ring.nodes[0].ready(at) + 16 * 512 + 6000);
+    wait_all(ring.ring.nodes[0].ready(at) + span(0, 16 * 512 + 6000));
     finish(40);
 
     // The new length must have reached the tails with the new members
@@ -732,7 +745,7 @@ class ebc_tb_test_ring;
 
     // Node 1 sums again from its first valid frame, which every tail must show
     envs[3].scoreboard.quality_from = at + 8 * nmax();
-    wait_all(ring.ring.nodes[0].ready(at + 8 * nmax() + 8 * 512) + 4000);
+    wait_all(ring.ring.nodes[0].ready(at + 8 * nmax() + span(512, 8 * 512)) + span(1000, 4000));
     slacks = '{0, int'((at - reset_count) / 512) + 16, 0, 0};
     finish_nodes(slacks);
     for (int d = 0; d < 2; d++) begin
@@ -927,7 +940,7 @@ class ebc_tb_test_ring;
     for (int b = 0; b < 6; b++) add_beam(b, "HMMT", 0, b % 2, 150 + 100 * b);
     make_plan(16'h1800);
     start();
-    measure_east_loads(3, 4, 20, loads, windows);
+    measure_east_loads(3, span(2, 4), span(10, 20), loads, windows);
 
     // The figure of 88 % is 24 flows of 33 flits per 896 cycles (88.39 %) rounded to
     // a whole percent. A window whose ends fall anywhere in the period can miscount
@@ -1078,7 +1091,7 @@ class ebc_tb_test_ring;
                                leave_at));
 
     // Take the counters once every unit of the overload is decided on every node
-    wait_all(ring.ring.nodes[0].ready(leave_at + 8 * 512) + 6000);
+    wait_all(ring.ring.nodes[0].ready(leave_at + 8 * 512) + span(4000, 6000));
     foreach (envs[n]) read_faults(n, settled[n]);
     ring.check_counts = 1'b0;
     finish(0);
@@ -1531,7 +1544,7 @@ class ebc_tb_test_ring;
                                   stray_flits));
 
     // Wait for the held units
-    wait_all(ring.ring.nodes[0].ready(unit + 4 * 512) + 6000);
+    wait_all(ring.ring.nodes[0].ready(unit + 4 * 512) + span(2000, 6000));
     for (int s = 0; s < num_streams; s++)
       if (tail.tail_lossy[s].size() != 0)
         ebc_tb_log::error($sformatf("node3: beam 0 stream %0d unit %0d never left the tail", s, unit));
@@ -2053,7 +2066,7 @@ class ebc_tb_test_ring;
     // Check the sums and every counter after the rejoin
     recording = 1'b0;
     envs[3].scoreboard.quality_from = at + 8 * nmax();
-    wait_all(ring.ring.nodes[0].ready(at + 8 * nmax() + 8 * 512) + 4000);
+    wait_all(ring.ring.nodes[0].ready(at + 8 * nmax() + span(512, 8 * 512)) + span(1000, 4000));
     slacks = '{0, int'((at - reset_count) / 512) + 16, 0, 0};
     finish_nodes(slacks);
     foreach (ring.ring.nodes[n])

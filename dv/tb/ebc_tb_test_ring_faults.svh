@@ -336,7 +336,7 @@ class ebc_tb_test_ring_faults extends ebc_tb_test_ring_random;
 
   // Double-bit errors in the skew buffer of a member, with CRC errors on its input.
   // Fill flags from two gaps frame the injection window, so that its edges fall on
-  // rows that are never read, as in ring_skew_ded_crc.
+  // rows that are never read.
   function void pick_ded_node();
     int unsigned candidates[$];
     int unsigned pair;
@@ -353,6 +353,7 @@ class ebc_tb_test_ring_faults extends ebc_tb_test_ring_random;
 
   task skew_ded_crc();
     longint unsigned frame, gap1, gap2, flip_on, flip_off;
+    longint unsigned on_unit, off_unit, row_lag;
     longint unsigned blanks_before, crc_before, ded_before, ded_after;
     virtual ebc_tb_link_if link;
     int unsigned dir;
@@ -363,15 +364,22 @@ class ebc_tb_test_ring_faults extends ebc_tb_test_ring_random;
     crc_before = ring.ring.nodes[ded_node].drops[dir][ebc_pkg::DropCrc];
     envs[ded_node].cp.read_counter(16'h0304 + 16'(8 * int'(ebc_pkg::RamSkew)), ded_before);
 
+    // Put each edge on row 16 of a unit whose samples hold a gap across their
+    // middle. Every row that the model finds within its margin of the edge then
+    // belongs to that unit, whose chunk carries a fill flag at every length, so
+    // the model never has to call a row write next to an edge. Frame F + 8 of
+    // the longest streams stays clean between the gaps.
     frame = ring.now(ded_node) / nmax() + 2;
-    gap1 = frame * nmax() + nmax() / 2 - 12;
-    gap2 = (frame + 9) * nmax() + nmax() / 2 - 12;
+    on_unit = frame * nmax() + 512;
+    off_unit = (frame + 9) * nmax() + 512;
+    gap1 = on_unit + 192;
+    gap2 = off_unit + 192;
+    row_lag = 2 * nmax() + ring.ring.nodes[ded_node].write_lag + 16 * 16;
     envs[ded_node].gateway.skip(gap1, gap1 + 128);
     ebc_tb_log::info($sformatf("node%0d: gaps at %0d and %0d, clean frame %0d, CRC errors on %s",
                                ded_node, gap1, gap2, (frame + 8) * nmax(), link_name(ded_link)));
     fork
-      ring.inject_skew(ded_node, (frame + 4) * nmax() + 2 * nmax() + 220 + 512,
-                       (frame + 12) * nmax() + 2 * nmax() + 220 + 512);
+      ring.inject_skew(ded_node, on_unit + row_lag, off_unit + row_lag);
       begin
         envs[ded_node].wait_count(gap1 + 256);
         envs[ded_node].gateway.skip(gap2, gap2 + 128);
@@ -385,7 +393,9 @@ class ebc_tb_test_ring_faults extends ebc_tb_test_ring_random;
         link.flip_percent = 0;
       end
     join
-    wait_all(ring.ring.nodes[0].ready((frame + 13) * nmax()) + 4000);
+    // Wait until the last injected row is read at its deadline
+    if (long_form) wait_all(ring.ring.nodes[0].ready((frame + 13) * nmax()) + 4000);
+    else wait_all(ring.ring.nodes[0].ready(off_unit) + delay_limit + 1000);
 
     // Both faults must have met
     for (int s = 0; s < num_streams; s++) ded_blanks += ring.ring.nodes[ded_node].blanks[s];
@@ -457,7 +467,7 @@ class ebc_tb_test_ring_faults extends ebc_tb_test_ring_random;
     ring.arm_beams(node, node_cfg, 10'h3FF, 4'((1 << num_streams) - 1), at, accepted);
     ring.last_arm = at;
     ebc_tb_log::info($sformatf("node%0d: streams and beams land again at %0d", node, at));
-    wait_all(ring.ring.nodes[0].ready(at + 8 * nmax()) + 4000);
+    wait_all(ring.ring.nodes[0].ready(at + 8 * nmax()) + span(1000, 4000));
   endtask
 
   // Link faults on every link that carries beams, all links at once
