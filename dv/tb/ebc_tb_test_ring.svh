@@ -127,9 +127,6 @@ class ebc_tb_test_ring;
           cfg.launch_delay = 16'(launches[b]);
           cfg.deadline = 16'(launches[b] + deadline_base +
                              deadline_step * (distance > 0 ? distance - 1 : 0));
-          if (cfg.deadline > delay_limit || cfg.launch_delay > delay_limit)
-            ebc_tb_log::error($sformatf("beam %0d: the plan gives node %0d a deadline of %0d and a launch delay of %0d, above %0d",
-                                        b, n, cfg.deadline, cfg.launch_delay, delay_limit));
           for (int s = 0; s < 4; s++) begin
             cfg.phase_step[s] = 32'(prng.next64());
             cfg.phase[s] = 32'(prng.next64());
@@ -239,9 +236,21 @@ class ebc_tb_test_ring;
       starts.push_back(at);
       if (at > latest) latest = at;
     end
+    check_plan();
     ring.land_beams(plan, planned, latest, beams_at);
     ebc_tb_log::info($sformatf("streams start by %0d, beams land at %0d", latest, beams_at));
   endtask
+
+  // Check the settings to be armed, after a test's own changes, against the build's limit
+  function void check_plan();
+    for (int b = 0; b < ebc_pkg::NumBeams; b++) begin
+      if (!planned[b]) continue;
+      for (int n = 0; n < num_nodes; n++)
+        if (plan[n][b].deadline > delay_limit || plan[n][b].launch_delay > delay_limit)
+          ebc_tb_log::error($sformatf("beam %0d: the plan gives node %0d a deadline of %0d and a launch delay of %0d, above %0d",
+                                      b, n, plan[n][b].deadline, plan[n][b].launch_delay, delay_limit));
+    end
+  endfunction
 
   // Check the ring, then stop the streams and check each node's own books
   task finish(int unsigned slack);
