@@ -135,8 +135,10 @@ has a wall-clock limit of 1,800 s. A random test runs in CI with plusargs that
 keep it to a few minutes, and its long form is listed in
 `dv/tests/cases/long_tests.txt` in the same format. `make test-long` runs every
 long form with a wall-clock limit of four hours, and `make tb-long-<name>` runs
-one. `ring_random_a` to `_c` and `top_random_a` to `_c` read no plusarg that
-shortens them yet, so they run at full length in CI.
+one. A test's long form adds `+LONG=1`, which restores the waits and table
+loads that its CI form shortens. `ring_random_a` to `_c` have no shorter form,
+because their three beam arms already sit at the least spacing that the beam
+arm rules allow (32,768 counts from beams on to beams off).
 
 A unit test runs one of its cases alone when you name it, for example
 `make test-ingest CASE=gap` or `make test-control CASE=table
