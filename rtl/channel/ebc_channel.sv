@@ -110,7 +110,7 @@ module ebc_channel #(
   logic                            valid0_q;
   bin18_t                          bin0_q;
   logic        [   ChannelWidth:0] offset0_q;
-  count_t                          ref0_q;
+  count_t                          time0_q;
 
   logic                            valid1_q;
   bin18_t                          bin1_q;
@@ -193,16 +193,19 @@ module ebc_channel #(
       valid0_q <= 1'b0;
       bin0_q <= '0;
       offset0_q <= '0;
-      ref0_q <= '0;
+      time0_q <= '0;
     end else begin
       valid0_q <= in_valid_i;
       bin0_q <= in_i;
       offset0_q <= {1'b0, in_i.channel} + (ChannelWidth + 1)'(in_i.channel >> 3);
-      ref0_q <= time_i.count + RefOffset;
+      time0_q <= time_i.count;
     end
   end
 
-  // Step back by the slot offset, about 8c/7
+  // Add the reference offset and step back by the slot offset, about 8c/7
+  //
+  // The offset is added here and not at time_i, because the port budget leaves no room for a
+  // 64-bit add behind the input.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid1_q <= 1'b0;
@@ -212,7 +215,7 @@ module ebc_channel #(
     end else begin
       valid1_q <= valid0_q;
       bin1_q   <= bin0_q;
-      ref1_q   <= ref0_q - count_t'(offset0_q);
+      ref1_q   <= time0_q + RefOffset - count_t'(offset0_q);
       chunk1_q <= ChunkWidth'((15'(bin0_q.channel >> 6) * 15'd147) >> 10);
     end
   end

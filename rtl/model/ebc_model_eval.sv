@@ -112,12 +112,16 @@ module ebc_model_eval #(
   logic                                             unused_inputs;
 
   // Select the shown record from the time base
+  //
+  // Show the record of the registered parity, so that no path runs from time_i to step_o.
+  // The record then flips one cycle after the time base, far inside the half step that
+  // separates the flip from the first sample that uses the record.
   logic         [              6:0]                 lagged_low;
   assign lagged_low   = time_i.count[6:0] - 7'(PublishLead);
   assign shown_parity = lagged_low[6];
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_output
-    assign step_o[s] = record_q[shown_parity][s];
+    assign step_o[s] = record_q[parity_q][s];
   end
 
   // Start the engine two cycles after the shown record flips

@@ -31,12 +31,13 @@ module ebc_spectrometer #(
   localparam int unsigned CountMargin = 4096;
   localparam count_t RefOffset = count_t'(CountMargin) - count_t'(InputLatency);
 
-  logic       [NumStreams-1:0] stream_init_done;
-  ecc_event_t [NumStreams-1:0] stream_ecc;
-  logic       [          31:0] ref_low_q;
-  logic                        ref_carry_q;
-  logic       [          31:0] time_high_q;
-  count_t                      ref_q;
+  logic        [NumStreams-1:0] stream_init_done;
+  ecc_event_t  [NumStreams-1:0] stream_ecc;
+  logic        [          31:0] ref_low_q;
+  logic                         ref_carry_q;
+  logic        [          31:0] time_high_q;
+  count_t                       ref_q;
+  ecc_inject_t                  inject_q;
 
   // Add the offset to T in two halves
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -52,6 +53,19 @@ module ebc_spectrometer #(
     end
   end
 
+  // Register the injection setting
+  //
+  // The setting reaches the write data of every bank of the four spectrum RAMs, which leaves
+  // no room for the input budget. It changes only on a register write, so one cycle of delay
+  // is not seen by software.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_q <= '0;
+    end else begin
+      inject_q <= inject_i;
+    end
+  end
+
   for (genvar s = 0; s < NumStreams; s++) begin : g_stream
     ebc_spectrometer_stream #(
         .MaxLog2N(MaxLog2N)
@@ -62,7 +76,7 @@ module ebc_spectrometer #(
         .sw_i        (sw_i[s]),
         .chan_valid_i(chan_valid_i[s]),
         .chan_i      (chan_i[s]),
-        .inject_i    (inject_i),
+        .inject_i    (inject_q),
         .init_done_o (stream_init_done[s]),
         .ecc_o       (stream_ecc[s]),
         .out_valid_o (out_valid_o[s]),
