@@ -62,14 +62,33 @@ set io_share 0.55
 # needs no more hold than this side gives at its own inputs.
 set io_min 0.0
 
+# Find a flop's clock pin of each clock to time the ports from. A neighbour's flop sits
+# on the same balanced clock tree, so after clock tree synthesis its data leaves with
+# the tree's insertion delay. Timed from the ideal edge instead, every input would
+# miss hold by that delay, and the hold buffers for it ran past the repair's buffer
+# limit (RSZ-0060). Before clock tree synthesis the pin sees the ideal edge.
+proc reference_pin { clock } {
+  foreach pin [all_registers -clock $clock -clock_pins] {
+    if { ![string match fake* [get_property [get_cells -of_objects $pin] ref_name]] } {
+      return $pin
+    }
+  }
+  return ""
+}
+
 proc budget_ports { clock period inputs outputs } {
+  set reference {}
+  set pin [reference_pin $clock]
+  if { $pin != "" } {
+    set reference [list -reference_pin $pin]
+  }
   if { [llength $inputs] > 0 } {
-    set_input_delay -max [expr { $::io_share * $period }] -clock $clock $inputs
-    set_input_delay -min $::io_min -clock $clock $inputs
+    set_input_delay -max [expr { $::io_share * $period }] -clock $clock {*}$reference $inputs
+    set_input_delay -min $::io_min -clock $clock {*}$reference $inputs
   }
   if { [llength $outputs] > 0 } {
-    set_output_delay -max [expr { $::io_share * $period }] -clock $clock $outputs
-    set_output_delay -min $::io_min -clock $clock $outputs
+    set_output_delay -max [expr { $::io_share * $period }] -clock $clock {*}$reference $outputs
+    set_output_delay -min $::io_min -clock $clock {*}$reference $outputs
   }
 }
 
