@@ -88,3 +88,4 @@ $(addprefix pnr-,$(SYNTH_UNITS_default) skew): pnr-%:
 	  || { tail -30 $$dir/sta.log; echo "TEST pnr_$(PNR_BUILD)_$* FAIL"; exit 1; }; \
 	cat $$dir/pnr_report.txt; \
 	echo "TEST pnr_$(PNR_BUILD)_$* PASS"
+include syn/netlist.mk
