@@ -57,10 +57,14 @@ foreach port [all_outputs] {
 # at most one period.
 set io_share 0.55
 
-# Assume no minimum delay on either side. A neighbour launches from a flop,
-# so its output cannot move before the clock edge, and a neighbour's flop
-# needs no more hold than this side gives at its own inputs.
-set io_min 0.0
+# Give an input no less than 20 ps, because a neighbour launches it from a flop
+# whose clock-to-output delay at the fast corner is longer (29.6 ps for
+# DFFHQNx1 and 33.8 ps for DFFASRHQNx1 into no load). Without it, the reset
+# port missed removal by 0.9 ps at the fast corner in the layout of ecc_merge.
+# Give an output no minimum delay, so that this side alone meets the hold of
+# the neighbour's flop.
+set io_input_min 20.0
+set io_output_min 0.0
 
 # Find a flop's clock pin of each clock to time the ports from. A neighbour's flop sits
 # on the same balanced clock tree, so after clock tree synthesis its data leaves with
@@ -84,11 +88,11 @@ proc budget_ports { clock period inputs outputs } {
   }
   if { [llength $inputs] > 0 } {
     set_input_delay -max [expr { $::io_share * $period }] -clock $clock {*}$reference $inputs
-    set_input_delay -min $::io_min -clock $clock {*}$reference $inputs
+    set_input_delay -min $::io_input_min -clock $clock {*}$reference $inputs
   }
   if { [llength $outputs] > 0 } {
     set_output_delay -max [expr { $::io_share * $period }] -clock $clock {*}$reference $outputs
-    set_output_delay -min $::io_min -clock $clock {*}$reference $outputs
+    set_output_delay -min $::io_output_min -clock $clock {*}$reference $outputs
   }
 }
 
