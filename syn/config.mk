@@ -104,6 +104,14 @@ export ADDER_MAP_FILE =
 export MACRO_PLACE_HALO = 2 2
 
 # Floorplan of a partition
-export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
+
+# Size the channel's core by hand, because its gain RAM macro (166.6 um tall)
+# did not fit in a square core at 40 % utilization
+ifeq ($(EBC_UNIT),channel)
+  export DIE_AREA ?= 0 0 220 220
+  export CORE_AREA ?= 4 4 216 216
+else
+  export CORE_UTILIZATION ?= 40
+endif
