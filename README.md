@@ -202,8 +202,8 @@ does not install:
 | Throughput: four streams at 8,192 points, ten beams, four nodes, 204,800 samples per stream counted from the first valid frame | no blanked or flagged sample, every link under 75 % | no flagged antenna or beam packet, no fault counted, every packet equal to the model; link load 73.63 % to 73.68 % on the two most loaded links, 44.18 % to 58.94 % on the others | `make test-throughput` (outside CI, 3,383 s of simulation) |
 | Ring link load from the link counters, five beams in one direction at 256 points on the four-node harness | under 75 % (the throughput target's figure) | 73.61 % to 73.72 % on the three loaded links | `make test-ring` (`ring_five_beams_256`) |
 | Ring link load, six beams in one direction at 256 points | 88 % in the ring specification (Ring load), no drop | 88.32 % to 88.36 % on the three loaded links, no drop, every packet equal to the model | `make test-ring` (`ring_six_beams_256`) |
-| Slow-corner setup slack by unit after synthesis, default build, cell delays only, each unit port budgeted at 55 % of the period (`syn/README.rst`) | no negative slack at 437.5 MHz (core) and 250 MHz (ingest) | fft +114.8 ps (159,048 cells, 127 macros), control +127.6 ps (127,762), resampler +277.9 ps (72,232, 9 macros), pfb +65.5 ps (60,435, 60), rotator +314.0 ps (16,232), ingest +443.0 ps core and +1,075.3 ps ingest (10,145, 3), ecc_merge +695.8 ps (448), scrub +817.3 ps (140); missed: packetizer -256.2 ps (169,934, 72), spectrometer -363.4 ps (60,809, 224), channel -693.4 ps (14,285, 7), model_eval -556.7 ps (27,758) | `make synth-<unit>` (outside CI) |
-| The same for the reduced build | as above | rotator +314.0 ps (16,232 cells), ingest +333.2 ps core (8,184, 3 macros), ecc_merge +763.0 ps (364), scrub +817.3 ps (132); missed: model_eval -511.4 ps (15,761), channel -285.0 ps (13,291, 1) | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
+| Slow-corner setup slack by unit after synthesis, default build, cell delays only, each unit port budgeted at 55 % of the period (`syn/README.rst`) | no negative slack at 437.5 MHz (core) and 250 MHz (ingest) | packetizer +203.0 ps (169,203 cells, 72 macros), spectrometer +19.7 ps (60,755, 224), model_eval +138.4 ps (28,523), channel +16.7 ps (14,074, 7), fft +114.8 ps (159,048, 127), control +127.6 ps (127,762), resampler +277.9 ps (72,232, 9), pfb +65.5 ps (60,435, 60), rotator +314.0 ps (16,232), ingest +443.0 ps core and +1,075.3 ps ingest (10,145, 3), ecc_merge +695.8 ps (448), scrub +817.3 ps (140); ring not synthesized | `make synth-<unit>` (outside CI) |
+| The same for the reduced build | as above | spectrometer +372.8 ps (18,737 cells, 14 macros), rotator +314.0 ps (16,232), ingest +333.2 ps core (8,184, 3), ecc_merge +763.0 ps (364), scrub +817.3 ps (132); missed: channel -47.9 ps (13,701, 1); model_eval -511.4 ps (15,761) before its fix, not yet synthesized after it | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
 | Layout of the reduced build's partitions, every net routed, no router DRC, setup and hold at the slow (WC) and fast (BC) corners | no violation, no negative slack | `scrub` (162 cells): 0 unrouted, 0 DRC, WC +817.2 / +12.1 ps, BC +933.5 / +3.5 ps; no other partition finished | `make pnr-scrub` (outside CI) |
 | Line and branch coverage of the default build's RTL (Verilator's line and branch points), per RTL folder and in total, and the test plan's cover points | at least 90 % of lines and 90 % of branches per unit and in total, every cover point hit | over the unit tests and the single-node tb10 tests that had finished in one CI run, before the tb13 and four-node tests: 99.7 % of lines (2,915 of 2,925) and 97.4 % of branches (1,234 of 1,267), every folder at or above 96.1 % of lines and 90.9 % of branches; 54 of 109 single-node cover bins hit, no data for the ring cover points, so the target fails | `make coverage` |
 | Four-node ring against the reference model | bit-exact | every ring, beam and antenna packet equal in every passing four-node test | `make test-ring` |
@@ -233,24 +233,30 @@ Targets not met or not measured:
 
 - Synthesis by unit (`make synth`) has not finished every unit of any build.
   The default build's `ring`
-  and the reduced build's `resampler`, `control`, `pfb`, `fft`, `packetizer`,
-  `spectrometer` and `ring` have no figures. The ring stops at the flow's
+  and the reduced build's `resampler`, `control`, `pfb`, `fft`, `packetizer`
+  and `ring` have no figures. The ring stops at the flow's
   memory check, because `ebc_ring_rx` keeps a 7,008-bit entry array and
   `ebc_ring_rows` a 4,728-bit job array in flops. Timing is before placement,
   so it holds cell delays only, and the glue of the top level between units
   is budgeted but not timed.
-- Negative synthesis slack (figures above): `model_eval` selects `step_o`
-  from `time_i` in the same cycle, so 452 paths run from input to output;
-  `channel` adds `time_i` into `ref0_q` straight from the port; the
-  spectrometer's worst path is one unbuffered gate driving 56 macro write
-  pins, which placement buffers; the packetizer's paths have not been
-  analysed. None is fixed.
+- Negative synthesis slack (figures above): in the reduced build's `channel`,
+  the compare of `ebc_count_cmp` takes `sw_i.at` straight from the port as a
+  32-bit ripple chain (-47.9 ps, +16.7 ps in the default build). The failing
+  paths of `model_eval`, `channel`, the spectrometer and the packetizer were
+  removed in the RTL (`syn/README.rst`, Results), and the reduced build's
+  `model_eval` has not been synthesized since.
+- The deliberate test bug M120 (the channel's reference offset added with the
+  wrong sign) survives `make test-channel` (`dv/known_failures.txt`).
 - Layout (`make pnr`) has finished for `scrub` only. Layout of `ecc_merge`
   stopped in clock tree synthesis (`RSZ-0060`), and no partition is defined
   for the packetizer, spectrometer and ring by submodule.
-- The netlist checks (a top-level test on the synthesized reduced netlist in
-  Verilator, and reset from X in Icarus) do not exist, because no whole
-  reduced netlist of this release has been synthesized.
+- The whole reduced netlist (`make synth-top SYNTH_BUILD=reduced`) has not
+  been synthesized from this RTL, so the netlist checks ran on units. `make
+  netlist-xcheck` passed on the reduced `channel`, `rotator` and `ecc_merge`.
+  `make netlist-top-test NETLIST_UNIT=channel` (tb10 with stream 0's channel
+  as a netlist) was stopped in its compile. The top-level testbench sets only
+  `NumStreams` and `MaxLog2N`, so no instance of it can take the whole reduced
+  netlist yet.
 - CI aims at half an hour for `.ci/run` on the 8-core machine and at under
   100 minutes on two cores (`taskset -c 0,1 .ci/run`). Both aims are missed
   or not measured, and no run of this release finished. Three runs were made
