@@ -203,7 +203,7 @@ does not install:
 | Ring link load from the link counters, five beams in one direction at 256 points on the four-node harness | under 75 % (the throughput target's figure) | 73.61 % to 73.72 % on the three loaded links | `make test-ring` (`ring_five_beams_256`) |
 | Ring link load, six beams in one direction at 256 points | 88 % in the ring specification (Ring load), no drop | 88.32 % to 88.36 % on the three loaded links, no drop, every packet equal to the model | `make test-ring` (`ring_six_beams_256`) |
 | Slow-corner setup slack by unit after synthesis, default build, cell delays only, each unit port budgeted at 55 % of the period (`syn/README.rst`) | no negative slack at 437.5 MHz (core) and 250 MHz (ingest) | packetizer +203.0 ps (169,203 cells, 72 macros), spectrometer +19.7 ps (60,755, 224), model_eval +138.4 ps (28,523), channel +16.7 ps (14,074, 7), fft +114.8 ps (159,048, 127), control +127.6 ps (127,762), resampler +277.9 ps (72,232, 9), pfb +65.5 ps (60,435, 60), rotator +314.0 ps (16,232), ingest +443.0 ps core and +1,075.3 ps ingest (10,145, 3), ecc_merge +695.8 ps (448), scrub +817.3 ps (140); ring not synthesized | `make synth-<unit>` (outside CI) |
-| The same for the reduced build | as above | spectrometer +372.8 ps (18,737 cells, 14 macros), rotator +314.0 ps (16,232), ingest +333.2 ps core (8,184, 3), ecc_merge +763.0 ps (364), scrub +817.3 ps (132); missed: channel -47.9 ps (13,701, 1); model_eval -511.4 ps (15,761) before its fix, not yet synthesized after it | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
+| The same for the reduced build | as above | spectrometer +372.8 ps (18,737 cells, 14 macros), rotator +314.0 ps (16,232), ingest +333.2 ps core (8,184, 3), ecc_merge +763.0 ps (364), scrub +817.3 ps (132); model_eval +167.5 ps (16,157); missed: channel -47.9 ps (13,701, 1) | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
 | Layout of the reduced build's partitions, every net routed, no router DRC, setup and hold at the slow (WC) and fast (BC) corners | no violation, no negative slack | `scrub` (162 cells): 0 unrouted, 0 DRC, WC +817.2 / +12.1 ps, BC +933.5 / +3.5 ps; no other partition finished | `make pnr-scrub` (outside CI) |
 | Line and branch coverage of the default build's RTL (Verilator's line and branch points), per RTL folder and in total, and the test plan's cover points | at least 90 % of lines and 90 % of branches per unit and in total, every cover point hit | over the unit tests and the single-node tb10 tests that had finished in one CI run, before the tb13 and four-node tests: 99.7 % of lines (2,915 of 2,925) and 97.4 % of branches (1,234 of 1,267), every folder at or above 96.1 % of lines and 90.9 % of branches; 54 of 109 single-node cover bins hit, no data for the ring cover points, so the target fails | `make coverage` |
 | Four-node ring against the reference model | bit-exact | every ring, beam and antenna packet equal in every passing four-node test | `make test-ring` |
@@ -243,8 +243,7 @@ Targets not met or not measured:
   the compare of `ebc_count_cmp` takes `sw_i.at` straight from the port as a
   32-bit ripple chain (-47.9 ps, +16.7 ps in the default build). The failing
   paths of `model_eval`, `channel`, the spectrometer and the packetizer were
-  removed in the RTL (`syn/README.rst`, Results), and the reduced build's
-  `model_eval` has not been synthesized since.
+  removed in the RTL (`syn/README.rst`, Results).
 - The deliberate test bug M120 (the channel's reference offset added with the
   wrong sign) survives `make test-channel` (`dv/known_failures.txt`).
 - Layout (`make pnr`) has finished for `scrub` only. Layout of `ecc_merge`
@@ -252,7 +251,8 @@ Targets not met or not measured:
   for the packetizer, spectrometer and ring by submodule.
 - The whole reduced netlist (`make synth-top SYNTH_BUILD=reduced`) has not
   been synthesized from this RTL, so the netlist checks ran on units. `make
-  netlist-xcheck` passed on the reduced `channel`, `rotator` and `ecc_merge`.
+  netlist-xcheck` passed on the reduced `channel`, `model_eval`,
+  `spectrometer`, `rotator` and `ecc_merge`.
   `make netlist-top-test NETLIST_UNIT=channel` (tb10 with stream 0's channel
   as a netlist) was stopped in its compile. The top-level testbench sets only
   `NumStreams` and `MaxLog2N`, so no instance of it can take the whole reduced
