@@ -203,7 +203,7 @@ does not install:
 | Ring link load from the link counters, five beams in one direction at 256 points on the four-node harness | under 75 % (the throughput target's figure) | 73.61 % to 73.72 % on the three loaded links | `make test-ring` (`ring_five_beams_256`) |
 | Ring link load, six beams in one direction at 256 points | 88 % in the ring specification (Ring load), no drop | 88.32 % to 88.36 % on the three loaded links, no drop, every packet equal to the model | `make test-ring` (`ring_six_beams_256`) |
 | Slow-corner setup slack by unit after synthesis, default build, cell delays only, each unit port budgeted at 55 % of the period (`syn/README.rst`) | no negative slack at 437.5 MHz (core) and 250 MHz (ingest) | packetizer +203.0 ps (169,203 cells, 72 macros), spectrometer +19.7 ps (60,755, 224), model_eval +138.4 ps (28,523), channel +16.7 ps (14,074, 7), fft +114.8 ps (159,048, 127), control +127.6 ps (127,762), resampler +277.9 ps (72,232, 9), pfb +65.5 ps (60,435, 60), rotator +314.0 ps (16,232), ingest +443.0 ps core and +1,075.3 ps ingest (10,145, 3), ecc_merge +695.8 ps (448), scrub +817.3 ps (140); ring not synthesized | `make synth-<unit>` (outside CI) |
-| The same for the reduced build | as above | spectrometer +372.8 ps (18,737 cells, 14 macros), rotator +314.0 ps (16,232), ingest +333.2 ps core (8,184, 3), ecc_merge +763.0 ps (364), scrub +817.3 ps (132); model_eval +167.5 ps (16,157); missed: channel -47.9 ps (13,701, 1) | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
+| The same for the reduced build | as above | spectrometer +372.8 ps (18,737 cells, 14 macros), control +302.9 ps (103,842), rotator +314.0 ps (16,232), ingest +333.2 ps core (8,184, 3), ecc_merge +763.0 ps (364), scrub +817.3 ps (132); model_eval +167.5 ps (16,157); missed: channel -47.9 ps (13,701, 1) | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
 | Layout of the reduced build's partitions, every net routed, no router DRC, setup and hold at the slow (WC) and fast (BC) corners | no violation, no negative slack | `ecc_merge` (403 cells): 0 unrouted, 0 DRC, WC +616.7 / +23.8 ps, BC +821.9 / +19.1 ps; `scrub` (162 cells): 0, 0, WC +817.2 / +12.1 ps, BC +933.5 / +3.5 ps; no other partition finished | `make pnr-<partition>` (outside CI) |
 | Line and branch coverage of the default build's RTL (Verilator's line and branch points), per RTL folder and in total, and the test plan's cover points | at least 90 % of lines and 90 % of branches per unit and in total, every cover point hit | over the unit tests and the single-node tb10 tests that had finished in one CI run, before the tb13 and four-node tests: 99.7 % of lines (2,915 of 2,925) and 97.4 % of branches (1,234 of 1,267), every folder at or above 96.1 % of lines and 90.9 % of branches; 54 of 109 single-node cover bins hit, no data for the ring cover points, so the target fails | `make coverage` |
 | Four-node ring against the reference model | bit-exact | every ring, beam and antenna packet equal in every passing four-node test | `make test-ring` |
@@ -233,8 +233,8 @@ Targets not met or not measured:
 
 - Synthesis by unit (`make synth`) has not finished every unit of any build.
   The default build's `ring`
-  and the reduced build's `resampler`, `control`, `pfb`, `fft`, `packetizer`
-  and `ring` have no figures. The ring stops at the flow's
+  and the reduced build's `resampler`, `pfb`, `fft`, `packetizer` and `ring`
+  have no figures. The ring stops at the flow's
   memory check, because `ebc_ring_rx` keeps a 7,008-bit entry array and
   `ebc_ring_rows` a 4,728-bit job array in flops. Timing is before placement,
   so it holds cell delays only, and the glue of the top level between units
@@ -248,9 +248,9 @@ Targets not met or not measured:
   wrong sign) survives `make test-channel` (`dv/known_failures.txt`).
 - Layout (`make pnr`) has finished for `scrub` and `ecc_merge` only. The
   layouts of `channel`, `model_eval` and `rotator` were stopped before they
-  finished, `ingest`, `resampler`, `pfb`, `fft` and `control` have not been
-  started, and no partition is defined for the packetizer, spectrometer and
-  ring by submodule.
+  finished, `ingest`, `resampler`, `pfb` and `fft` have not been started,
+  and no partition is defined for the control unit, packetizer, spectrometer
+  and ring by submodule.
 - The whole reduced netlist (`make synth-top SYNTH_BUILD=reduced`) has not
   been synthesized from this RTL, so the netlist checks ran on units. `make
   netlist-xcheck` passed on the reduced `channel`, `model_eval`,
