@@ -182,8 +182,9 @@ the copy in the shadow bank.
      - A stream stopped and restarted on a middle node and on the tail, with
        no skip, late or early packet.
    * - ``ring_link_outage``
-     - A 100 us outage of one link, with the catch-up flits counted against
-       one packet plus one flit per skipped unit of each flow.
+     - An outage of one link (8,750 core cycles, 20 us, in the CI form and
+       100 us with ``+LONG=1``), with the catch-up flits counted against one
+       packet plus one flit per skipped unit of each flow.
    * - ``ring_nonmember``
      - Nodes outside a beam between members in both directions, and a beam
        without a tail whose packets are dropped at the hop limit.

@@ -37,6 +37,11 @@ $(TB_BUILD)/gen/ebc_regs.svh: sw/ebc_regs.h
 	@sed -n -e 's/^#define \(EBC_[A-Z0-9_]*\) 0x\([0-9A-Fa-f]*\)u$$/localparam int unsigned \1 = 32'"'"'h\2;/p' \
 	  -e 's/^#define \(EBC_[A-Z0-9_]*\) \([0-9]*\)u$$/localparam int unsigned \1 = \2;/p' $< > $@
 
+# The four-node harnesses count only the cover points. Their RTL lines are
+# the single-node harness's four times over, and line points would make them
+# about half again as large to compile and slower to run.
+$(TB_BUILD)/ring/sim $(TB_BUILD)/ring13/sim: COV_VFLAGS := --coverage-user
+
 $(TB_BUILD)/%/sim: $(TB_DEPS)
 	$(call verilate,$@,ebc_tb_top,$(TB_VFLAGS) $(TB_PARAMS_$*) $(TB_SOURCES),$(TB_OPT))
 
