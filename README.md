@@ -149,15 +149,17 @@ bug against the case that kills it.
 core (`nproc`), prints the time of each, and ends with a line
 `N passed, N failed`. It runs three chains side by side: `make lint elab`,
 `make test` and then `make coverage`, and `make formal` and then
-`make mutants` (on half the cores). Every part stops at a budget of 6,300 s
+`make mutants` (on a third of the cores). Every part stops at a budget of 6,300 s
 (`CI_BUDGET`), and a part that is stopped fails. It keeps one ccache folder
 (`build/ccache`) for the builds of `make test` and the copies of
 `make mutants`. A unit copy is built without coverage. A top-level copy keeps
 the coverage flags, so that it compiles the same C++ as `make test` and takes
 all but the changed files from the cache, and it runs after the unit copies.
 
-Line coverage is counted in the RTL only (`dv/coverage/testbench.vlt`), and
-the sine and twiddle ROMs are constant tables rather than case statements.
+Line coverage is counted in the RTL only (`dv/coverage/testbench.vlt`), the
+four-node harnesses count only the cover points (their RTL lines are the
+single-node harness's four times over), and the sine and twiddle ROMs are
+constant tables rather than case statements.
 This keeps the instrumented simulators smaller: the testbench exclusion and the
 sine table alone took the tb10 harness from 1.28 to 0.88 million lines of C++.
 
