@@ -327,12 +327,8 @@ the copy in the shadow bank.
        the roles, directions, formats, lengths and events it hit, and fails
        when a role, a direction, a format, a length or an event left no trace
        on the links, at the tails or in the counters. Late, early, mismatch
-       and hop-limit drops are not drawn. ``make tb-run-ring_random_a`` and
-       ``make tb-run-ring_random_c`` pass. ``ring_random_b`` fails: a middle
-       node whose stream stopped generates two earlier units of that stream
-       during a link outage without its local contribution
-       (``dv/known_failures.txt``). Each seed simulates about 2.1 ms and took
-       10 to 14 minutes on the shared 8-core machine, two seeds at a time.
+       and hop-limit drops are not drawn. The three seeds pass in CI, in 591
+       to 639 s each beside the other tests on six cores.
    * - ``ring_faults_a`` to ``ring_faults_c``
      - Constrained-random runs on seeds 56 to 58 with the beams, roles,
        directions, lengths and formats drawn as in ``ring_random_a``. On every

@@ -216,7 +216,7 @@ does not install:
 | Slow-corner setup slack by unit after synthesis, default build, cell delays only, each unit port budgeted at 55 % of the period (`syn/README.rst`) | no negative slack at 437.5 MHz (core) and 250 MHz (ingest) | packetizer +203.0 ps (169,203 cells, 72 macros), spectrometer +19.7 ps (60,755, 224), model_eval +138.4 ps (28,523), channel +16.7 ps (14,074, 7), fft +114.8 ps (159,048, 127), control +127.6 ps (127,762), resampler +277.9 ps (72,232, 9), pfb +65.5 ps (60,435, 60), rotator +314.0 ps (16,232), ingest +443.0 ps core and +1,075.3 ps ingest (10,145, 3), ecc_merge +695.8 ps (448), scrub +817.3 ps (140); ring not synthesized | `make synth-<unit>` (outside CI) |
 | The same for the reduced build | as above | spectrometer +372.8 ps (18,737 cells, 14 macros), control +302.9 ps (103,842), rotator +314.0 ps (16,232), ingest +333.2 ps core (8,184, 3), ecc_merge +763.0 ps (364), scrub +817.3 ps (132); model_eval +167.5 ps (16,157); missed: channel -47.9 ps (13,701, 1) | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
 | Layout of the reduced build's partitions, every net routed, no router DRC, setup and hold at the slow (WC) and fast (BC) corners | no violation, no negative slack | `ecc_merge` (403 cells): 0 unrouted, 0 DRC, WC +616.7 / +23.8 ps, BC +821.9 / +19.1 ps; `scrub` (162 cells): 0, 0, WC +817.2 / +12.1 ps, BC +933.5 / +3.5 ps; no other partition finished | `make pnr-<partition>` (outside CI) |
-| Line and branch coverage of the default build's RTL (Verilator's line and branch points), per RTL folder and in total, and the test plan's cover points | at least 90 % of lines and 90 % of branches per unit and in total, every cover point hit | over the unit tests and the single-node tb10 tests that had finished in one CI run, before the tb13 and four-node tests: 99.7 % of lines (2,915 of 2,925) and 97.4 % of branches (1,234 of 1,267), every folder at or above 96.1 % of lines and 90.9 % of branches; 54 of 109 single-node cover bins hit, no data for the ring cover points, so the target fails | `make coverage` |
+| Line and branch coverage of the default build's RTL (Verilator's line and branch points), per RTL folder and in total, and the test plan's cover points | at least 90 % of lines and 90 % of branches per unit and in total, every cover point hit | over the CI tests of one `.ci/run`: 98.7 % of lines (886 of 898) and 97.5 % of branches (1,286 of 1,319), every folder at or above 96.1 % of lines and 90.9 % of branches; every single-node cover bin hit but 13 length-change pairs that only the long form of `top_lengths` reaches (excluded with that reason); 15 ring bins without a sample (the receive-queue-full drop on every link, six node and reset-domain pairs), so the target fails | `make coverage` |
 | Four-node ring against the reference model | bit-exact | every ring, beam and antenna packet equal in every passing four-node test | `make test-ring` |
 
 The throughput figures were measured on the RTL before the packetizer's beam
@@ -273,24 +273,16 @@ Targets not met or not measured:
   netlist yet.
 - CI aims at half an hour for `.ci/run` on the 8-core machine and at under
   100 minutes on two cores (`taskset -c 0,1 .ci/run`). Both aims are missed
-  or not measured, and no run of this release finished. Three runs were made
-  on clean clones of earlier states of this release while other work shared
-  the machine. On two cores (`taskset -c 0,1`), with the top-level
-  simulators still compiled at `-Os`, `make lint elab` took 249 s and the run
-  was stopped after 66 minutes, still in the builds of `make test`. On six
-  cores at `-Os`, `make lint elab` took 149 s and the run was stopped after
-  34 minutes, when the four-node harness had compiled 78 of its 444 C++
-  files, because GCC at `-Os` took more than nine minutes on single
-  13,000-line functions of the harness that `-O1` compiles in 27 s. On eight
-  cores at `-O1`, beside a run of the deliberate test bugs and a synthesis at
-  low priority, `make lint elab` took 167 s, the single-node simulators were
-  built after 27 minutes and the four-node harness after 45 minutes of the
-  run, and the single-node tests took 186 s to 1,217 s each. The tree that
-  lands adds three changes that were not timed: the single-node tests wait
-  for the four-node harness, `make formal` and `make mutants` run beside
-  `make test`, and the deliberate test bugs' copies are built without
-  coverage. The random tests `ring_random_a` to `_c` and `top_random_a` to
-  `_c` still run at full length in CI.
+  or not measured. One run on a clean clone of this release, alone on six
+  cores of this machine, took MUTANTS_TOTAL: `make lint elab` 779 s,
+  `make formal` 237 s, `make test` 4,772 s, `make coverage` 6 s and
+  `make mutants` MUTANTS_TIME, the three chains side by side. In `make test`
+  the three top-level harnesses were compiled after about 31 minutes, and the
+  four-node tests then took 411 to 1,059 s each and the single-node tests 64
+  to 609 s. The four-node tests cannot be made much shorter: bring-up takes
+  about 23,800 core cycles, two beam arms are at least 28,672 core cycles
+  apart, and the four-node harness runs at about 110 to 170 core cycles per
+  CPU second. The two-core run was not made.
 - `make mutants` has not been timed as one whole run. On the shared 6-core
   machine at a load of 20 to 35, with two rows at a time, each proof of
   `EQY_CI` and each control took under a minute beside the rows. A unit
@@ -308,44 +300,25 @@ Targets not met or not measured:
   on four jobs is not shown (`dv/mutants/survivors.rst`).
 
 Tests that fail and stay in (listed in `dv/known_failures.txt` with their
-cases):
+cases), from the run above:
 
-- `make coverage` fails on the cover points. In the run above, the
-  `change_cg` crosses of lengths above 1,024 points, `corner_cg`,
-  `crossing_cg` and some `packet_cg` bins had no sample, and the ring cover
-  points had no data because no four-node test had finished. Whether the
-  tb13 and four-node tests of CI hit them, and which bins no test can reach,
-  has not been decided (`doc/verification.rst`, Coverage).
-
-- `top_random_d` and `top_random_e`: in their first run the step and stream
-  classes failed to randomize (Verilator reports unsatisfied constraints on
-  the step's action distribution and on the stream index), so the tests went
-  on with steps that were not drawn, and `top_random_e` had shadow writes
-  refused. Not triaged.
-- `ring_faults_c`: its first run failed on a late rewrite (timestamp one
-  unit back, CRC made good) that took a packet whose flow's previous unit
-  the receiver had dropped as a mismatch after an earlier rewrite on the
-  same link, so the receiver summed the forged packet as that unit. The RTL
-  and the model agreed. The link model now moves a timestamp back only on a
-  packet whose flow crossed the link intact at the new timestamp, with which
-  `ring_faults_a` (the same cause) passes. On this release's ring RTL every
-  link packet of `ring_faults_c` matches the model, but the test fails at
-  node 3, the node its seed resets: the scoreboard expects each tail flow to
-  continue in order across the reset, and the hit check expects drops in
-  counters that the reset cleared. Both checks must leave out the reset
-  node from its reset to its landing. `ring_faults_b` stopped on the
-  reference model's check that a skew-buffer row was written too close to
-  an injection edge to call.
-- `ring_outage_five_beams` did not run in its first CI run, because the
-  top-level dispatch lacked its name (now added).
-- The other four-node tests (`ring_basic`, `ring_skew_ded_crc`, `ring_late`,
-  `ring_stopped_member`, `ring_link_outage`, `ring_nonmember`,
-  `ring_five_beams_256`, `ring_six_beams_256`, `ring_seven_beams_256`,
-  `ring_membership`, `ring_length_membership`, `ring_middle_reset` and
-  `ring_tail_ram_error`) have not finished a run on this release's RTL, whose
-  pick order and delay limit changed and whose tests' deadlines moved. They
-  are listed so that CI reports their first result. `ring_random_a` and
-  `ring_random_c` passed.
+- `make coverage` fails on 15 ring cover bins: no CI test fills a receive
+  queue, so the queue-full drop has no sample on any link, and no CI test
+  resets node 2 or resets nodes 0, 1 and 3 in their other domain. 13
+  length-change pairs of the single-node `change_cg` are reached only by the
+  long form of `top_lengths` and are excluded from the count with that reason.
+- `ring_link_outage`: after a 20 us outage of link 0E, node 1 sent 1,170
+  flits in the 2,000 cycles after the outage against the test's bound of
+  1,133, while every packet and counter matched the model. Not triaged.
+- `ring_outage_five_beams`: after a 20 us outage at five beams, link 1E
+  carried a packet whose header counts one contributor where the test counted
+  two contributions into it (38 errors). Not triaged.
+- `ring_faults_c`: every link packet matches the model, but the scoreboard
+  and the hit check do not leave out the node that the seed resets, from its
+  reset to its landing, so 21 checks fail at that node.
+- `ring_tail_ram_error`: its data still leaves 128 rows of the held units zero
+  in the model, so a lost row there would look kept, and the test's own check
+  of its data fails.
 
 Deliberate test bugs that are not killed (listed in `dv/known_failures.txt`,
 details in `dv/mutants/survivors.rst`):
