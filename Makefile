@@ -9,6 +9,10 @@ OBJCACHE ?= $(shell command -v ccache)
 BUILD ?= build
 JOBS ?= 2
 MUTANT_JOBS ?= 3
+# Make jobs of a copy that builds a top-level simulator, and the time (seconds
+# since the epoch) after which make mutants starts no row and stops its runs
+MUTANT_TOP_JOBS ?= 2
+MUTANT_DEADLINE ?=
 
 # Coverage flags and targets come first, because the simulator builds use them
 -include dv/coverage/coverage.mk
@@ -122,7 +126,8 @@ $(addprefix elab-,$(ALL_BUILDS)): elab-%:
 mutants:
 	@$(PYTHON) dv/mutants/eqy/run_eqy.py --build $(BUILD) --jobs 1 --parallel 2 \
 	  --time-limit $(EQY_TIME_LIMIT) $(addprefix --control ,$(EQY_CI_CONTROLS)) $(EQY_CI) & proofs=$$!; \
-	status=0; $(PYTHON) scripts/mutant_run.py $(MUTANT_JOBS) || status=1; \
+	status=0; $(PYTHON) scripts/mutant_run.py $(MUTANT_JOBS) --top-jobs $(MUTANT_TOP_JOBS) \
+	  $(if $(MUTANT_DEADLINE),--deadline $(MUTANT_DEADLINE)) || status=1; \
 	wait $$proofs || status=1; \
 	exit $$status
 

@@ -18,6 +18,10 @@ KNOWN = "dv/known_failures.txt"
 TOP_LIST = "dv/tests/cases/top_tests.txt"
 ROOT = "build/mutants"
 TIME_LIMIT = 1800
+
+# Wall-clock time (seconds since the epoch) after which no row starts and
+# running rows stop, so that a CI run ends inside its budget; 0 for none
+DEADLINE = 0
 PROCESSOR_TIME = []
 OUTCOMES = {
     "killed": "killed",
@@ -202,7 +206,7 @@ def run_make(target, arguments, log_name, jobs):
     start = time.monotonic()
     try:
         result = subprocess.run(shell, cwd=target, capture_output=True, text=True,
-                                timeout=TIME_LIMIT, env=environment)
+                                timeout=row_limit(), env=environment)
         output = result.stdout + result.stderr
         status = result.returncode
     except subprocess.TimeoutExpired as expired:
@@ -223,7 +227,7 @@ def run_make(target, arguments, log_name, jobs):
 def judge(status, output, known, target):
     """Return (killed, reason), or (None, reason) when the run decides nothing."""
     if status is None:
-        return None, f"wall-clock limit of {TIME_LIMIT} s, which is not a kill"
+        return None, "wall-clock limit or the deadline of the run, which is not a kill"
     lines = output.splitlines()
     if any("hit the wall-clock limit" in line for line in lines):
         return None, "the test hit its wall-clock limit, which is not a kill"
@@ -254,6 +258,13 @@ def judge(status, output, known, target):
     return False, "survived"
 
 
+def row_limit():
+    """Seconds a copy's make may take: the wall-clock limit, or less before the deadline."""
+    if not DEADLINE:
+        return TIME_LIMIT
+    return max(1, min(TIME_LIMIT, DEADLINE - time.time()))
+
+
 def run_row(row, cases, known, jobs):
     """Run one row on its own copy, keep its log beside the copies and delete the copy."""
     ident = row[0]
@@ -271,6 +282,8 @@ def run_row(row, cases, known, jobs):
 
 def apply_and_run(row, target, cases, known, jobs):
     ident = row[0]
+    if DEADLINE and time.time() > DEADLINE - 60:
+        return "undecided", "not started before the deadline of the run, which is not a kill"
     shutil.rmtree(target, ignore_errors=True)
     copy_tree(target)
 
@@ -389,9 +402,13 @@ def main():
     parser.add_argument("--top-jobs", type=int, default=2,
                         help="make jobs of a copy that builds a top-level simulator")
     parser.add_argument("--rows", nargs="*", help="run only these rows")
+    parser.add_argument("--deadline", type=int, default=0,
+                        help="seconds since the epoch after which no row starts or runs on")
     parser.add_argument("--product", action="store_true",
                         help="run the named cases on the unchanged tree instead")
     args = parser.parse_args()
+    global DEADLINE
+    DEADLINE = args.deadline
     os.makedirs(ROOT, exist_ok=True)
     cases = load_cases()
     known = load_known()
