@@ -274,30 +274,28 @@ Targets not met or not measured:
 - CI aims at half an hour for `.ci/run` on the 8-core machine and at under
   100 minutes on two cores (`taskset -c 0,1 .ci/run`). Both aims are missed
   or not measured. One run on a clean clone of this release, alone on six
-  cores of this machine, took MUTANTS_TOTAL: `make lint elab` 779 s,
-  `make formal` 237 s, `make test` 4,772 s, `make coverage` 6 s and
-  `make mutants` MUTANTS_TIME, the three chains side by side. In `make test`
+  cores of this machine, ran for 6,300 s, its budget: `make lint elab`
+  779 s, `make formal` 237 s, `make test` 4,772 s and `make coverage` 6 s,
+  while `make mutants` (two rows at a time) was stopped at the budget in the
+  copy of the hand-placed row H2, so that run failed. In `make test`
   the three top-level harnesses were compiled after about 31 minutes, and the
   four-node tests then took 411 to 1,059 s each and the single-node tests 64
   to 609 s. The four-node tests cannot be made much shorter: bring-up takes
   about 23,800 core cycles, two beam arms are at least 28,672 core cycles
   apart, and the four-node harness runs at about 110 to 170 core cycles per
   CPU second. The two-core run was not made.
-- `make mutants` has not been timed as one whole run. On the shared 6-core
-  machine at a load of 20 to 35, with two rows at a time, each proof of
-  `EQY_CI` and each control took under a minute beside the rows. A unit
-  row whose simulator was already in the compiler cache took 2 to 147 s of
-  processor time (5 to 350 s of wall clock), the most when the fault changed
-  a header so that most files were compiled again (M39, 21 of 24), and the
-  first copy of a unit simulator up to 569 s (the resampler, 1,324 s of wall
-  clock, its C++ at `-O2`). One run of 75 of the rows, two at a time, took
-  2,778 s of wall clock and 2,497 s of processor time. The single-node hand-placed rows took 511 s and 515 s each once
-  `tb10` was in the cache (H4: 247 s of processor time, one of 226 C++ files
-  compiled). The first `tb10` copy and the four-node copy of H2 compile
-  every C++ file of their simulator, because no build without coverage is in
-  the cache of a CI run, and the four-node one was not run here. These two
-  builds make the longest chain of `make mutants`, so the aim of 15 minutes
-  on four jobs is not shown (`dv/mutants/survivors.rst`).
+- `make mutants` has not finished as one whole run. In the run above the
+  drawn rows took 52 minutes two at a time, beside `make test`, and their
+  logs show the named case failing for 70 rows and passing for the 11 rows
+  that are waived, proved or listed (M05, M70, M16, M21, M26, M27, M31, M40,
+  M67, M80 and M120). The runner's own verdicts were lost when the part was
+  stopped. A top-level copy does not take `make test`'s objects from the
+  compiler cache, although only the faulted files differ (four of 352 C++
+  files for H2), so each hand-placed row compiles its whole harness: H1 took
+  18 minutes with two jobs. The cause of the misses was not found. CI now
+  gives the top-level copies every core and a deadline 180 s before the
+  budget, after which the runner starts no row and stops the running one,
+  which then counts as not decided, and H1 to H4 are listed for that risk.
 
 Tests that fail and stay in (listed in `dv/known_failures.txt` with their
 cases), from the run above:
@@ -332,14 +330,20 @@ details in `dv/mutants/survivors.rst`):
   cycles where the reorder output is valid. For M40 a second proof by
   induction shows that the channel-order assertion never sees the changed
   reset value (figures in `dv/mutants/survivors.rst`).
-- The hand-placed row H2 (the ring engine ignores the stream epoch) is not
-  decided, because its copy needs the four-node harness built without
-  coverage and that build was not run. H1, H3 and H4 are killed by
-  `top_reconfig`, `top_basic` and `top_arm_copy`.
+- The hand-placed row H2 (the ring engine ignores the stream epoch) has never
+  been decided, because its copy compiles the whole four-node harness and the
+  CI run stopped there. H1 is killed by `top_reconfig` (395 errors in the CI
+  run), H3 by an assertion in `top_basic` and H4 by `top_arm_copy` (outside
+  CI).
+- M120 (the channel's reference offset added with the wrong sign) survives
+  every case of `make test-channel`, because no channel case looks at the
+  reference.
 - M08, M09, M14, M22, M23, M24, M33, M41, M43, M45, M46, M50 and M58 can no
   longer be placed, because their lines were rewritten or moved to shared
   files. Each fault runs again as a new row on the line that now does its
-  job (M63, M66 and M70 to M80), and the old rows stay in the table.
+  job (M63, M66 and M70 to M80), and the old rows stay in the table. M49,
+  M63 and M81 no longer place on the changed ring engine and packetizer
+  space check, and run as M91, M121 and M90.
 
 Weaknesses found and not fixed:
 
