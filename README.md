@@ -289,10 +289,13 @@ Targets not met or not measured:
   logs show the named case failing for 70 rows and passing for the 11 rows
   that are waived, proved or listed (M05, M70, M16, M21, M26, M27, M31, M40,
   M67, M80 and M120). The runner's own verdicts were lost when the part was
-  stopped. A top-level copy does not take `make test`'s objects from the
-  compiler cache, although only the faulted files differ (four of 352 C++
-  files for H2), so each hand-placed row compiles its whole harness: H1 took
-  18 minutes with two jobs. The cause of the misses was not found. CI now
+  stopped. In that run a top-level copy took nothing from the compiler
+  cache, although only the faulted files differ (four of 352 C++ files for
+  H2), so each hand-placed row compiled its whole harness (H1 took 18 minutes
+  with two jobs). The cause is that ccache passes every compile that uses
+  Verilator's precompiled header to the compiler uncached unless its
+  sloppiness allows it. CI now sets `CCACHE_SLOPPINESS`, which made such a
+  compile in another folder a cache hit (one file tried, not a whole run),
   gives the top-level copies every core and a deadline 180 s before the
   budget, after which the runner starts no row and stops the running one,
   which then counts as not decided, and H1 to H4 are listed for that risk.
