@@ -274,31 +274,28 @@ Targets not met or not measured:
 - CI aims at half an hour for `.ci/run` on the 8-core machine and at under
   100 minutes on two cores (`taskset -c 0,1 .ci/run`). Both aims are missed
   or not measured. One run on a clean clone of this release, alone on six
-  cores of this machine, ran for 6,300 s, its budget: `make lint elab`
-  779 s, `make formal` 237 s, `make test` 4,772 s and `make coverage` 6 s,
-  while `make mutants` (two rows at a time) was stopped at the budget in the
-  copy of the hand-placed row H2, so that run failed. In `make test`
-  the three top-level harnesses were compiled after about 31 minutes, and the
+  cores of this machine, ended with `402 passed, 0 failed` after 102.7
+  minutes (6,162 s for the parts): `make lint elab` 779 s, `make formal`
+  237 s, `make test` 4,772 s, `make coverage` 6 s and `make mutants`
+  5,925 s, the three chains side by side. In `make test` the three
+  top-level harnesses were compiled after about 31 minutes, and the
   four-node tests then took 411 to 1,059 s each and the single-node tests 64
   to 609 s. The four-node tests cannot be made much shorter: bring-up takes
   about 23,800 core cycles, two beam arms are at least 28,672 core cycles
   apart, and the four-node harness runs at about 110 to 170 core cycles per
   CPU second. The two-core run was not made.
-- `make mutants` has not finished as one whole run. In the run above the
-  drawn rows took 52 minutes two at a time, beside `make test`, and their
-  logs show the named case failing for 70 rows and passing for the 11 rows
-  that are waived, proved or listed (M05, M70, M16, M21, M26, M27, M31, M40,
-  M67, M80 and M120). The runner's own verdicts were lost when the part was
-  stopped. In that run a top-level copy took nothing from the compiler
-  cache, although only the faulted files differ (four of 352 C++ files for
-  H2), so each hand-placed row compiled its whole harness (H1 took 18 minutes
-  with two jobs). The cause is that ccache passes every compile that uses
-  Verilator's precompiled header to the compiler uncached unless its
-  sloppiness allows it. CI now sets `CCACHE_SLOPPINESS`, which made such a
-  compile in another folder a cache hit (one file tried, not a whole run),
-  gives the top-level copies every core and a deadline 180 s before the
-  budget, after which the runner starts no row and stops the running one,
-  which then counts as not decided, and H1 to H4 are listed for that risk.
+- In that run `make mutants` (two rows at a time) took 7,278 s of processor
+  time in the copies, most of it in the hand-placed rows: a top-level copy
+  took almost nothing from the compiler cache, although only the faulted
+  files differ (six of 360 C++ files for H2), so H1 compiled its whole
+  harness (1,061 s of processor time) and H2 354 files (1,827 s). The cause
+  is that ccache passes every compile that uses Verilator's precompiled
+  header to the compiler uncached unless its sloppiness allows it. CI now
+  sets `CCACHE_SLOPPINESS`, which made such a compile in another folder a
+  cache hit (one file tried, not a whole run). CI also gives the top-level
+  copies every core and makes the runner stop 180 s before the budget (a row
+  it stops is not decided), and H1 to H4 stay listed for that risk. These
+  three changes came after the run.
 
 Tests that fail and stay in (listed in `dv/known_failures.txt` with their
 cases), from the run above:
@@ -333,11 +330,12 @@ details in `dv/mutants/survivors.rst`):
   cycles where the reorder output is valid. For M40 a second proof by
   induction shows that the channel-order assertion never sees the changed
   reset value (figures in `dv/mutants/survivors.rst`).
-- The hand-placed row H2 (the ring engine ignores the stream epoch) has never
-  been decided, because its copy compiles the whole four-node harness and the
-  CI run stopped there. H1 is killed by `top_reconfig` (395 errors in the CI
-  run), H3 by an assertion in `top_basic` and H4 by `top_arm_copy` (outside
-  CI).
+- The hand-placed row H2 (the ring engine ignores the stream epoch) is not
+  decided: in the CI run its named test `ring_membership` failed on it, but
+  that test was still listed as a known failure, so the failure was no kill.
+  `ring_membership` passed in the same run and is no longer listed. H1 is
+  killed by `top_reconfig`, H3 by an assertion in `top_basic` and H4 by
+  `top_arm_copy`, all in the CI run.
 - M120 (the channel's reference offset added with the wrong sign) survives
   every case of `make test-channel`, because no channel case looks at the
   reference.
