@@ -6,6 +6,10 @@ YOSYS ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 PYTHON ?= python3
 OBJCACHE ?= $(shell command -v ccache)
+# Let ccache take the compiles that use Verilator's precompiled header, which
+# it otherwise passes to the compiler uncached, so that a mutant copy finds
+# every file its fault leaves unchanged
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 BUILD ?= build
 JOBS ?= 2
 MUTANT_JOBS ?= 3

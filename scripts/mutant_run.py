@@ -155,15 +155,13 @@ def copy_environment():
     The make that started this script passes its job server in MAKEFLAGS,
     which would let every copy take all of its slots, so it is removed. The
     cache base is the tree, which holds every copy, so that a copy's C++ that
-    the fault leaves unchanged is found in the cache, and the sloppiness lets
-    ccache cache the compiles that use Verilator's precompiled header.
+    the fault leaves unchanged is found in the cache (the Makefile sets the
+    sloppiness that lets ccache cache Verilator's precompiled-header compiles).
     """
     environment = {name: value for name, value in os.environ.items()
                    if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
     environment.setdefault("CCACHE_BASEDIR", os.getcwd())
     environment.setdefault("CCACHE_NOHASHDIR", "1")
-    environment.setdefault("CCACHE_SLOPPINESS",
-                           "pch_defines,time_macros,include_file_mtime,include_file_ctime")
     return environment
 
 

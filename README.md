@@ -290,9 +290,9 @@ Targets not met or not measured:
   files differ (six of 360 C++ files for H2), so H1 compiled its whole
   harness (1,061 s of processor time) and H2 354 files (1,827 s). The cause
   is that ccache passes every compile that uses Verilator's precompiled
-  header to the compiler uncached unless its sloppiness allows it. CI now
-  sets `CCACHE_SLOPPINESS`, which made such a compile in another folder a
-  cache hit (one file tried, not a whole run). CI also gives the top-level
+  header to the compiler uncached unless its sloppiness allows it. The
+  Makefile now exports `CCACHE_SLOPPINESS` for every build, which made such a
+  compile in another folder a cache hit (one file tried, not a whole run). CI also gives the top-level
   copies every core and makes the runner stop 180 s before the budget (a row
   it stops is not decided), and H1 to H4 stay listed for that risk. These
   three changes came after the run.
