@@ -53,16 +53,34 @@ $(shell mkdir -p $(BUILD) $(COV_DATA))
 # Verilate a simulator, then compile its C++ through this make, so that the
 # compile jobs take this make's job slots instead of adding their own.
 # Arguments: simulator path, top module, Verilator flags and sources, and the
-# make variables of the C++ compile.
+# make variables of the C++ compile. The processor time of each step, from
+# the shell's times, goes to the end of the log.
 define verilate
+$(call verilate_step,$(1),$(2),$(3))
+$(call compile_step,$(1),$(2),$(4))
+endef
+
+# Verilate only. Arguments: simulator path, top module, flags and sources.
+define verilate_step
 	@mkdir -p $(dir $(1))
 	@echo "build: $(1), log in $(1).log"
 	@$(VERILATOR) $(3) $(COV_VFLAGS) --top-module $(2) -Mdir $(dir $(1))obj \
 	  -o ../$(notdir $(1)) > $(1).log 2>&1 \
-	  || { tail -n 30 $(1).log; echo "build: $(1) failed"; exit 1; }
-	+@$(MAKE) --no-print-directory -C $(dir $(1))obj -f V$(2).mk OBJCACHE=$(OBJCACHE) $(4) \
+	  || { tail -n 30 $(1).log; echo "build: $(1) failed"; exit 1; }; \
+	times > $(1).times
+endef
+
+# Compile the C++ of a verilated simulator. Arguments: simulator path, top
+# module, and the make variables of the compile.
+define compile_step
+	+@$(MAKE) --no-print-directory -C $(dir $(1))obj -f V$(2).mk OBJCACHE=$(OBJCACHE) $(3) \
 	  >> $(1).log 2>&1 \
-	  || { grep -m 20 -E 'error|Error' $(1).log; echo "build: $(1) failed"; exit 1; }
+	  || { grep -m 20 -E 'error|Error' $(1).log; echo "build: $(1) failed"; exit 1; }; \
+	times >> $(1).times; \
+	awk 'function seconds(text, parts) { split(text, parts, "m"); return 60 * parts[1] + parts[2] } \
+	  FNR % 2 == 0 { step[FNR / 2] = seconds($$1) + seconds($$2) } \
+	  END { printf "build: %s took %.0f s of processor time in Verilator and %.0f s in the C++ compile\n", \
+	    "$(1)", step[1], step[2] }' $(1).times | tee -a $(1).log
 endef
 
 # Wrap a simulator that a script starts, so that each run writes its own coverage file

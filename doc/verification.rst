@@ -700,8 +700,12 @@ Formal proofs
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal/``, one make target
 per proof (``make formal-<name>``), so ``make -j`` runs them side by side. Each
 prints ``TEST formal_<name> PASS`` or ``TEST formal_<name> FAIL``. A proof
-that ends undecided, finds a counterexample, or runs past ``FORMAL_TIMEOUT``
-(540 s) fails its target. The log of each proof is ``build/formal/<name>.log``.
+that ends undecided, finds a counterexample, or runs past its time limit
+fails its target. The limit is ``FORMAL_TIMEOUT`` (540 s of wall-clock time).
+The receive queue's proof is limited instead by processor time, 900 s for
+each of its processes (``FORMAL_RING_RX_CPU``), with a wall-clock limit of
+3,600 s behind it (``FORMAL_RING_RX_TIMEOUT``), and it starts first. Each
+proof prints its wall-clock and processor time. The log of each proof is ``build/formal/<name>.log``.
 
 Each proof reads the RTL with ``read_slang -D SYNTHESIS``, so the concurrent
 assertions of the RTL are left out. A harness module instantiates the unit at
@@ -766,7 +770,7 @@ a shared machine with a load average of about 20, and the whole target took
        none lost or repeated
      - ``ebc_ring_rx`` at its build size, 16 slots, 32 entries (``ring_rx``)
      - Induction, 1
-     - 288 s alone, 474 s beside another proof, not in ``make formal``
+     - 288 s alone, 474 s beside another proof
      - ``slot_taken_twice_a``, ``cut_free_slot_a``, ``check_free_slot_a``,
        ``drop_twice_a``, ``head_order_a``, ``release_free_a``,
        ``queue_overflow_a``
@@ -853,8 +857,10 @@ progress and in the check stage to the harness's tag. Deeper induction with
 ``smtbmc yices`` did not finish in 5 minutes. The proof passed in 288 s when it
 was run alone and in 474 s with ``make
 formal-ring_rx`` beside another proof, but in ``make -j2 formal`` it ran past
-540 s and failed. It is therefore left out of ``make formal`` and run by name
-with a longer limit (``make formal-ring_rx FORMAL_TIMEOUT=900``). The harness
+540 s. On a machine with a load average of 18 its solver had 134 s of
+processor time after 516 s. A wall-clock limit therefore cannot tell a slow
+machine from a proof that does not close, so this proof has the processor
+time limit given above. The harness
 reads the header entries inside the module, so it must follow them if they move
 behind a RAM wrapper.
 
@@ -898,8 +904,6 @@ check without a result.
 Proofs not done
 ~~~~~~~~~~~~~~~
 
-* The receive queue proof closes but does not fit the time limit, so
-  ``make formal`` does not run it.
 * The ingest take check, the commit engine and the packetizer region are
   bounded, with the limits given above.
 * The beats read from the packetizer region are proved only for the first

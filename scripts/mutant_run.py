@@ -281,8 +281,32 @@ def run_row(row, cases, known, jobs):
     return ident, outcome, f"{reason} ({time.monotonic() - start:.0f} s)"
 
 
+def wait_for_tree_build(build):
+    """Wait while make test in this tree is building the same top-level simulator.
+
+    A copy that starts before that build ends compiles the whole harness
+    itself, because the cache holds none of it yet. The wait ends when the
+    simulator is newer than its verilated stamp, at the deadline of the run,
+    or after TIME_LIMIT seconds.
+    """
+    stamp = os.path.join("build", "tb", build, "verilated")
+    simulator = os.path.join("build", "tb", build, "sim")
+    start = time.time()
+    while os.path.isfile(stamp) and not (
+            os.path.isfile(simulator) and os.path.getmtime(simulator) >= os.path.getmtime(stamp)):
+        if time.time() - start > TIME_LIMIT or (DEADLINE and time.time() > DEADLINE - 120):
+            print(f"mutants: stopped waiting for {simulator} after {time.time() - start:.0f} s",
+                  flush=True)
+            return
+        time.sleep(10)
+    if time.time() - start > 10:
+        print(f"mutants: waited {time.time() - start:.0f} s for {simulator}", flush=True)
+
+
 def apply_and_run(row, target, cases, known, jobs):
     ident = row[0]
+    if ident in cases and top_build(cases[ident][0]):
+        wait_for_tree_build(top_build(cases[ident][0]))
     if DEADLINE and time.time() > DEADLINE - 60:
         return "undecided", "not started before the deadline of the run, which is not a kill"
     shutil.rmtree(target, ignore_errors=True)

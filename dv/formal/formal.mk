@@ -3,31 +3,40 @@
 SBY ?= sby
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 540
-FORMAL_PROOFS := packetizer_region_data packetizer_region ring_tx_order commit ring_tx \
+
+# The receive queue's induction needs 290 to 340 s of solver time, and far
+# more wall-clock time on a loaded machine, so it starts first and is limited
+# by processor time per process (ulimit -t), with a wide wall-clock limit
+# behind it
+FORMAL_RING_RX_CPU ?= 900
+FORMAL_RING_RX_TIMEOUT ?= 3600
+FORMAL_PROOFS := ring_rx packetizer_region_data packetizer_region ring_tx_order commit ring_tx \
   ingest_read ingest_time fifo_async
+formal_wall = $(if $(filter ring_rx,$(1)),$(FORMAL_RING_RX_TIMEOUT),$(FORMAL_TIMEOUT))
+formal_cpu = $(if $(filter ring_rx,$(1)),$(FORMAL_RING_RX_CPU),unlimited)
 
-# Proofs that close but not within the time limit on a loaded machine, run
-# only by name with a longer FORMAL_TIMEOUT
-FORMAL_LONG := ring_rx
-
-.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_LONG))
+.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
 # Run one proof. Anything but a pass, an undecided proof or a time-out
 # included, fails the target.
-$(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_LONG)): formal-%:
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
-	@echo "formal: proving $*"
+	@echo "formal: proving $*, limits $(call formal_wall,$*) s wall-clock and $(call formal_cpu,$*) processor time"
 	@start=$$(date +%s); \
-	timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_BUILD)/$* dv/formal/$*.sby \
-	  > $(FORMAL_BUILD)/$*.log 2>&1; rc=$$?; \
+	( ulimit -t $(call formal_cpu,$*); \
+	  timeout $(call formal_wall,$*) $(SBY) -f -d $(FORMAL_BUILD)/$* dv/formal/$*.sby \
+	    > $(FORMAL_BUILD)/$*.log 2>&1; rc=$$?; times > $(FORMAL_BUILD)/$*.times; exit $$rc ); rc=$$?; \
 	elapsed=$$(( $$(date +%s) - start )); \
+	cpu=$$(awk 'function seconds(text, parts) { split(text, parts, "m"); return 60 * parts[1] + parts[2] } \
+	  FNR == 2 { printf "%.0f", seconds($$1) + seconds($$2) }' $(FORMAL_BUILD)/$*.times); \
 	if [ $$rc -eq 0 ] && grep -q 'DONE (PASS' $(FORMAL_BUILD)/$*.log; then \
-	  echo "formal: $* proved in $$elapsed s"; echo "TEST formal_$* PASS"; \
+	  echo "formal: $* proved in $$elapsed s ($$cpu s of processor time)"; echo "TEST formal_$* PASS"; \
 	else \
 	  grep -E 'summary|ERROR' $(FORMAL_BUILD)/$*.log | tail -8; \
-	  echo "formal: $* not proved (rc $$rc after $$elapsed s)"; echo "TEST formal_$* FAIL"; exit 1; \
+	  echo "formal: $* not proved (rc $$rc after $$elapsed s, $$cpu s of processor time)"; \
+	  echo "TEST formal_$* FAIL"; exit 1; \
 	fi
 
 # Check that each proof fails on its deliberate test bug, outside CI

@@ -40,16 +40,23 @@ $(TB_BUILD)/gen/ebc_regs.svh: sw/ebc_regs.h
 # The four-node harnesses count only the cover points. Their RTL lines are
 # the single-node harness's four times over, and line points would make them
 # about half again as large to compile and slower to run.
-$(TB_BUILD)/ring/sim $(TB_BUILD)/ring13/sim: COV_VFLAGS := --coverage-user
+$(TB_BUILD)/ring/verilated $(TB_BUILD)/ring13/verilated: COV_VFLAGS := --coverage-user
 
-$(TB_BUILD)/%/sim: $(TB_DEPS)
-	$(call verilate,$@,ebc_tb_top,$(TB_VFLAGS) $(TB_PARAMS_$*) $(TB_SOURCES),$(TB_OPT))
+# Verilate and compile in two steps, so that the single-node harnesses can be
+# verilated beside the four-node one while their C++ compile waits for it
+$(TB_BUILD)/%/verilated: $(TB_DEPS)
+	$(call verilate_step,$(TB_BUILD)/$*/sim,ebc_tb_top,$(TB_VFLAGS) $(TB_PARAMS_$*) $(TB_SOURCES))
+	@touch $@
 
-# Builds that the single-node tests wait for. CI names the four-node harness
-# here, because a running test holds a job slot of make, and single-node
-# tests that start first keep the harness's compile, the longest chain of
-# make test, from the cores.
+$(TB_BUILD)/%/sim: $(TB_BUILD)/%/verilated
+	$(call compile_step,$@,ebc_tb_top,$(TB_OPT))
+
+# Build that the single-node harnesses' C++ compile and tests wait for. CI
+# names the four-node harness here, because its compile and then the
+# four-node tests make the longest chain of make test, and a compile or test
+# that starts first holds make's job slots.
 TB_FIRST ?=
+$(filter-out $(TB_FIRST),$(TB_BUILD)/tb10/sim $(TB_BUILD)/tb13/sim): | $(TB_FIRST)
 
 # One target per test so that make -j runs them side by side
 define TB_TEST_RULE

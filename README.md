@@ -193,7 +193,6 @@ does not install:
 | `make pnr`, `make pnr-<unit>` | place and route of the reduced build's partitions, one flow run each, with setup and hold at the slow and fast corners | `scrub` and `ecc_merge` only |
 | `make mutants-eqy` | every equivalence proof of surviving deliberate test bugs with all of its controls (`make mutants` runs the proofs with two controls) | see `dv/mutants/survivors.rst` |
 | `make formal-faults` | each proof's harness on a copy with its deliberate test bug (`dv/formal/faults.tsv`), which must fail | not recorded |
-| `make formal-ring_rx FORMAL_TIMEOUT=900` | the receive queue's proof by induction, too long for `make formal` | passed in 288 s |
 | `make mutants-cases` | every named case of the deliberate test bugs on the unchanged tree, where each must pass | every case of the drawn rows, the top-level tests of the hand-placed rows not run (`dv/mutants/survivors.rst`) |
 
 ## Measured results
@@ -232,10 +231,7 @@ on the RTL that CI runs.
 
 Features not built yet:
 
-- The ring receive queue's proof (slot and entry ownership, each freed once,
-  arrival order) closes by induction but takes 5 to 9 minutes, so it is left
-  out of `make formal` and runs as `make formal-ring_rx FORMAL_TIMEOUT=900`.
-  The other proofs are bounded where induction did not close: the ingest takes
+- Four proofs are bounded, because induction did not close for them: the ingest takes
   (12 cycles), the commit engine (12) and the packetizer regions (22 and 19),
   and the ingest write side has no proof (`doc/verification.rst`, Formal
   proofs).
