@@ -70,10 +70,13 @@ define verilate_step
 	times > $(1).times
 endef
 
-# Compile the C++ of a verilated simulator. Arguments: simulator path, top
+# Compile the C++ of a verilated simulator, with its small files grouped
+# into larger units (scripts/group_cpp.py). Arguments: simulator path, top
 # module, and the make variables of the compile.
 define compile_step
-	+@$(MAKE) --no-print-directory -C $(dir $(1))obj -f V$(2).mk OBJCACHE=$(OBJCACHE) $(3) \
+	+@groups=$$($(PYTHON) scripts/group_cpp.py $(dir $(1))obj V$(2)) \
+	  || { echo "build: $(1) failed to group its C++ files"; exit 1; }; \
+	eval "$(MAKE) --no-print-directory -C $(dir $(1))obj -f V$(2).mk OBJCACHE=$(OBJCACHE) $(3) $$groups" \
 	  >> $(1).log 2>&1 \
 	  || { grep -m 20 -E 'error|Error' $(1).log; echo "build: $(1) failed"; exit 1; }; \
 	times >> $(1).times; \

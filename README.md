@@ -123,10 +123,20 @@ make target, so `make -j` runs them side by side. The C++ of every simulator is
 compiled through the calling make, so that `make -j N` keeps to N jobs in all.
 The four-node harness is built once for each parameter set and the ring tests
 are listed first, because the four-node build and the longest ring test make
-the longest chain of `make test`. CI also makes the single-node tests wait
-for the four-node harness (`TB_FIRST=build/tb/ring/sim`), because a running
-test holds one of make's job slots and would keep the harness's compile from
-the cores.
+the longest chain of `make test`. CI also makes the single-node harnesses'
+C++ compile and the single-node tests wait for the four-node harness
+(`TB_FIRST=build/tb/ring/sim`), because a running compile or test holds one
+of make's job slots and would keep the four-node compile from the cores. The
+single-node harnesses are still verilated beside it, which takes one core
+each. The log of every simulator build (`<simulator>.log`) ends with the
+processor time that Verilator and the C++ compile took.
+
+Verilator writes a C++ file for every testbench class, and each compile loads
+the precompiled header of the model, which costs about 1.7 s of processor
+time in a top-level harness however small the file. The build therefore
+groups the files under 2,000 lines into units of up to 20,000 lines
+(`scripts/group_cpp.py`), which takes the tb10 harness from 293 compiles to
+61.
 
 The top-level tests are listed in `dv/tests/cases/top_tests.txt`, one a line
 as name, build, seed and plusargs of the simulation (for example `+ROUNDS=4`).
@@ -154,7 +164,9 @@ core (`nproc`), prints the time of each, and ends with a line
 (`build/ccache`) for the builds of `make test` and the copies of
 `make mutants`. A unit copy is built without coverage. A top-level copy keeps
 the coverage flags, so that it compiles the same C++ as `make test` and takes
-all but the changed files from the cache, and it runs after the unit copies.
+all but the changed files from the cache. It runs after the unit copies, and
+it waits for `make test` to finish the same harness when that build has
+started in the tree.
 
 Line coverage is counted in the RTL only (`dv/coverage/testbench.vlt`), the
 four-node harnesses count only the cover points (their RTL lines are the
