@@ -23,7 +23,7 @@ formal: $(addprefix formal-,$(FORMAL_PROOFS))
 # included, fails the target.
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
-	@echo "formal: proving $*, limits $(call formal_wall,$*) s wall-clock and $(call formal_cpu,$*) processor time"
+	@echo "formal: proving $*, limit $(call formal_wall,$*) s$(if $(filter ring_rx,$*), and $(FORMAL_RING_RX_CPU) s of processor time per process)"
 	@start=$$(date +%s); \
 	( ulimit -t $(call formal_cpu,$*); \
 	  timeout $(call formal_wall,$*) $(SBY) -f -d $(FORMAL_BUILD)/$* dv/formal/$*.sby \
