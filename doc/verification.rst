@@ -770,7 +770,8 @@ a shared machine with a load average of about 20, and the whole target took
        none lost or repeated
      - ``ebc_ring_rx`` at its build size, 16 slots, 32 entries (``ring_rx``)
      - Induction, 1
-     - 288 s alone, 474 s beside another proof
+     - 288 s alone, 474 s beside another proof, 1,564 s (397 s of
+       processor time) at a load average of 19
      - ``slot_taken_twice_a``, ``cut_free_slot_a``, ``check_free_slot_a``,
        ``drop_twice_a``, ``head_order_a``, ``release_free_a``,
        ``queue_overflow_a``
@@ -857,8 +858,8 @@ progress and in the check stage to the harness's tag. Deeper induction with
 ``smtbmc yices`` did not finish in 5 minutes. The proof passed in 288 s when it
 was run alone and in 474 s with ``make
 formal-ring_rx`` beside another proof, but in ``make -j2 formal`` it ran past
-540 s. On a machine with a load average of 18 its solver had 134 s of
-processor time after 516 s. A wall-clock limit therefore cannot tell a slow
+540 s. At a load average of 19 ``make formal-ring_rx`` passed after 1,564 s
+with 397 s of processor time. A wall-clock limit therefore cannot tell a slow
 machine from a proof that does not close, so this proof has the processor
 time limit given above. The harness
 reads the header entries inside the module, so it must follow them if they move
