@@ -157,9 +157,9 @@ bug against the case that kills it.
 
 `.ci/run` installs what is missing, runs the five make commands above on every
 core (`nproc`), prints the time of each, and ends with a line
-`N passed, N failed`. It runs three chains side by side: `make lint elab`,
-`make test` and then `make coverage`, and `make formal` and then
-`make mutants` (on a third of the cores). Every part stops at a budget of 6,300 s
+`N passed, N failed`. It runs four parts side by side: `make lint elab`,
+`make test` and then `make coverage`, `make formal`, and `make mutants` (two
+rows at a time on eight cores). Every part stops at a budget of 6,300 s
 (`CI_BUDGET`), and a part that is stopped fails. It keeps one ccache folder
 (`build/ccache`) for the builds of `make test` and the copies of
 `make mutants`. A unit copy is built without coverage. A top-level copy keeps
