@@ -280,30 +280,44 @@ Targets not met or not measured:
   `NumStreams` and `MaxLog2N`, so no instance of it can take the whole reduced
   netlist yet.
 - CI aims at half an hour for `.ci/run` on the 8-core machine and at under
-  100 minutes on two cores (`taskset -c 0,1 .ci/run`). Both aims are missed
-  or not measured. One run on a clean clone of this release, alone on six
-  cores of this machine, ended with `402 passed, 0 failed` after 102.7
-  minutes (6,162 s for the parts): `make lint elab` 779 s, `make formal`
-  237 s, `make test` 4,772 s, `make coverage` 6 s and `make mutants`
-  5,925 s, the three chains side by side. In `make test` the three
-  top-level harnesses were compiled after about 31 minutes, and the
-  four-node tests then took 411 to 1,059 s each and the single-node tests 64
-  to 609 s. The four-node tests cannot be made much shorter: bring-up takes
-  about 23,800 core cycles, two beam arms are at least 28,672 core cycles
-  apart, and the four-node harness runs at about 110 to 170 core cycles per
-  CPU second. The two-core run was not made.
-- In that run `make mutants` (two rows at a time) took 7,278 s of processor
-  time in the copies, most of it in the hand-placed rows: a top-level copy
-  took almost nothing from the compiler cache, although only the faulted
-  files differ (six of 360 C++ files for H2), so H1 compiled its whole
-  harness (1,061 s of processor time) and H2 354 files (1,827 s). The cause
-  is that ccache passes every compile that uses Verilator's precompiled
-  header to the compiler uncached unless its sloppiness allows it. The
-  Makefile now exports `CCACHE_SLOPPINESS` for every build, which made such a
-  compile in another folder a cache hit (one file tried, not a whole run). CI also gives the top-level
-  copies every core and makes the runner stop 180 s before the budget (a row
-  it stops is not decided), and H1 to H4 stay listed for that risk. These
-  three changes came after the run.
+  100 minutes on two cores (`taskset -c 0,1 .ci/run`). Both aims are missed,
+  and neither run was made on this release. One run on a clean clone of the
+  previous release, alone on six cores of this machine, ended with
+  `402 passed, 0 failed` after 102.7 minutes (6,162 s for the parts):
+  `make lint elab` 779 s, `make formal` 237 s, `make test` 4,772 s,
+  `make coverage` 6 s and `make mutants` 5,925 s, side by side. In
+  `make test` the three top-level harnesses were compiled after about 31
+  minutes, and the four-node tests then took 411 to 1,059 s each and the
+  single-node tests 64 to 609 s. The four-node tests cannot be made much
+  shorter: bring-up takes about 23,800 core cycles, two beam arms are at least
+  28,672 core cycles apart, and the four-node harness runs at about 110 to 170
+  core cycles per CPU second. In that run `make mutants` took 7,278 s of
+  processor time in the copies, most of it in the hand-placed rows, because
+  each top-level copy compiled almost its whole harness again (H1 1,061 s,
+  H2 1,827 s).
+- The changes since that run were measured one by one, in processor time,
+  because the machine was shared (load average about 19):
+
+  | Step | Processor time | Make target |
+  |---|---|---|
+  | tb10 harness, uncached, one file a compile | 58 s Verilator, 1,052 s C++ (489 s of it in the 235 files under 2,000 lines) | `make build/tb/tb10/sim` |
+  | tb10 harness, small files grouped, every other file from the cache | 54 s C++ | `make build/tb/tb10/sim` |
+  | H3 on `top_basic` after the tb10 harness was built in the same cache | 129 s in all: 68 s Verilator, 14 s C++ (1 of 70 files compiled, 69 direct cache hits), then the run to its kill | `scripts/mutant_run.py 1 --rows H3` |
+  | Unit copies of `test-packetizer CASE=plain`, the first and the second row | 125 s (18 of 21 files compiled), 33 s (3 of 21) | `scripts/mutant_run.py 1 --rows M56 M57` |
+  | Receive queue proof, passed | 397 s (1,564 s wall-clock) | `make formal-ring_rx` |
+
+  The tb13 and four-node harnesses, the whole of `make test` and a whole CI
+  run were not measured.
+- The 8-core and 2-core times are estimates, not measurements. The
+  processor time of a whole run was not recorded. The 6-core run had at most
+  37,000 core-seconds (six cores for 6,162 s). Grouping saves about 430 s in
+  each of the three harnesses (measured on tb10, assumed for the others), and
+  the top-level copies that take their harness from the cache save about
+  4,000 s over the four hand-placed rows (H1 and H2 alone took 2,888 s in
+  that run, H3 now takes 129 s). If the 6-core run kept every core busy, a
+  run now needs about 32,000 s of processor time, which is about 67 minutes
+  on eight cores and about 4.4 hours on two, again with every core busy
+  throughout. The simulations of `make test` are most of it.
 
 Tests that fail and stay in (listed in `dv/known_failures.txt` with their
 cases), from the run above:
@@ -343,7 +357,11 @@ details in `dv/mutants/survivors.rst`):
   that test was still listed as a known failure, so the failure was no kill.
   `ring_membership` passed in the same run and is no longer listed. H1 is
   killed by `top_reconfig`, H3 by an assertion in `top_basic` and H4 by
-  `top_arm_copy`, all in the CI run.
+  `top_arm_copy`, all in the CI run. H1 to H4 stay listed in
+  `dv/known_failures.txt`, because in that run each copy compiled its
+  harness again and could be stopped at the budget. Their copies now take
+  the harness from the cache (H3 outside CI: 1 of 70 files compiled, 129 s
+  of processor time), but no CI run has shown it yet.
 - M120 (the channel's reference offset added with the wrong sign) survives
   every case of `make test-channel`, because no channel case looks at the
   reference.
