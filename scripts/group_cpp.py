@@ -1,20 +1,16 @@
 #!/usr/bin/env python3
-"""Group the small C++ files of a Verilator model into larger compile units.
-
-Every compile of a Verilator model loads its precompiled header, which takes
-about 1.7 s of processor time for a top-level harness whatever the size of the
-file. Most files of a harness are testbench classes of a few dozen lines, so
-the header loads cost more than the code. This script writes unit files that
-include the small files of each class list (fast and slow separately, since
-they compile with different flags and headers), as Verilator's own __ALL.cpp
-does for the whole model, and prints the class lists for the model's make.
-"""
+"""Group the small C++ files of a Verilator model."""
 
 import os
 import re
 import sys
 
-# Files below SMALL lines are grouped, up to GROUP lines a unit
+# Every compile loads the model's precompiled header, about 1.7 s of
+# processor time for a top-level harness whatever the file's size, and most
+# files are testbench classes of a few dozen lines. Files below SMALL lines
+# are therefore included into units of up to GROUP lines, as Verilator's own
+# __ALL.cpp does for the whole model, fast and slow lists apart because they
+# compile with different flags and headers.
 SMALL = 2000
 GROUP = 20000
 
@@ -81,9 +77,15 @@ def main():
     directory, prefix = sys.argv[1], sys.argv[2]
     lists = read_lists(os.path.join(directory, prefix + "_classes.mk"))
     words = []
+    before = after = 0
     for variable, name in (("VM_CLASSES_FAST", "fast"), ("VM_CLASSES_SLOW", "slow")):
         classes = group(directory, prefix, name, lists.get(variable, []))
+        before += len(lists.get(variable, []))
+        after += len(classes)
         words.append(f"{variable}='{' '.join(classes)}'")
+
+    # Report on stderr, because make reads the lists from stdout
+    print(f"build: {directory} compiles {before} model files as {after} units", file=sys.stderr)
     print(" ".join(words))
 
 
