@@ -23,6 +23,7 @@ TIME_LIMIT = 1800
 # running rows stop, so that a CI run ends inside its budget; 0 for none
 DEADLINE = 0
 PROCESSOR_TIME = []
+WAITED = set()
 OUTCOMES = {
     "killed": "killed",
     "survived": "survived",
@@ -287,8 +288,12 @@ def wait_for_tree_build(build):
     A copy that starts before that build ends compiles the whole harness
     itself, because the cache holds none of it yet. The wait ends when the
     simulator is newer than its verilated stamp, at the deadline of the run,
-    or after TIME_LIMIT seconds.
+    or after TIME_LIMIT seconds, and it is made once for each simulator, so
+    that a stamp left by a failed build delays one row only.
     """
+    if build in WAITED:
+        return
+    WAITED.add(build)
     stamp = os.path.join("build", "tb", build, "verilated")
     simulator = os.path.join("build", "tb", build, "sim")
     start = time.time()
