@@ -4,7 +4,7 @@ SBY ?= sby
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 540
 
-# The receive queue's induction needs 290 to 340 s of solver time, and far
+# The receive queue's induction needs 290 to 400 s of processor time, and far
 # more wall-clock time on a loaded machine, so it starts first and is limited
 # by processor time per process (ulimit -t), with a wide wall-clock limit
 # behind it
