@@ -722,7 +722,8 @@ An induction proof holds for every reachable state. A bounded proof holds only
 for the first cycles after reset, and the text below the table gives what its
 depth reaches. The times in the table were measured by ``make -j2 formal`` on
 a shared machine with a load average of about 20, and the whole target took
-374 s.
+374 s when it did not yet include the receive queue's proof. The whole
+target with that proof has not been timed.
 
 .. list-table::
    :header-rows: 1
