@@ -701,11 +701,11 @@ Formal proofs
 per proof (``make formal-<name>``), so ``make -j`` runs them side by side. Each
 prints ``TEST formal_<name> PASS`` or ``TEST formal_<name> FAIL``. A proof
 that ends undecided, finds a counterexample, or runs past its time limit
-fails its target. The limit is ``FORMAL_TIMEOUT`` (540 s of wall-clock time).
-The receive queue's proof is limited instead by processor time, 900 s for
-each of its processes (``FORMAL_RING_RX_CPU``), with a wall-clock limit of
-3,600 s behind it (``FORMAL_RING_RX_TIMEOUT``), and it starts first. Each
-proof prints its wall-clock and processor time. The log of each proof is ``build/formal/<name>.log``.
+fails its target. The limit is the processor time of each process of the
+proof, 540 s (``FORMAL_CPU``), and 900 s for the receive queue's proof
+(``FORMAL_RING_RX_CPU``), which starts first. A wall-clock limit of 3,600 s
+(``FORMAL_TIMEOUT``) stands behind it. Each proof prints its wall-clock and
+processor time. The log of each proof is ``build/formal/<name>.log``.
 
 Each proof reads the RTL with ``read_slang -D SYNTHESIS``, so the concurrent
 assertions of the RTL are left out. A harness module instantiates the unit at
@@ -861,8 +861,8 @@ was run alone and in 474 s with ``make
 formal-ring_rx`` beside another proof, but in ``make -j2 formal`` it ran past
 540 s. At a load average of 19 ``make formal-ring_rx`` passed after 1,564 s
 with 397 s of processor time. A wall-clock limit therefore cannot tell a slow
-machine from a proof that does not close, so this proof has the processor
-time limit given above. The harness
+machine from a proof that does not close, so the proofs are limited by
+processor time. The harness
 reads the header entries inside the module, so it must follow them if they move
 behind a RAM wrapper.
 

@@ -2,18 +2,17 @@
 
 SBY ?= sby
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 540
 
-# The receive queue's induction needs 290 to 400 s of processor time, and far
-# more wall-clock time on a loaded machine, so it starts first and is limited
-# by processor time per process (ulimit -t), with a wide wall-clock limit
-# behind it
+# Limit each proof by the processor time of each of its processes (ulimit
+# -t), which a loaded machine does not stretch as it does wall-clock time,
+# with a wide wall-clock limit behind it. The receive queue's induction needs
+# 290 to 400 s of processor time, so it has a larger limit and starts first.
+FORMAL_CPU ?= 540
 FORMAL_RING_RX_CPU ?= 900
-FORMAL_RING_RX_TIMEOUT ?= 3600
+FORMAL_TIMEOUT ?= 3600
 FORMAL_PROOFS := ring_rx packetizer_region_data packetizer_region ring_tx_order commit ring_tx \
   ingest_read ingest_time fifo_async
-formal_wall = $(if $(filter ring_rx,$(1)),$(FORMAL_RING_RX_TIMEOUT),$(FORMAL_TIMEOUT))
-formal_cpu = $(if $(filter ring_rx,$(1)),$(FORMAL_RING_RX_CPU),unlimited)
+formal_cpu = $(if $(filter ring_rx,$(1)),$(FORMAL_RING_RX_CPU),$(FORMAL_CPU))
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
@@ -23,10 +22,10 @@ formal: $(addprefix formal-,$(FORMAL_PROOFS))
 # included, fails the target.
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
-	@echo "formal: proving $*, limit $(call formal_wall,$*) s$(if $(filter ring_rx,$*), and $(FORMAL_RING_RX_CPU) s of processor time per process)"
+	@echo "formal: proving $*, limits $(call formal_cpu,$*) s of processor time per process and $(FORMAL_TIMEOUT) s wall-clock"
 	@start=$$(date +%s); \
 	( ulimit -t $(call formal_cpu,$*); \
-	  timeout $(call formal_wall,$*) $(SBY) -f -d $(FORMAL_BUILD)/$* dv/formal/$*.sby \
+	  timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_BUILD)/$* dv/formal/$*.sby \
 	    > $(FORMAL_BUILD)/$*.log 2>&1; rc=$$?; times > $(FORMAL_BUILD)/$*.times; exit $$rc ); rc=$$?; \
 	elapsed=$$(( $$(date +%s) - start )); \
 	cpu=$$(awk 'function seconds(text, parts) { split(text, parts, "m"); return 60 * parts[1] + parts[2] } \
