@@ -303,6 +303,7 @@ Targets not met or not measured:
   | tb10 harness, uncached, one file a compile | 58 s Verilator, 1,052 s C++ (489 s of it in the 235 files under 2,000 lines) | `make build/tb/tb10/sim` |
   | tb10 harness, small files grouped, every other file from the cache | 54 s C++ | `make build/tb/tb10/sim` |
   | H3 on `top_basic` after the tb10 harness was built in the same cache | 129 s in all: 68 s Verilator, 14 s C++ (1 of 70 files compiled, 69 direct cache hits), then the run to its kill | `scripts/mutant_run.py 1 --rows H3` |
+  | H1 on `top_reconfig`, the same way | 296 s in all (2 of 70 files compiled), killed | `scripts/mutant_run.py 1 --rows H1 H4` |
   | Unit copies of `test-packetizer CASE=plain`, the first and the second row | 125 s (18 of 21 files compiled), 33 s (3 of 21) | `scripts/mutant_run.py 1 --rows M56 M57` |
   | Receive queue proof, passed | 397 s (1,564 s wall-clock) | `make formal-ring_rx` |
 
@@ -314,7 +315,7 @@ Targets not met or not measured:
   each of the three harnesses (measured on tb10, assumed for the others), and
   the top-level copies that take their harness from the cache save about
   4,000 s over the four hand-placed rows (H1 and H2 alone took 2,888 s in
-  that run, H3 now takes 129 s). If the 6-core run kept every core busy, a
+  that run, H1 now takes 296 s and H3 129 s). If the 6-core run kept every core busy, a
   run now needs about 32,000 s of processor time, which is about 67 minutes
   on eight cores and about 4.4 hours on two, again with every core busy
   throughout. The simulations of `make test` are most of it.
@@ -360,8 +361,8 @@ details in `dv/mutants/survivors.rst`):
   `top_arm_copy`, all in the CI run. H1 to H4 stay listed in
   `dv/known_failures.txt`, because in that run each copy compiled its
   harness again and could be stopped at the budget. Their copies now take
-  the harness from the cache (H3 outside CI: 1 of 70 files compiled, 129 s
-  of processor time), but no CI run has shown it yet.
+  the harness from the cache (outside CI H3 compiled 1 of 70 files in 129 s
+  of processor time, H1 2 of 70 in 296 s), but no CI run has shown it yet.
 - M120 (the channel's reference offset added with the wrong sign) survives
   every case of `make test-channel`, because no channel case looks at the
   reference.
