@@ -860,7 +860,9 @@ progress and in the check stage to the harness's tag. Deeper induction with
 was run alone and in 474 s with ``make
 formal-ring_rx`` beside another proof, but in ``make -j2 formal`` it ran past
 540 s. At a load average of 19 ``make formal-ring_rx`` passed after 1,564 s
-with 397 s of processor time. A wall-clock limit therefore cannot tell a slow
+with 397 s of processor time, and ``packetizer_region_data`` passed after
+535 s with 137 s, just inside the former wall-clock limit of 540 s. A
+wall-clock limit therefore cannot tell a slow
 machine from a proof that does not close, so the proofs are limited by
 processor time. The harness
 reads the header entries inside the module, so it must follow them if they move
