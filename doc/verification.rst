@@ -985,9 +985,14 @@ other test is tried.
 The copies share the compiler cache of the tree (``CCACHE_BASEDIR`` is the
 tree), so a copy compiles only the C++ files that its fault changes. The
 first row of each simulator runs before the other rows of that simulator, so
-that the unchanged files are compiled once. The copies of H3 and H4, two
-one-line faults in the single-node top level, each compiled one of the 226
-C++ files of ``tb10``. Each
+that the unchanged files are compiled once. A top-level row waits for
+``make test`` to finish the same harness when that build has started in the
+tree. ccache passes the compiles that use Verilator's precompiled header to
+the compiler uncached unless its sloppiness allows them, which made every
+top-level copy of a CI run compile almost its whole harness, so the Makefile
+sets ``CCACHE_SLOPPINESS``. After that, with the unchanged ``tb10`` harness
+built in the same cache, the copy of H3 compiled one of its 70 compile units
+and the copy of H1 two. Each
 row's log, ``build/mutants/<row>.log``, ends with the number of C++ files the
 copy compiled. Each unit copy builds with one make job, and ``MUTANT_JOBS``
 rows run at once. A top-level row builds with two jobs, and only one
