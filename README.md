@@ -281,8 +281,8 @@ Targets not met or not measured:
   netlist yet.
 - CI aims at half an hour for `.ci/run` on the 8-core machine and at under
   100 minutes on two cores (`taskset -c 0,1 .ci/run`). Both aims are missed,
-  and neither run was made on this release. One run on a clean clone of the
-  previous release, alone on six cores of this machine, ended with
+  and neither has been measured since the changes below. One run on a clean
+  clone from before those changes, alone on six cores of this machine, ended with
   `402 passed, 0 failed` after 102.7 minutes (6,162 s for the parts):
   `make lint elab` 779 s, `make formal` 237 s, `make test` 4,772 s,
   `make coverage` 6 s and `make mutants` 5,925 s, side by side. In
@@ -300,7 +300,7 @@ Targets not met or not measured:
 
   | Step | Processor time | Make target |
   |---|---|---|
-  | tb10 harness, uncached, one file a compile | 58 s Verilator, 1,052 s C++ (489 s of it in the 235 files under 2,000 lines) | `make build/tb/tb10/sim` |
+  | tb10 harness, uncached, one file a compile | 58 s Verilator, 1,052 s C++ (489 s of it in the 235 files under 2,000 lines) | the two steps of `make build/tb/tb10/sim` run by hand with `CCACHE_RECACHE=1`, each compile timed |
   | tb10 harness, small files grouped, every other file from the cache | 54 s C++ | `make build/tb/tb10/sim` |
   | H3 on `top_basic` after the tb10 harness was built in the same cache | 129 s in all: 68 s Verilator, 14 s C++ (1 of 70 files compiled, 69 direct cache hits), then the run to its kill | `scripts/mutant_run.py 1 --rows H3` |
   | H1 on `top_reconfig`, the same way | 296 s in all (2 of 70 files compiled), killed | `scripts/mutant_run.py 1 --rows H1 H4` |
@@ -315,10 +315,10 @@ Targets not met or not measured:
   each of the three harnesses (measured on tb10, assumed for the others), and
   the top-level copies that take their harness from the cache save about
   4,000 s over the four hand-placed rows (H1 and H2 alone took 2,888 s in
-  that run, H1 now takes 296 s and H3 129 s). If the 6-core run kept every core busy, a
-  run now needs about 32,000 s of processor time, which is about 67 minutes
-  on eight cores and about 4.4 hours on two, again with every core busy
-  throughout. The simulations of `make test` are most of it.
+  that run, H1 now takes 296 s and H3 129 s). If the 6-core run kept every
+  core busy, a run now needs about 32,000 s of processor time, which is about
+  67 minutes on eight cores and about 4.4 hours on two, again with every core
+  busy throughout. The simulations of `make test` are most of it.
 
 Tests that fail and stay in (listed in `dv/known_failures.txt` with their
 cases), from the run above:
