@@ -991,8 +991,8 @@ tree. ccache passes the compiles that use Verilator's precompiled header to
 the compiler uncached unless its sloppiness allows them, which made every
 top-level copy of a CI run compile almost its whole harness, so the Makefile
 sets ``CCACHE_SLOPPINESS``. After that, with the unchanged ``tb10`` harness
-built in the same cache, the copy of H3 compiled one of its 70 compile units
-and the copy of H1 two. Each
+built in the same cache, the copies of H3 and H4 compiled one of the 70
+compile units and the copy of H1 two. Each
 row's log, ``build/mutants/<row>.log``, ends with the number of C++ files the
 copy compiled. Each unit copy builds with one make job, and ``MUTANT_JOBS``
 rows run at once. A top-level row builds with two jobs, and only one

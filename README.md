@@ -303,7 +303,7 @@ Targets not met or not measured:
   | tb10 harness, uncached, one file a compile | 58 s Verilator, 1,052 s C++ (489 s of it in the 235 files under 2,000 lines) | the two steps of `make build/tb/tb10/sim` run by hand with `CCACHE_RECACHE=1`, each compile timed |
   | tb10 harness, small files grouped, every other file from the cache | 54 s C++ | `make build/tb/tb10/sim` |
   | H3 on `top_basic` after the tb10 harness was built in the same cache | 129 s in all: 68 s Verilator, 14 s C++ (1 of 70 files compiled, 69 direct cache hits), then the run to its kill | `scripts/mutant_run.py 1 --rows H3` |
-  | H1 on `top_reconfig`, the same way | 296 s in all (2 of 70 files compiled), killed | `scripts/mutant_run.py 1 --rows H1 H4` |
+  | H1 on `top_reconfig` and H4 on `top_arm_copy`, the same way | 296 s (2 of 70 files compiled) and 246 s (1 of 70), both killed | `scripts/mutant_run.py 1 --rows H1 H4` |
   | Unit copies of `test-packetizer CASE=plain`, the first and the second row | 125 s (18 of 21 files compiled), 33 s (3 of 21) | `scripts/mutant_run.py 1 --rows M56 M57` |
   | Receive queue proof, passed | 397 s (1,564 s wall-clock) | `make formal-ring_rx` |
 
@@ -315,7 +315,7 @@ Targets not met or not measured:
   each of the three harnesses (measured on tb10, assumed for the others), and
   the top-level copies that take their harness from the cache save about
   4,000 s over the four hand-placed rows (H1 and H2 alone took 2,888 s in
-  that run, H1 now takes 296 s and H3 129 s). If the 6-core run kept every
+  that run, H1, H3 and H4 now take 296 s, 129 s and 246 s). If the 6-core run kept every
   core busy, a run now needs about 32,000 s of processor time, which is about
   67 minutes on eight cores and about 4.4 hours on two, again with every core
   busy throughout. The simulations of `make test` are most of it.
@@ -362,7 +362,8 @@ details in `dv/mutants/survivors.rst`):
   `dv/known_failures.txt`, because in that run each copy compiled its
   harness again and could be stopped at the budget. Their copies now take
   the harness from the cache (outside CI H3 compiled 1 of 70 files in 129 s
-  of processor time, H1 2 of 70 in 296 s), but no CI run has shown it yet.
+  of processor time, H1 2 of 70 in 296 s, H4 1 of 70 in 246 s), but no CI
+  run has shown it yet.
 - M120 (the channel's reference offset added with the wrong sign) survives
   every case of `make test-channel`, because no channel case looks at the
   reference.
