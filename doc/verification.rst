@@ -700,8 +700,12 @@ Formal proofs
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal/``, one make target
 per proof (``make formal-<name>``), so ``make -j`` runs them side by side. Each
 prints ``TEST formal_<name> PASS`` or ``TEST formal_<name> FAIL``. A proof
-that ends undecided, finds a counterexample, or runs past ``FORMAL_TIMEOUT``
-(540 s) fails its target. The log of each proof is ``build/formal/<name>.log``.
+that ends undecided, finds a counterexample, or runs past its time limit
+fails its target. The limit is the processor time of each process of the
+proof, 540 s (``FORMAL_CPU``), and 900 s for the receive queue's proof
+(``FORMAL_RING_RX_CPU``), which starts first. A wall-clock limit of 3,600 s
+(``FORMAL_TIMEOUT``) stands behind it. Each proof prints its wall-clock and
+processor time. The log of each proof is ``build/formal/<name>.log``.
 
 Each proof reads the RTL with ``read_slang -D SYNTHESIS``, so the concurrent
 assertions of the RTL are left out. A harness module instantiates the unit at
@@ -718,7 +722,8 @@ An induction proof holds for every reachable state. A bounded proof holds only
 for the first cycles after reset, and the text below the table gives what its
 depth reaches. The times in the table were measured by ``make -j2 formal`` on
 a shared machine with a load average of about 20, and the whole target took
-374 s.
+374 s when it did not yet include the receive queue's proof. The whole
+target with that proof has not been timed.
 
 .. list-table::
    :header-rows: 1
@@ -766,7 +771,8 @@ a shared machine with a load average of about 20, and the whole target took
        none lost or repeated
      - ``ebc_ring_rx`` at its build size, 16 slots, 32 entries (``ring_rx``)
      - Induction, 1
-     - 288 s alone, 474 s beside another proof, not in ``make formal``
+     - 288 s alone, 474 s beside another proof, 1,564 s (397 s of
+       processor time) at a load average of 19
      - ``slot_taken_twice_a``, ``cut_free_slot_a``, ``check_free_slot_a``,
        ``drop_twice_a``, ``head_order_a``, ``release_free_a``,
        ``queue_overflow_a``
@@ -853,8 +859,12 @@ progress and in the check stage to the harness's tag. Deeper induction with
 ``smtbmc yices`` did not finish in 5 minutes. The proof passed in 288 s when it
 was run alone and in 474 s with ``make
 formal-ring_rx`` beside another proof, but in ``make -j2 formal`` it ran past
-540 s and failed. It is therefore left out of ``make formal`` and run by name
-with a longer limit (``make formal-ring_rx FORMAL_TIMEOUT=900``). The harness
+540 s. At a load average of 19 ``make formal-ring_rx`` passed after 1,564 s
+with 397 s of processor time, and ``packetizer_region_data`` passed after
+535 s with 137 s, just inside the former wall-clock limit of 540 s. A
+wall-clock limit therefore cannot tell a slow
+machine from a proof that does not close, so the proofs are limited by
+processor time. The harness
 reads the header entries inside the module, so it must follow them if they move
 behind a RAM wrapper.
 
@@ -898,8 +908,6 @@ check without a result.
 Proofs not done
 ~~~~~~~~~~~~~~~
 
-* The receive queue proof closes but does not fit the time limit, so
-  ``make formal`` does not run it.
 * The ingest take check, the commit engine and the packetizer region are
   bounded, with the limits given above.
 * The beats read from the packetizer region are proved only for the first
@@ -977,9 +985,14 @@ other test is tried.
 The copies share the compiler cache of the tree (``CCACHE_BASEDIR`` is the
 tree), so a copy compiles only the C++ files that its fault changes. The
 first row of each simulator runs before the other rows of that simulator, so
-that the unchanged files are compiled once. The copies of H3 and H4, two
-one-line faults in the single-node top level, each compiled one of the 226
-C++ files of ``tb10``. Each
+that the unchanged files are compiled once. A top-level row waits for
+``make test`` to finish the same harness when that build has started in the
+tree. ccache passes the compiles that use Verilator's precompiled header to
+the compiler uncached unless its sloppiness allows them, which made every
+top-level copy of a CI run compile almost its whole harness, so the Makefile
+sets ``CCACHE_SLOPPINESS``. After that, with the unchanged ``tb10`` harness
+built in the same cache, the copies of H3 and H4 compiled one of the 70
+compile units and the copy of H1 two. Each
 row's log, ``build/mutants/<row>.log``, ends with the number of C++ files the
 copy compiled. Each unit copy builds with one make job, and ``MUTANT_JOBS``
 rows run at once. A top-level row builds with two jobs, and only one

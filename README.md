@@ -123,10 +123,20 @@ make target, so `make -j` runs them side by side. The C++ of every simulator is
 compiled through the calling make, so that `make -j N` keeps to N jobs in all.
 The four-node harness is built once for each parameter set and the ring tests
 are listed first, because the four-node build and the longest ring test make
-the longest chain of `make test`. CI also makes the single-node tests wait
-for the four-node harness (`TB_FIRST=build/tb/ring/sim`), because a running
-test holds one of make's job slots and would keep the harness's compile from
-the cores.
+the longest chain of `make test`. CI also makes the single-node harnesses'
+C++ compile and the single-node tests wait for the four-node harness
+(`TB_FIRST=build/tb/ring/sim`), because a running compile or test holds one
+of make's job slots and would keep the four-node compile from the cores. The
+single-node harnesses are still verilated beside it, which takes one core
+each. The log of every simulator build (`<simulator>.log`) ends with the
+processor time that Verilator and the C++ compile took.
+
+Verilator writes a C++ file for every testbench class, and each compile loads
+the precompiled header of the model, which costs about 1.7 s of processor
+time in a top-level harness however small the file. The build therefore
+groups the files under 2,000 lines into units of up to 20,000 lines
+(`scripts/group_cpp.py`), which takes the tb10 harness from 293 compiles to
+61.
 
 The top-level tests are listed in `dv/tests/cases/top_tests.txt`, one a line
 as name, build, seed and plusargs of the simulation (for example `+ROUNDS=4`).
@@ -147,14 +157,16 @@ bug against the case that kills it.
 
 `.ci/run` installs what is missing, runs the five make commands above on every
 core (`nproc`), prints the time of each, and ends with a line
-`N passed, N failed`. It runs three chains side by side: `make lint elab`,
-`make test` and then `make coverage`, and `make formal` and then
-`make mutants` (on a third of the cores). Every part stops at a budget of 6,300 s
+`N passed, N failed`. It runs four parts side by side: `make lint elab`,
+`make test` and then `make coverage`, `make formal`, and `make mutants` (two
+rows at a time on eight cores). Every part stops at a budget of 6,300 s
 (`CI_BUDGET`), and a part that is stopped fails. It keeps one ccache folder
 (`build/ccache`) for the builds of `make test` and the copies of
 `make mutants`. A unit copy is built without coverage. A top-level copy keeps
 the coverage flags, so that it compiles the same C++ as `make test` and takes
-all but the changed files from the cache, and it runs after the unit copies.
+all but the changed files from the cache. It runs after the unit copies, and
+it waits for `make test` to finish the same harness when that build has
+started in the tree.
 
 Line coverage is counted in the RTL only (`dv/coverage/testbench.vlt`), the
 four-node harnesses count only the cover points (their RTL lines are the
@@ -193,7 +205,6 @@ does not install:
 | `make pnr`, `make pnr-<unit>` | place and route of the reduced build's partitions, one flow run each, with setup and hold at the slow and fast corners | `scrub` and `ecc_merge` only |
 | `make mutants-eqy` | every equivalence proof of surviving deliberate test bugs with all of its controls (`make mutants` runs the proofs with two controls) | see `dv/mutants/survivors.rst` |
 | `make formal-faults` | each proof's harness on a copy with its deliberate test bug (`dv/formal/faults.tsv`), which must fail | not recorded |
-| `make formal-ring_rx FORMAL_TIMEOUT=900` | the receive queue's proof by induction, too long for `make formal` | passed in 288 s |
 | `make mutants-cases` | every named case of the deliberate test bugs on the unchanged tree, where each must pass | every case of the drawn rows, the top-level tests of the hand-placed rows not run (`dv/mutants/survivors.rst`) |
 
 ## Measured results
@@ -232,10 +243,7 @@ on the RTL that CI runs.
 
 Features not built yet:
 
-- The ring receive queue's proof (slot and entry ownership, each freed once,
-  arrival order) closes by induction but takes 5 to 9 minutes, so it is left
-  out of `make formal` and runs as `make formal-ring_rx FORMAL_TIMEOUT=900`.
-  The other proofs are bounded where induction did not close: the ingest takes
+- Four proofs are bounded, because induction did not close for them: the ingest takes
   (12 cycles), the commit engine (12) and the packetizer regions (22 and 19),
   and the ingest write side has no proof (`doc/verification.rst`, Formal
   proofs).
@@ -272,30 +280,45 @@ Targets not met or not measured:
   `NumStreams` and `MaxLog2N`, so no instance of it can take the whole reduced
   netlist yet.
 - CI aims at half an hour for `.ci/run` on the 8-core machine and at under
-  100 minutes on two cores (`taskset -c 0,1 .ci/run`). Both aims are missed
-  or not measured. One run on a clean clone of this release, alone on six
-  cores of this machine, ended with `402 passed, 0 failed` after 102.7
-  minutes (6,162 s for the parts): `make lint elab` 779 s, `make formal`
-  237 s, `make test` 4,772 s, `make coverage` 6 s and `make mutants`
-  5,925 s, the three chains side by side. In `make test` the three
-  top-level harnesses were compiled after about 31 minutes, and the
-  four-node tests then took 411 to 1,059 s each and the single-node tests 64
-  to 609 s. The four-node tests cannot be made much shorter: bring-up takes
-  about 23,800 core cycles, two beam arms are at least 28,672 core cycles
-  apart, and the four-node harness runs at about 110 to 170 core cycles per
-  CPU second. The two-core run was not made.
-- In that run `make mutants` (two rows at a time) took 7,278 s of processor
-  time in the copies, most of it in the hand-placed rows: a top-level copy
-  took almost nothing from the compiler cache, although only the faulted
-  files differ (six of 360 C++ files for H2), so H1 compiled its whole
-  harness (1,061 s of processor time) and H2 354 files (1,827 s). The cause
-  is that ccache passes every compile that uses Verilator's precompiled
-  header to the compiler uncached unless its sloppiness allows it. The
-  Makefile now exports `CCACHE_SLOPPINESS` for every build, which made such a
-  compile in another folder a cache hit (one file tried, not a whole run). CI also gives the top-level
-  copies every core and makes the runner stop 180 s before the budget (a row
-  it stops is not decided), and H1 to H4 stay listed for that risk. These
-  three changes came after the run.
+  100 minutes on two cores (`taskset -c 0,1 .ci/run`). Both aims are missed,
+  and neither has been measured since the changes below. One run on a clean
+  clone from before those changes, alone on six cores of this machine, ended with
+  `402 passed, 0 failed` after 102.7 minutes (6,162 s for the parts):
+  `make lint elab` 779 s, `make formal` 237 s, `make test` 4,772 s,
+  `make coverage` 6 s and `make mutants` 5,925 s, side by side. In
+  `make test` the three top-level harnesses were compiled after about 31
+  minutes, and the four-node tests then took 411 to 1,059 s each and the
+  single-node tests 64 to 609 s. The four-node tests cannot be made much
+  shorter: bring-up takes about 23,800 core cycles, two beam arms are at least
+  28,672 core cycles apart, and the four-node harness runs at about 110 to 170
+  core cycles per CPU second. In that run `make mutants` took 7,278 s of
+  processor time in the copies, most of it in the hand-placed rows, because
+  each top-level copy compiled almost its whole harness again (H1 1,061 s,
+  H2 1,827 s).
+- The changes since that run were measured one by one, in processor time,
+  because the machine was shared (load average about 19):
+
+  | Step | Processor time | Make target |
+  |---|---|---|
+  | tb10 harness, uncached, one file a compile | 58 s Verilator, 1,052 s C++ (489 s of it in the 235 files under 2,000 lines) | the two steps of `make build/tb/tb10/sim` run by hand with `CCACHE_RECACHE=1`, each compile timed |
+  | tb10 harness, small files grouped, every other file from the cache | 54 s C++ | `make build/tb/tb10/sim` |
+  | H3 on `top_basic` after the tb10 harness was built in the same cache | 129 s in all: 68 s Verilator, 14 s C++ (1 of 70 files compiled, 69 direct cache hits), then the run to its kill | `scripts/mutant_run.py 1 --rows H3` |
+  | H1 on `top_reconfig` and H4 on `top_arm_copy`, the same way | 296 s (2 of 70 files compiled) and 246 s (1 of 70), both killed | `scripts/mutant_run.py 1 --rows H1 H4` |
+  | Unit copies of `test-packetizer CASE=plain`, the first and the second row | 125 s (18 of 21 files compiled), 33 s (3 of 21) | `scripts/mutant_run.py 1 --rows M56 M57` |
+  | Receive queue proof, passed | 397 s (1,564 s wall-clock) | `make formal-ring_rx` |
+
+  The tb13 and four-node harnesses, the whole of `make test` and a whole CI
+  run were not measured.
+- The 8-core and 2-core times are estimates, not measurements. The
+  processor time of a whole run was not recorded. The 6-core run had at most
+  37,000 core-seconds (six cores for 6,162 s). Grouping saves about 430 s in
+  each of the three harnesses (measured on tb10, assumed for the others), and
+  the top-level copies that take their harness from the cache save about
+  4,000 s over the four hand-placed rows (H1 and H2 alone took 2,888 s in
+  that run, H1, H3 and H4 now take 296 s, 129 s and 246 s). If the 6-core run kept every
+  core busy, a run now needs about 32,000 s of processor time, which is about
+  67 minutes on eight cores and about 4.4 hours on two, again with every core
+  busy throughout. The simulations of `make test` are most of it.
 
 Tests that fail and stay in (listed in `dv/known_failures.txt` with their
 cases), from the run above:
@@ -335,7 +358,12 @@ details in `dv/mutants/survivors.rst`):
   that test was still listed as a known failure, so the failure was no kill.
   `ring_membership` passed in the same run and is no longer listed. H1 is
   killed by `top_reconfig`, H3 by an assertion in `top_basic` and H4 by
-  `top_arm_copy`, all in the CI run.
+  `top_arm_copy`, all in the CI run. H1 to H4 stay listed in
+  `dv/known_failures.txt`, because in that run each copy compiled its
+  harness again and could be stopped at the budget. Their copies now take
+  the harness from the cache (outside CI H3 compiled 1 of 70 files in 129 s
+  of processor time, H1 2 of 70 in 296 s, H4 1 of 70 in 246 s), but no CI
+  run has shown it yet.
 - M120 (the channel's reference offset added with the wrong sign) survives
   every case of `make test-channel`, because no channel case looks at the
   reference.
