@@ -75,6 +75,7 @@ class ebc_tb_link_agent;
   longint unsigned window_flits = 0;
   longint unsigned window_cycles = 0;
   bit window_on = 1'b0;
+  bit trace = 1'b0;
 
   // Packets sent by their hop count and kind, and claimed units checked
   int unsigned sent_forwarded = 0;
@@ -93,6 +94,7 @@ class ebc_tb_link_agent;
     this.ring = ring;
     this.envs = envs;
     this.receiver = ring.downstream(node, dir);
+    trace = $test$plusargs("RING_TRACE");
     this.name = $sformatf("link %0d%s", node, dir == 0 ? "E" : "W");
     open = null;
   endfunction
@@ -206,6 +208,10 @@ class ebc_tb_link_agent;
     end
     want = ring.nodes[node].sent[dir][flow].pop_front();
     flight.model = want;
+    if (trace)
+      ebc_tb_log::info($sformatf("%s: cycle %0d sent beam %0d stream %0d unit %0d kind %0d, %0d contributors, %s",
+                                 name, flight.closed_cycle, header.beam, header.stream,
+                                 header.timestamp, header.kind, header.contributors, want.action));
     flight.checked = 1'b1;
     if (!want.compare(flight.flits, why)) begin
       mismatched++;
