@@ -192,6 +192,15 @@ This bounds the burst after an outage to one packet plus one flit for each
 skipped unit of each flow, and lets a single packet lost to a CRC error cost
 only that packet's upstream contributions.
 
+Around that burst, a flow still sends one packet per unit period (896
+cycles), at its deadlines until its first packet after the outage arrives and
+then as its packets arrive. The last deadline can fall just before that
+arrival, so any window of W cycles after an outage holds at most
+``floor(W / 896) + 3`` data packets of each flow, the generated packet of the
+catch-up and the accepted packet among them, plus one flit for each skipped
+unit. ``ring_link_outage`` checks this bound over the 2,000 cycles after the
+outage (5 data packets per flow).
+
 Local contribution
 ------------------
 

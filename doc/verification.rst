@@ -183,8 +183,8 @@ the copy in the shadow bank.
        no skip, late or early packet.
    * - ``ring_link_outage``
      - An outage of one link (8,750 core cycles, 20 us, in the CI form and
-       100 us with ``+LONG=1``), with the catch-up flits counted against one
-       packet plus one flit per skipped unit of each flow.
+       100 us with ``+LONG=1``), with the flits of the catch-up counted
+       against the window bound of the ring document's receive rules.
    * - ``ring_nonmember``
      - Nodes outside a beam between members in both directions, and a beam
        without a tail whose packets are dropped at the hop limit.

@@ -447,7 +447,13 @@ class ebc_tb_test_ring;
     flits_before = ring.agent(1, 0).flits_seen;
     repeat (2000) @(posedge envs[0].nif.clk_core);
     burst = ring.agent(1, 0).flits_seen - flits_before;
-    bound = (ring.ring.nodes[1].skips_sent[0] - skips_before) + 8 * 2 * 33 + 2000 * 8 * 33 / 896;
+
+    // Each of the 8 east flows sends at most 2000 / 896 + 3 data packets in
+    // the window, the catch-up's generated packet among them, and one flit
+    // per skipped unit (the window bound of the ring document's receive
+    // rules). The mean rate would miss the whole packets at the window's ends
+    // and the last deadline before the first arrival.
+    bound = (ring.ring.nodes[1].skips_sent[0] - skips_before) + 8 * (2000 / 896 + 3) * 33;
     ebc_tb_log::info($sformatf("node1: %0d flits in 2000 cycles after the outage, bound %0d, %0d skips",
                                burst, bound, ring.ring.nodes[1].skips_sent[0] - skips_before));
     if (burst > bound) ebc_tb_log::error("the catch-up burst exceeds its bound");
