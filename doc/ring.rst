@@ -654,6 +654,15 @@ input at five beams per direction, with the beams coming back one unit period
 apart), a generated unit leaves the node at most 478 samples after its
 deadline, and no row is blanked.
 
+The ``hold_dropped`` case sends packets of one flow at the hop limit, two in
+every three samples, from 200 samples before the deadline of its first lost
+unit until after the deadline of its sixth. Each is dropped before the due
+check, but the flow's count of waiting packets still falls to zero between
+them, so the scan takes every lost unit, at most 360 samples after its
+deadline. No case keeps that count above zero for longer than the bound,
+which takes packets of one flow arriving faster than the engine picks them,
+so the unbounded hold above is not shown by a test and is not fixed.
+
 The second term leaves 776 samples, plus the channel stage's latency beyond
 2 Nmax, from the deadline of a unit to the overwrite of its first skew row.
 That is less than the wait bound, so a unit whose deadline is within about

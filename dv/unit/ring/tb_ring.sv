@@ -1274,6 +1274,30 @@ module tb_ring;
       return ready_at(8) + 3000;
     endfunction
 
+    // Stream 0 of beam 0 loses units 2 to 7 upstream. From 200 samples
+    // before the deadline of unit 2 until well after that of unit 7, packets
+    // of that flow arrive two in every three samples at the hop limit, so
+    // two or more of them wait in the receive queue whenever one is popped,
+    // and every one is dropped before the due check. Each unit must still be generated within the wait bound.
+    function longint test_hold_dropped();
+      ring_packet packet;
+      set_beam(0, RoleMiddle, DirEast, 1600);
+      for (int index = -1; index < 12; index++) begin
+        for (int s = 0; s < Streams; s++) begin
+          if (s == 0 && index >= 2 && index < 8) continue;
+          send(1, ready_at(index) + 300 + Spacing * s, upstream(0, s, unit_at(index)));
+        end
+      end
+      for (longint at = ready_at(2) + 1400; at < ready_at(7) + 2000; at += 3) begin
+        for (int k = 0; k < 2; k++) begin
+          packet = upstream_skip(0, 0, unit_at(1));
+          packet.hops = HopLimitDefault;
+          send(1, at + k, packet);
+        end
+      end
+      return ready_at(12) + 3000;
+    endfunction
+
     function longint test_random_reset();
       set_beam(0, RoleHead, DirEast, 1600);
       return LockCount + 2000;
@@ -1308,6 +1332,7 @@ module tb_ring;
         22: stop = test_bank_release();
         23: stop = test_outage_due();
         24: stop = test_late_catch_up();
+        25: stop = test_hold_dropped();
         default: stop = test_random_reset();
       endcase
       return stop;
@@ -1315,7 +1340,7 @@ module tb_ring;
   endclass
 
   // Cases in the order they run, after the reset from random flop contents
-  localparam int NumCases = 25;
+  localparam int NumCases = 26;
   localparam string CaseNames[NumCases] = '{
       "roles",
       "crc",
@@ -1341,7 +1366,8 @@ module tb_ring;
       "head_launch_four",
       "bank_release",
       "outage_due",
-      "late_catch_up"
+      "late_catch_up",
+      "hold_dropped"
   };
 
   // Check that a case reached the condition it was written for
@@ -1381,6 +1407,16 @@ module tb_ring;
         failed_tests++;
       end else begin
         $display("TEST ring_outage_due_bound PASS");
+      end
+    end
+    if (index >= 0 && CaseNames[index] == "hold_dropped") begin
+      $display("  generated units left at most %0d samples after their deadline, bound %0d + 48",
+               generate_lag, WaitBound);
+      if (generate_lag > WaitBound + 48 || model.drops[1][DropHops] == 0) begin
+        $display("TEST ring_hold_dropped_bound FAIL");
+        failed_tests++;
+      end else begin
+        $display("TEST ring_hold_dropped_bound PASS");
       end
     end
     if (index >= 0 && CaseNames[index] == "late_catch_up") begin
