@@ -305,12 +305,17 @@ cases), from the run above:
   resets node 2 or resets nodes 0, 1 and 3 in their other domain. 13
   length-change pairs of the single-node `change_cg` are reached only by the
   long form of `top_lengths` and are excluded from the count with that reason.
-- `ring_link_outage`: after a 20 us outage of link 0E, node 1 sent 1,170
-  flits in the 2,000 cycles after the outage against the test's bound of
-  1,133, while every packet and counter matched the model. Not triaged.
-- `ring_outage_five_beams`: after a 20 us outage at five beams, link 1E
-  carried a packet whose header counts one contributor where the test counted
-  two contributions into it (38 errors). Not triaged.
+- `ring_outage_five_beams`: after a 20 us outage at five beams, node 1's
+  receive queue overflows while every east flow catches up, and 7 packets of
+  node 0 are dropped as receive queue full. The next catch-up of each flow
+  generates the unit from node 1 alone, where the model, which has no
+  receive queue, combines it. The rules allow the overflow, so the design
+  needs more queue room or a cheaper catch-up. The test's check for a skip
+  packet also fails, because its deadlines leave no unit to skip.
+- A due unit can still be held without bound by packets of its flow that
+  are dropped before the due check while they keep its count of waiting
+  packets above zero. The ring unit case `hold_dropped` passes at a slower
+  rate of such packets and does not show this.
 - `ring_faults_c`: every link packet matches the model, but the scoreboard
   and the hit check do not leave out the node that the seed resets, from its
   reset to its landing, so 21 checks fail at that node.
