@@ -199,7 +199,9 @@ arrival, so any window of W cycles after an outage holds at most
 ``floor(W / 896) + 3`` data packets of each flow, the generated packet of the
 catch-up and the accepted packet among them, plus one flit for each skipped
 unit. ``ring_link_outage`` checks this bound over the 2,000 cycles after the
-outage (5 data packets per flow).
+outage (5 data packets per flow). In its CI form node 1 sends 1,170 flits
+there against a bound of 1,336 with 16 skipped units
+(``make tb-run-ring_link_outage``).
 
 Local contribution
 ------------------
