@@ -19,29 +19,33 @@ module ebc_count_cmp #(
 
   import ebc_pkg::*;
 
-  localparam int unsigned HalfWidth = CountWidth / 2;
+  // Split the compare into quarters, because the switch count comes straight
+  // from a port and a 32-bit compare after the input delay missed the clock
+  localparam int unsigned Parts = 4;
+  localparam int unsigned PartWidth = CountWidth / Parts;
 
   logic                    valid_q;
-  logic                    high_greater_q;
-  logic                    high_equal_q;
-  logic                    low_at_least_q;
+  logic [       Parts-1:0] above_q;
+  logic [       Parts-1:1] equal_q;
   logic                    pending_q;
   logic [PayloadWidth-1:0] payload_q;
+  logic                    reached;
 
-  // Compare each half in the first stage
+  // Compare each quarter in the first stage, the lowest one inclusive
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= 1'b0;
-      high_greater_q <= 1'b0;
-      high_equal_q <= 1'b0;
-      low_at_least_q <= 1'b0;
+      valid_q   <= 1'b0;
+      above_q   <= '0;
+      equal_q   <= '0;
       pending_q <= 1'b0;
     end else begin
       valid_q <= valid_i;
       if (valid_i) begin
-        high_greater_q <= count_i[CountWidth-1:HalfWidth] > at_i[CountWidth-1:HalfWidth];
-        high_equal_q <= count_i[CountWidth-1:HalfWidth] == at_i[CountWidth-1:HalfWidth];
-        low_at_least_q <= count_i[HalfWidth-1:0] >= at_i[HalfWidth-1:0];
+        above_q[0] <= count_i[PartWidth-1:0] >= at_i[PartWidth-1:0];
+        for (int unsigned part = 1; part < Parts; part++) begin
+          above_q[part] <= count_i[part*PartWidth+:PartWidth] > at_i[part*PartWidth+:PartWidth];
+          equal_q[part] <= count_i[part*PartWidth+:PartWidth] == at_i[part*PartWidth+:PartWidth];
+        end
         pending_q <= pending_i;
       end
     end
@@ -53,7 +57,14 @@ module ebc_count_cmp #(
     end
   end
 
-  // Join the halves in the second stage
+  // Join the quarters in the second stage, from the lowest up
+  always_comb begin
+    reached = above_q[0];
+    for (int unsigned part = 1; part < Parts; part++) begin
+      reached = above_q[part] || (equal_q[part] && reached);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_o <= 1'b0;
@@ -61,7 +72,7 @@ module ebc_count_cmp #(
     end else begin
       valid_o <= valid_q;
       if (valid_q) begin
-        use_next_o <= pending_q && (high_greater_q || (high_equal_q && low_at_least_q));
+        use_next_o <= pending_q && reached;
       end
     end
   end
@@ -72,6 +83,7 @@ module ebc_count_cmp #(
     end
   end
 
+  `EBC_ASSERT_INIT(parts_even_a, CountWidth % Parts == 0)
   `EBC_ASSERT_KNOWN(valid_known_a, valid_i, clk_i, rst_ni)
 
 endmodule
