@@ -214,7 +214,7 @@ does not install:
 | Ring link load from the link counters, five beams in one direction at 256 points on the four-node harness | under 75 % (the throughput target's figure) | 73.61 % to 73.72 % on the three loaded links | `make test-ring` (`ring_five_beams_256`) |
 | Ring link load, six beams in one direction at 256 points | 88 % in the ring specification (Ring load), no drop | 88.32 % to 88.36 % on the three loaded links, no drop, every packet equal to the model | `make test-ring` (`ring_six_beams_256`) |
 | Slow-corner setup slack by unit after synthesis, default build, cell delays only, each unit port budgeted at 55 % of the period (`syn/README.rst`) | no negative slack at 437.5 MHz (core) and 250 MHz (ingest) | packetizer +203.0 ps (169,203 cells, 72 macros), spectrometer +19.7 ps (60,755, 224), model_eval +138.4 ps (28,523), channel +16.7 ps (14,074, 7), fft +114.8 ps (159,048, 127), control +127.6 ps (127,762), resampler +277.9 ps (72,232, 9), pfb +65.5 ps (60,435, 60), rotator +314.0 ps (16,232), ingest +443.0 ps core and +1,075.3 ps ingest (10,145, 3), ecc_merge +695.8 ps (448), scrub +817.3 ps (140); ring not synthesized | `make synth-<unit>` (outside CI) |
-| The same for the reduced build | as above | spectrometer +372.8 ps (18,737 cells, 14 macros), control +302.9 ps (103,842), rotator +314.0 ps (16,232), ingest +333.2 ps core (8,184, 3), ecc_merge +763.0 ps (364), scrub +817.3 ps (132); model_eval +167.5 ps (16,157); missed: channel -47.9 ps (13,701, 1) | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
+| The same for the reduced build | as above | spectrometer +372.8 ps (18,737 cells, 14 macros), control +302.9 ps (103,842), rotator +385.9 ps (16,316), fft +420.3 ps (108,344, 15), ingest +333.2 ps core (8,184, 3), ecc_merge +763.0 ps (364), scrub +817.3 ps (132), model_eval +167.5 ps (16,157), channel +313.5 ps (13,747, 1); ring not synthesized | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
 | Layout of the reduced build's partitions, every net routed, no router DRC, setup and hold at the slow (WC) and fast (BC) corners | no violation, no negative slack | `ecc_merge` (403 cells): 0 unrouted, 0 DRC, WC +616.7 / +23.8 ps, BC +821.9 / +19.1 ps; `scrub` (162 cells): 0, 0, WC +817.2 / +12.1 ps, BC +933.5 / +3.5 ps; no other partition finished | `make pnr-<partition>` (outside CI) |
 | Line and branch coverage of the default build's RTL (Verilator's line and branch points), per RTL folder and in total, and the test plan's cover points | at least 90 % of lines and 90 % of branches per unit and in total, every cover point hit | over the CI tests of one `.ci/run`: 98.7 % of lines (886 of 898) and 97.5 % of branches (1,286 of 1,319), every folder at or above 96.1 % of lines and 90.9 % of branches; every single-node cover bin hit but 13 length-change pairs that only the long form of `top_lengths` reaches (excluded with that reason); 15 ring bins without a sample (the receive-queue-full drop on every link, six node and reset-domain pairs), so the target fails | `make coverage` |
 | Four-node ring against the reference model | bit-exact | every ring, beam and antenna packet equal in every passing four-node test | `make test-ring` |
@@ -244,18 +244,16 @@ Targets not met or not measured:
 
 - Synthesis by unit (`make synth`) has not finished every unit of any build.
   The default build's `ring`
-  and the reduced build's `resampler`, `pfb`, `fft`, `packetizer` and `ring`
+  and the reduced build's `resampler`, `pfb`, `packetizer` and `ring`
   have no figures. The ring stops at the flow's
   memory check, because `ebc_ring_rx` keeps a 7,520-bit entry array and
   `ebc_ring_rows` a 4,728-bit job array in flops. (The entry array was 7,008
   bits in the synthesis run, before each entry kept its arrival count.) Timing is before placement,
   so it holds cell delays only, and the glue of the top level between units
   is budgeted but not timed.
-- Negative synthesis slack (figures above): in the reduced build's `channel`,
-  the compare of `ebc_count_cmp` takes `sw_i.at` straight from the port as a
-  32-bit ripple chain (-47.9 ps, +16.7 ps in the default build). The failing
-  paths of `model_eval`, `channel`, the spectrometer and the packetizer were
-  removed in the RTL (`syn/README.rst`, Results).
+- The failing synthesis paths of `model_eval`, `channel`, the spectrometer
+  and the packetizer were removed in the RTL (`syn/README.rst`, Results). No
+  synthesized unit has negative slack.
 - The deliberate test bug M120 (the channel's reference offset added with the
   wrong sign) survives `make test-channel` (`dv/known_failures.txt`).
 - Layout (`make pnr`) has finished for `scrub` and `ecc_merge` only. The
