@@ -256,6 +256,10 @@ Targets not met or not measured:
   synthesized unit has negative slack.
 - The deliberate test bug M120 (the channel's reference offset added with the
   wrong sign) survives `make test-channel` (`dv/known_failures.txt`).
+- The deliberate test bug M99 (the reset value of the switch compare's
+  pending flag) survives `make test-channel`. It changes no output, which a
+  Yosys induction shows, but `make mutants` has no proof for it
+  (`dv/known_failures.txt`).
 - Layout (`make pnr`) has finished for `scrub` and `ecc_merge` only. The
   layouts of `channel`, `model_eval` and `rotator` were stopped before they
   finished, `ingest`, `resampler`, `pfb` and `fft` have not been started,
