@@ -1195,6 +1195,11 @@ class ebc_tb_test_ring;
       skip_counts[n] = ended[n][ebc_pkg::NumDropCauses];
     end
     check_overload_bounds(late_drops, full_drops, skip_counts);
+
+    // Sample the queue full drops on the counters, because the model counts none
+    for (int n = 1; n < 4; n++)
+      if (full_drops[n] != 0)
+        ring.coverage.sample_drop(2 * ring.ring.upstream(n, 0), int'(ebc_pkg::DropOverflow));
   endtask
 
   task test_throughput();
