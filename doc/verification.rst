@@ -375,6 +375,58 @@ the copy in the shadow bank.
        None of the three has been run yet, because the four-node harness
        could not be built in the time the shared machine allowed, so they are
        in ``dv/known_failures.txt`` until a run decides them.
+   * - ``ring_random_d``
+     - A constrained-random run on seed 59 with the beams, roles, directions,
+       lengths and formats drawn as in ``ring_faults_a``, which resets every
+       node in both domains in traffic. First the ingest domain of each of the
+       four nodes is reset for 20 to 200 ingest cycles, at times drawn within
+       1,800 cycles of each other, each with a beat on the bus. Single-bit
+       errors are then injected into RAM group 8 of one member node for 2,000
+       cycles and into group 9 of another for 1,000 cycles, as in
+       ``ring_faults_a``. The cores are then reset in two rounds, nodes 0 and 2
+       together and nodes 1 and 3 together, in an order the seed draws. In
+       each round one node of the pair is reset inside a data packet on one
+       of its outputs and the other between packets. Each reset is held for
+       4,000 cycles with the node's input links down until its RAMs are clear,
+       as in ``ring_faults_c``. The packets that the reset cuts are checked up
+       to the cut, and their receivers must drop them as CRC failures. Each
+       node then loads its tables, and its streams and beams land again at one
+       count, and its own books may miss the chunks from its reset to that
+       count. Last, the membership of one or two beams changes in the arm
+       that changes the length of one stream. Every packet is compared with
+       the model, and every ring counter of every node at the end. The test
+       fails when a node missed a reset, when a reset inside a packet cut no
+       packet, when a tail of a reset node sent no unit of its beams 4 units
+       after its landing, or when no changed beam combined the stream at its
+       new length. Its long form (``+LONG=1``) keeps the full waits.
+   * - ``ring_random_e``
+     - Receive queue overflow on every link, on seed 60. Five beams run each
+       way at 256 points, each over all four nodes, the east beams from one
+       head and the west beams from another, so that the three nodes after
+       each head are members of every beam of that direction. Every member
+       waits 1,500 samples past the launch, and 700 more at each node after
+       the first, so that a lost unit is not yet due when the next unit of
+       its flow arrives. On each of the three links of each direction whose
+       receiver is such a member, the link model drops every packet that
+       starts within one unit period (896 cycles), then holds the packets of
+       the next unit period and lets them go behind the following ones. Two
+       units of every flow then arrive back to back after a lost one, and
+       each first packet starts a catch-up that adds a generated unit to the
+       row path, which is how the ring document's Limits section says the
+       queue overflows. The links of the two directions take their bursts
+       side by side. The beams then move two nodes on in both directions by
+       one arm, and the bursts repeat, which covers all eight links. The
+       heads of the first layout are drawn by the seed. Because the model
+       does not predict which queued packets are dropped, every unit from
+       the landing of the beams on is checked against the contributors it
+       claims, as in ``ring_seven_beams_256``, on every link and at every
+       tail. At the end every link must have counted at least one receive
+       queue full drop at its receiver, queue full and late drops together
+       at most the packets that arrived on the link, and no CRC, early,
+       mismatch or hop limit drop. On a node that ends no beam in a
+       direction, the generated and skip counters of that direction must
+       equal the packets on its output link. The test has no long form,
+       because its bursts already reach every link once per layout.
    * - ``throughput``
      - The throughput target at 8,192 points in the ``ring13`` build, outside
        CI (``make test-throughput``).

@@ -102,6 +102,8 @@ class ebc_tb_test;
       "ring_faults_a", "ring_faults_b", "ring_faults_c":
       ebc_tb_test_ring_faults::run_faults(name, seed, envs, num_streams, max_log2n);
       "ring_random_d": ebc_tb_test_ring_reach::run_reach(name, seed, envs, num_streams, max_log2n);
+      "ring_random_e":
+      ebc_tb_test_ring_overflow::run_overflow(name, seed, envs, num_streams, max_log2n);
       "top_spectrometer_basic", "top_spectrometer_length_cut", "top_spectrometer_backpressure",
           "top_spectrometer_ecc":
       ebc_tb_test_spectrometer::run_named(name, seed, envs, num_streams, max_log2n);

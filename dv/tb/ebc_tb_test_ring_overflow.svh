@@ -1,0 +1,202 @@
+// Four-node receive queue overflow test
+
+class ebc_tb_test_ring_overflow extends ebc_tb_test_ring;
+  localparam int unsigned UnitCycles = 896;
+  localparam int unsigned LinkLatency = 24;
+
+  // Links that took a burst, as 2 x sender + direction
+  bit burst_links[8];
+
+  // Node and direction pairs that end no beam in any layout, whose generated and skip
+  // counters count only the packets on their output link
+  bit never_tail[4][2];
+
+  // Fault counters of every node at the end
+  longint unsigned values[4][$];
+
+  function new(string name, longint unsigned seed, ebc_tb_env envs[$], int unsigned num_streams,
+               int unsigned max_log2n);
+    super.new(name, seed, envs, num_streams, max_log2n);
+    foreach (burst_links[i]) burst_links[i] = 1'b0;
+    foreach (never_tail[n, d]) never_tail[n][d] = 1'b1;
+  endfunction
+
+  static task run_overflow(string name, longint unsigned seed, ebc_tb_env envs[$],
+                           int unsigned num_streams, int unsigned max_log2n);
+    ebc_tb_test_ring_overflow test;
+    test = new(name, seed, envs, num_streams, max_log2n);
+    test.overflow_body();
+  endtask
+
+  // Roles of a beam whose head is a node, three hops in a direction
+  static function string chain(int unsigned head, int unsigned dir);
+    string letters;
+    letters = "----";
+    for (int k = 0; k < 4; k++) begin
+      int unsigned node;
+      node = dir == 0 ? (head + k) % 4 : (head + 4 - k) % 4;
+      letters.putc(node, k == 0 ? "H" : k == 3 ? "T" : "M");
+    end
+    return letters;
+  endfunction
+
+  // Five beams each way, east from one head and west from another, launches drawn
+  function void layout(int unsigned east_head, int unsigned west_head, int unsigned epoch);
+    int unsigned slots[$];
+    for (int k = 0; k < 5; k++) slots.push_back(k);
+    slots.shuffle();
+    for (int b = 0; b < 5; b++)
+      add_beam(b, chain(east_head, 0), 0, b % 2, 150 + 100 * slots[b] + prng.below(30));
+    slots.shuffle();
+    for (int b = 5; b < ebc_pkg::NumBeams; b++)
+      add_beam(b, chain(west_head, 1), 1, b % 2, 150 + 100 * slots[b-5] + prng.below(30));
+    never_tail[(east_head + 3) % 4][0] = 1'b0;
+    never_tail[(west_head + 1) % 4][1] = 1'b0;
+    make_plan(epoch);
+    check_plan();
+  endfunction
+
+  // Lose one unit of every flow on a link, then hold the next unit for a unit period so
+  // that two units of every flow arrive back to back, as the ring document's Limits
+  // section describes for an overflow
+  task burst(int unsigned link);
+    virtual ebc_tb_link_if vif;
+    vif = ring.link(link / 2, link % 2);
+    ebc_tb_log::info($sformatf("link %0d%s: one unit period dropped, the next held", link / 2,
+                               link % 2 == 0 ? "E" : "W"));
+    vif.drop_percent = 100;
+    repeat (UnitCycles) @(posedge envs[0].nif.clk_core);
+    vif.drop_percent = 0;
+    vif.latency = LinkLatency + UnitCycles;
+    repeat (UnitCycles) @(posedge envs[0].nif.clk_core);
+    vif.latency = LinkLatency;
+    burst_links[link] = 1'b1;
+    repeat (6 * UnitCycles) @(posedge envs[0].nif.clk_core);
+  endtask
+
+  // Bursts on the three links of each direction whose receivers are members of every
+  // beam of it, both directions side by side
+  task burst_round(int unsigned east_head, int unsigned west_head);
+    for (int k = 0; k < 3; k++) begin
+      int unsigned east_link;
+      int unsigned west_link;
+      east_link = 2 * ((east_head + k) % 4);
+      west_link = 2 * ((west_head + 4 - k) % 4) + 1;
+      fork
+        burst(east_link);
+        burst(west_link);
+      join
+    end
+  endtask
+
+  task overflow_body();
+    ebc_pkg::beam_cfg_t change[4][ebc_pkg::NumBeams];
+    longint unsigned at;
+    int unsigned first[2];
+    int unsigned second[2];
+    bring_up();
+    log2n = 8;
+
+    // Every member waits long enough that a lost unit is not yet due when the held
+    // unit after it arrives, so that the catch-up generates it
+    deadline_base = 1500;
+    deadline_step = 700;
+    first[0] = prng.below(2);
+    first[1] = 3 - prng.below(2);
+    second[0] = first[0] + 2;
+    second[1] = (first[1] + 2) % 4;
+    layout(first[0], first[1], 16'h1D00);
+    start();
+
+    // Check every unit against the contributors it claims, because the model does not
+    // predict which packets the queue drops
+    foreach (ring.ring.nodes[n]) begin
+      ring.ring.nodes[n].claim_from = beams_at;
+      for (int f = 0; f < ebc_pkg::NumFlows; f++) ring.ring.nodes[n].beam_held[f] = 1'b1;
+    end
+    ring.check_counts = 1'b0;
+    draining = 1'b1;
+    fork
+      drain_claims();
+    join_none
+
+    // Bursts in the first layout, then in the layout two nodes on
+    wait_units(4);
+    burst_round(first[0], first[1]);
+    layout(second[0], second[1], 16'h1E00);
+    for (int n = 0; n < 4; n++)
+      for (int b = 0; b < ebc_pkg::NumBeams; b++) change[n][b] = plan[n][b];
+    ring.land_beams(change, 10'h3FF, 0, at);
+    ebc_tb_log::info($sformatf("east beams from node %0d and west beams from node %0d land at %0d",
+                               second[0], second[1], at));
+    wait_all(ring.ring.nodes[0].ready(at + 4 * 512) + 2000);
+    burst_round(second[0], second[1]);
+    finish(0);
+    draining = 1'b0;
+    foreach (envs[n]) read_faults(n, values[n]);
+    check_overflow();
+  endtask
+
+  // Queue full drops on every burst link, no drop of another fault, and counters that
+  // agree with the packets on the wire
+  task check_overflow();
+    int unsigned per_link;
+    per_link = ebc_pkg::NumDropCauses + 2;
+    for (int link = 0; link < 8; link++) begin
+      int unsigned sender;
+      int unsigned dir;
+      int unsigned receiver;
+      int unsigned base;
+      longint unsigned full;
+      longint unsigned late;
+      sender = link / 2;
+      dir = link % 2;
+      receiver = ring.ring.downstream(sender, dir);
+      base = per_link * (1 - dir);
+      full = values[receiver][base+int'(ebc_pkg::DropOverflow)];
+      late = values[receiver][base+int'(ebc_pkg::DropLate)];
+      ebc_tb_log::info($sformatf("link %0d%s: %0d arrivals, %0d queue full and %0d late drops at node %0d",
+                                 sender, dir == 0 ? "E" : "W", ring.agent(sender, dir).arrivals, full,
+                                 late, receiver));
+
+      // Which queued packet is dropped is left open, so the count is bounded by the arrivals
+      if (full + late > ring.agent(sender, dir).arrivals)
+        ebc_tb_log::error($sformatf("link %0d%s: %0d drops for %0d arrivals", sender,
+                                    dir == 0 ? "E" : "W", full + late,
+                                    ring.agent(sender, dir).arrivals));
+      if (full != 0) ring.coverage.sample_drop(link, int'(ebc_pkg::DropOverflow));
+      else if (burst_links[link])
+        ebc_tb_log::error($sformatf("link %0d%s: the burst gave no queue full drop at node %0d",
+                                    sender, dir == 0 ? "E" : "W", receiver));
+      for (int c = 0; c < ebc_pkg::NumDropCauses; c++)
+        if (c != int'(ebc_pkg::DropOverflow) && c != int'(ebc_pkg::DropLate) &&
+            values[receiver][base+c] != 0)
+          ebc_tb_log::error($sformatf("node%0d: %s counted %0d", receiver, fault_name(base + c),
+                                      values[receiver][base+c]));
+    end
+
+    // Generated and skip counters of the nodes that end no beam in a direction
+    foreach (envs[n]) begin
+      for (int d = 0; d < 2; d++) begin
+        longint unsigned generated;
+        if (!never_tail[n][d]) continue;
+        envs[n].cp.read_counter(RegLinkCntBase + LinkCntStride * 16'(d) + LinkGenerated, generated);
+        if (generated != ring.agent(n, d).sent_generated ||
+            values[n][per_link*d+int'(ebc_pkg::NumDropCauses)] != ring.agent(n, d).sent_skips)
+          ebc_tb_log::error($sformatf(
+              "node%0d: link %0d counted %0d generated and %0d skips, the wire carried %0d and %0d",
+              n, d, generated, values[n][per_link*d+int'(ebc_pkg::NumDropCauses)],
+              ring.agent(n, d).sent_generated, ring.agent(n, d).sent_skips));
+      end
+    end
+
+    // Every claimed unit matched
+    foreach (ring.agents[i])
+      ebc_tb_log::info($sformatf("%s: %0d claimed units match, %0d differ", ring.agents[i].name,
+                                 ring.agents[i].claim_matched, ring.agents[i].claim_differ));
+    ebc_tb_log::info($sformatf(
+        "tails: %0d claimed beam packets match (%0d combined, %0d generated, %0d skips, %0d empty), %0d differ",
+        tail_claim_matched, tail_combined, tail_generated, tail_skips, tail_blank, tail_claim_differ));
+    if (tail_claim_matched + tail_claim_differ == 0) ebc_tb_log::error("no tail sent a beam packet");
+  endtask
+endclass
