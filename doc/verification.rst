@@ -524,7 +524,10 @@ the ring's cover points. At the end of every ring test it samples each drop
 cause that the model counted on each input link, because those counts are
 compared with the RTL's counters, and each role and direction of a beam
 setting together with each length of a stream setting that held at one count
-with it. The tests sample the other points when their case happens. As with
+with it. The model counts no receive queue full drop, so ``ring_random_e`` and
+``ring_seven_beams_256`` sample that cause from the receivers' counters, which
+they bound against the packets on the links. The tests sample the other
+points when their case happens. As with
 ``ebc_tb_coverage``, Verilator writes them to its coverage data file, and no
 test reads them back. The test named for a point is one that hits it.
 
@@ -542,7 +545,7 @@ test reads them back. The test named for a point is one that hits it.
      - ``ring_faults_a``, ``ring_faults_b`` (links whose receiver is a middle or tail node of a beam on them)
    * - ``drop_cg.link_cause``, receive queue full
      - Each of the 8 input links
-     - none, see below
+     - ``ring_random_e``
    * - ``layout_cg.role_dir_length``
      - Head, middle and tail, east and west, 256, 512 and 1,024 points
      - ``ring_random_a`` to ``_c``, ``ring_faults_a``, ``ring_faults_b`` (drawn per seed)
@@ -551,10 +554,10 @@ test reads them back. The test named for a point is one that hits it.
      - ``ring_faults_a``, ``ring_faults_b``
    * - ``reset_cg.node_domain``, core
      - Nodes 0 to 3
-     - ``ring_middle_reset`` (node 1), ``ring_faults_c`` (one node drawn by the seed)
+     - ``ring_random_d``
    * - ``reset_cg.node_domain``, ingest
      - Nodes 0 to 3
-     - ``ring_faults_a`` (one node drawn by the seed)
+     - ``ring_random_d``
    * - ``corner_cg.length_with_membership``
      - A length change in the arm that changes the membership of a beam
      - ``ring_faults_a``, ``ring_faults_b``
