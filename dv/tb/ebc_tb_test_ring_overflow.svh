@@ -147,14 +147,18 @@ class ebc_tb_test_ring_overflow extends ebc_tb_test_ring;
       int unsigned dir;
       int unsigned receiver;
       int unsigned base;
+      int unsigned full_index;
+      int unsigned late_index;
       longint unsigned full;
       longint unsigned late;
       sender = link / 2;
       dir = link % 2;
       receiver = ring.ring.downstream(sender, dir);
       base = per_link * (1 - dir);
-      full = values[receiver][base+int'(ebc_pkg::DropOverflow)];
-      late = values[receiver][base+int'(ebc_pkg::DropLate)];
+      full_index = base + int'(ebc_pkg::DropOverflow);
+      late_index = base + int'(ebc_pkg::DropLate);
+      full = values[receiver][full_index];
+      late = values[receiver][late_index];
       ebc_tb_log::info($sformatf("link %0d%s: %0d arrivals, %0d queue full and %0d late drops at node %0d",
                                  sender, dir == 0 ? "E" : "W", ring.agent(sender, dir).arrivals, full,
                                  late, receiver));
@@ -168,24 +172,30 @@ class ebc_tb_test_ring_overflow extends ebc_tb_test_ring;
       else if (burst_links[link])
         ebc_tb_log::error($sformatf("link %0d%s: the burst gave no queue full drop at node %0d",
                                     sender, dir == 0 ? "E" : "W", receiver));
-      for (int c = 0; c < ebc_pkg::NumDropCauses; c++)
-        if (c != int'(ebc_pkg::DropOverflow) && c != int'(ebc_pkg::DropLate) &&
-            values[receiver][base+c] != 0)
-          ebc_tb_log::error($sformatf("node%0d: %s counted %0d", receiver, fault_name(base + c),
-                                      values[receiver][base+c]));
+      for (int unsigned index = base; index < base + ebc_pkg::NumDropCauses; index++) begin
+        longint unsigned count;
+        count = values[receiver][index];
+        if (index != full_index && index != late_index && count != 0)
+          ebc_tb_log::error($sformatf("node%0d: %s counted %0d", receiver, fault_name(int'(index)),
+                                      count));
+      end
     end
 
     // Generated and skip counters of the nodes that end no beam in a direction
     foreach (envs[n]) begin
       for (int d = 0; d < 2; d++) begin
         longint unsigned generated;
+        longint unsigned skips;
+        int unsigned skip_index;
         if (!never_tail[n][d]) continue;
+        skip_index = per_link * d + ebc_pkg::NumDropCauses;
+        skips = values[n][skip_index];
         envs[n].cp.read_counter(RegLinkCntBase + LinkCntStride * 16'(d) + LinkGenerated, generated);
         if (generated != ring.agent(n, d).sent_generated ||
-            values[n][per_link*d+int'(ebc_pkg::NumDropCauses)] != ring.agent(n, d).sent_skips)
+            skips != ring.agent(n, d).sent_skips)
           ebc_tb_log::error($sformatf(
               "node%0d: link %0d counted %0d generated and %0d skips, the wire carried %0d and %0d",
-              n, d, generated, values[n][per_link*d+int'(ebc_pkg::NumDropCauses)],
+              n, d, generated, skips,
               ring.agent(n, d).sent_generated, ring.agent(n, d).sent_skips));
       end
     end
