@@ -571,14 +571,13 @@ test reads them back. The test named for a point is one that hits it.
      - Single-bit and double-bit errors
      - ``ring_faults_a`` (single), ``ring_tail_ram_error`` (double)
 
-No test makes a receive queue overflow, so the receive queue full bins are
-not hit, and the core and ingest resets reach only the nodes that the seeds
-draw. The links that a seed's
-beams use, and the lengths that its streams run, are drawn, so which bins of
-``link_cause`` and ``role_dir_length`` a seed hits is known only from its
-log, where every sampled drop is printed as a ``cover:`` line. The four-node
-tests have not been run since these points were added, so no bin has been
-seen hit yet, and the table gives the test that is built to hit each point.
+The links that a seed's beams use, and the lengths that its streams run,
+are drawn, so which bins of ``link_cause`` and ``role_dir_length`` a seed
+hits is known only from its log, where every sampled drop is printed as a
+``cover:`` line. The table gives the test that is built to hit each point.
+``ring_random_e`` has not been run yet, so the receive queue full bins have
+no sample, and ``ring_random_d`` fails (see ``dv/known_failures.txt``), so
+``make coverage`` has not been run over the CI tests with it.
 
 Coverage
 --------

@@ -300,9 +300,10 @@ Targets not met or not measured:
 Tests that fail and stay in (listed in `dv/known_failures.txt` with their
 cases), from the run above:
 
-- `make coverage` fails on 15 ring cover bins: no CI test fills a receive
-  queue, so the queue-full drop has no sample on any link, and no CI test
-  resets node 2 or resets nodes 0, 1 and 3 in their other domain. 13
+- `make coverage` fails on 15 ring cover bins until a run confirms them:
+  `ring_random_e` is built to fill the receive queue of every link but has
+  not been run, and `ring_random_d`, built to reset every node in both
+  domains, fails (below). 13
   length-change pairs of the single-node `change_cg` are reached only by the
   long form of `top_lengths` and are excluded from the count with that reason.
 - `ring_link_outage`: after a 20 us outage of link 0E, node 1 sent 1,170
@@ -317,6 +318,13 @@ cases), from the run above:
 - `ring_tail_ram_error`: its data still leaves 128 rows of the held units zero
   in the model, so a lost row there would look kept, and the test's own check
   of its data fails.
+- `ring_random_d`: its first run (seed 59) fails. After the core resets of
+  nodes 1 and 3 the scoreboard's in-order check at a tail sees the beams
+  resume at the node's landing, the same check that fails in `ring_faults_c`.
+  Single-bit errors injected into RAM group 8 of node 1 for 2,000 cycles gave
+  no corrected count, while group 9 of node 2 counted 1,023. Not triaged.
+- `ring_random_e`: not run yet. The four-node harness with it has not been
+  built, and only a Verilator lint of the harness has passed.
 
 Deliberate test bugs that are not killed (listed in `dv/known_failures.txt`,
 details in `dv/mutants/survivors.rst`):
@@ -381,10 +389,16 @@ Weaknesses found and not fixed:
   ring rules instead of predicting them, because the order in which queued
   packets are decided is left open. `ring_random_a` to `_c` draw no late,
   early, mismatch or hop-limit drops, resets or skew-buffer errors.
-  `ring_faults_a` to `_c` draw those and a core reset of one node, but no
-  receive queue overflow, no core reset inside packets and no double-bit
-  error in the receive queue, staging buffer or transmit queue, and they
-  fail in their first run (see above).
+  `ring_faults_a` to `_c` draw those and a core reset of one node.
+  `ring_random_d` resets the ingest and the core of every node in traffic,
+  one core in each pair of opposite nodes inside a packet on its outputs,
+  and `ring_random_e` loses one unit and holds the next on every link to
+  overflow the receive queue, with every unit checked against the
+  contributors it claims instead of the model. No ring test draws a
+  double-bit error in the receive queue, staging buffer or transmit queue
+  other than `ring_tail_ram_error`, and no random ring test changes a
+  stream's length in the arm that changes its beam's membership other than
+  the fault tests and `ring_random_d`.
 - Scrubber: a double-bit error in one
   prototype tap hides a single-bit error in a lower tap of the same branch
   until the next pass.
