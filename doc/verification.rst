@@ -576,8 +576,10 @@ are drawn, so which bins of ``link_cause`` and ``role_dir_length`` a seed
 hits is known only from its log, where every sampled drop is printed as a
 ``cover:`` line. The table gives the test that is built to hit each point.
 ``ring_random_e`` has not been run yet, so the receive queue full bins have
-no sample, and ``ring_random_d`` fails (see ``dv/known_failures.txt``), so
-``make coverage`` has not been run over the CI tests with it.
+no sample. The data file of the first run of ``ring_random_d`` holds a
+sample of every ``reset_cg`` bin, but the test fails (see
+``dv/known_failures.txt``), and ``make coverage`` has not been run over the
+CI tests with it.
 
 Coverage
 --------

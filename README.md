@@ -300,10 +300,11 @@ Targets not met or not measured:
 Tests that fail and stay in (listed in `dv/known_failures.txt` with their
 cases), from the run above:
 
-- `make coverage` fails on 15 ring cover bins until a run confirms them:
-  `ring_random_e` is built to fill the receive queue of every link but has
-  not been run, and `ring_random_d`, built to reset every node in both
-  domains, fails (below). 13
+- `make coverage` fails on 9 ring cover bins: `ring_random_e` is built to
+  fill the receive queue of every link but has not been run, so the
+  queue-full drop has no sample. The 6 reset bins have a sample in the data
+  file of `ring_random_d`, which fails (below), and `make coverage` has not
+  been run over the CI tests with it. 13
   length-change pairs of the single-node `change_cg` are reached only by the
   long form of `top_lengths` and are excluded from the count with that reason.
 - `ring_link_outage`: after a 20 us outage of link 0E, node 1 sent 1,170
@@ -318,11 +319,13 @@ cases), from the run above:
 - `ring_tail_ram_error`: its data still leaves 128 rows of the held units zero
   in the model, so a lost row there would look kept, and the test's own check
   of its data fails.
-- `ring_random_d`: its first run (seed 59) fails. After the core resets of
-  nodes 1 and 3 the scoreboard's in-order check at a tail sees the beams
-  resume at the node's landing, the same check that fails in `ring_faults_c`.
-  Single-bit errors injected into RAM group 8 of node 1 for 2,000 cycles gave
-  no corrected count, while group 9 of node 2 counted 1,023. Not triaged.
+- `ring_random_d`: its first run (seed 59) reset every node in both domains
+  and ended with 41 errors after 1,777 s, close to the 1,800 s limit. After
+  each core reset the scoreboard's in-order check at a tail sees the beams
+  resume at the node's landing, the same check that fails in
+  `ring_faults_c`. Single-bit errors injected into RAM group 8 of node 1 for
+  2,000 cycles gave no corrected count, while group 9 of node 2 counted 1,023.
+  Not triaged.
 - `ring_random_e`: not run yet. The four-node harness with it has not been
   built, and only a Verilator lint of the harness has passed.
 
