@@ -202,7 +202,7 @@ Verification
 ``make test-channel`` runs ``dv/unit/channel`` with Nmax = 1,024. A model class
 in the testbench computes every expected output from the equations, and every
 output field is compared. The FFT is modelled with a latency 61 samples above
-the stage's own estimate. ``make test-channelizer`` also runs the stage behind
+the stage's own estimate, except in ``latency_edges``. ``make test-channelizer`` also runs the stage behind
 the real FFT at Nmax = 1,024 and 8,192, over every length and across length
 changes, and compares every output field with its Python model.
 
@@ -235,3 +235,7 @@ changes, and compares every output field with its Python model.
    * - ``reset``
      - Reset in mid-traffic, no output during reset, RAM cleared, access right
        after the clear
+   * - ``latency_edges``
+     - Bins 3,900 samples before and after ``InputLatency``, with a switch of
+       gain bank, format and epoch at a count. Four frames on each side of the
+       switch must carry the settings of their own fN.

@@ -12,7 +12,12 @@ module tb_channel;
 
   // Bins reach the stage this many samples after their frame count. It is
   // set off the stage's own estimate on purpose, as a real FFT would be.
-  localparam longint FeedLatency = longint'(ResamplerLatency) + 2 * longint'(MaxLength) + 61;
+  localparam longint InputLatency = longint'(ResamplerLatency) + 2 * longint'(MaxLength);
+  localparam longint FeedLatency = InputLatency + 61;
+
+  // The stage must rebuild the frame count for any real latency this far from
+  // InputLatency on either side, because its reference adds a 4,096-sample margin
+  localparam longint LatencyWindow = 3900;
 
   // Reference model written from the channel stage equations
   class channel_model;
@@ -151,6 +156,7 @@ module tb_channel;
   int           gain_scale_max;
   int           errors;
   int           case_errors;
+  longint       feed_latency;
   int           outputs;
   int           epoch_outputs [int];
   int           sat_pulses;
@@ -219,12 +225,12 @@ module tb_channel;
     int     channel;
     in_valid <= 1'b0;
     if (time_base.slot && feeding) begin
-      offset = longint'(time_base.count) - FeedLatency - frame_start;
+      offset = longint'(time_base.count) - feed_latency - frame_start;
       if (offset >= (longint'(1) << frame_log2n)) begin
         frame_start = frame_start + (longint'(1) << frame_log2n);
         frame_log2n = length_at(frame_start);
         frame_flags = frame_flags_t'($urandom_range(15, 0));
-        offset = longint'(time_base.count) - FeedLatency - frame_start;
+        offset = longint'(time_base.count) - feed_latency - frame_start;
       end
       if (offset >= 0 && offset % 8 != 7) begin
         channel = 7 * int'(offset / 8) + int'(offset % 8);
@@ -359,13 +365,13 @@ module tb_channel;
     longint length;
     longint first;
     length = longint'(1) << log2n;
-    now = longint'(time_base.count) - FeedLatency;
+    now = longint'(time_base.count) - feed_latency;
     first = now - (now % length) + length;
     frame_start = first;
     frame_log2n = log2n;
     frame_flags = frame_flags_t'($urandom_range(15, 0));
     feeding = 1'b1;
-    wait (longint'(time_base.count) - FeedLatency >= first + frames * length);
+    wait (longint'(time_base.count) - feed_latency >= first + frames * length);
     @(posedge clk);
     feeding = 1'b0;
     repeat (40) @(posedge clk);
@@ -373,7 +379,7 @@ module tb_channel;
 
   function automatic longint next_boundary(int frames_ahead);
     longint now;
-    now = longint'(time_base.count) - FeedLatency;
+    now = longint'(time_base.count) - feed_latency;
     return now - (now % 8192) + 8192 * frames_ahead;
   endfunction
 
@@ -575,11 +581,11 @@ module tb_channel;
     frame_start = 0;
     begin
       longint now;
-      now = longint'(time_base.count) - FeedLatency;
+      now = longint'(time_base.count) - feed_latency;
       frame_start = now - (now % 1024) + 1024;
       frame_log2n = length_at(frame_start);
       feeding = 1'b1;
-      wait (longint'(time_base.count) - FeedLatency >= change + 8192);
+      wait (longint'(time_base.count) - feed_latency >= change + 8192);
     end
     feeding = 1'b0;
     repeat (40) @(posedge clk);
@@ -603,18 +609,18 @@ module tb_channel;
                  ));
     begin
       longint now;
-      now = longint'(time_base.count) - FeedLatency;
+      now = longint'(time_base.count) - feed_latency;
       frame_start = now - (now % 1024) + 1024;
       frame_log2n = length_at(frame_start);
       feeding = 1'b1;
-      wait (longint'(time_base.count) - FeedLatency >= first + 4096);
+      wait (longint'(time_base.count) - feed_latency >= first + 4096);
     end
 
     // Land it, then switch back to 1,024 points, bank 0 and 8+8
     second = first + 8192;
     set_settings(base_cfg(1'b1, 8, FmtC4, 1'b1, 22), 1'b1, second, base_cfg(1'b1, 10, FmtC8, 1'b0, 23
                  ));
-    wait (longint'(time_base.count) - FeedLatency >= second + 4096);
+    wait (longint'(time_base.count) - feed_latency >= second + 4096);
     feeding = 1'b0;
     repeat (40) @(posedge clk);
     $display("  %0d, %0d and %0d outputs in epochs 21, 22 and 23", epoch_outputs[21],
@@ -636,15 +642,15 @@ module tb_channel;
     frame_start = 0;
     begin
       longint now;
-      now = longint'(time_base.count) - FeedLatency;
+      now = longint'(time_base.count) - feed_latency;
       frame_start = now - (now % 1024) + 1024;
       frame_log2n = 10;
       feeding = 1'b1;
-      wait (longint'(time_base.count) - FeedLatency >= start + 4096);
+      wait (longint'(time_base.count) - feed_latency >= start + 4096);
       stop = start + 8192;
       set_settings(base_cfg(1'b1, 10, FmtC8, 1'b0, 9), 1'b1, stop, base_cfg(
                    1'b0, 10, FmtC8, 1'b0, 10));
-      wait (longint'(time_base.count) - FeedLatency >= stop + 4096);
+      wait (longint'(time_base.count) - feed_latency >= stop + 4096);
     end
     feeding = 1'b0;
     repeat (40) @(posedge clk);
@@ -730,11 +736,54 @@ module tb_channel;
     end_case("reset", nonzero == 0);
   endtask
 
+  task automatic case_latency_edges();
+    longint edges[2];
+    longint switch_at;
+    int     epoch;
+    bit     counts_ok;
+    begin_case();
+    $display("case latency_edges: bins %0d samples early and late, settings switch at a count",
+             LatencyWindow);
+    bin_scale = 14;
+    load_bank(1'b0, 12);
+    load_bank(1'b1, 12);
+    edges = '{-LatencyWindow, LatencyWindow};
+    counts_ok = 1'b1;
+    foreach (edges[i]) begin
+      longint now;
+      feed_latency = InputLatency + edges[i];
+      epoch = 40 + 2 * i;
+
+      // Switch bank, format and epoch at a count and feed four frames on each side
+      switch_at = next_boundary(2);
+      set_settings(base_cfg(1'b1, 10, FmtC8, 1'b0, epoch), 1'b1, switch_at, base_cfg(
+                   1'b1, 10, FmtC4, 1'b1, epoch + 1));
+      now = longint'(time_base.count) - feed_latency;
+      frame_start = switch_at - 4 * 1024;
+      if (frame_start < now - (now % 1024) + 1024) begin
+        frame_start = now - (now % 1024) + 1024;
+      end
+      frame_log2n = length_at(frame_start);
+      feeding = 1'b1;
+      wait (longint'(time_base.count) - feed_latency >= switch_at + 4096);
+      feeding = 1'b0;
+      repeat (40) @(posedge clk);
+      $display("  latency %0d: %0d outputs before the switch, %0d after it", feed_latency,
+               epoch_outputs[epoch], epoch_outputs[epoch+1]);
+      if (epoch_outputs[epoch] < 896 || epoch_outputs[epoch+1] != 4 * 896) begin
+        counts_ok = 1'b0;
+      end
+    end
+    feed_latency = FeedLatency;
+    end_case("latency_edges", counts_ok);
+  endtask
+
   `include "tb_case.svh"
 
   initial begin
     errors = 0;
     feeding = 1'b0;
+    feed_latency = FeedLatency;
     force_bin = 1'b0;
     bin_scale = 17;
     in_valid = 1'b0;
@@ -768,6 +817,7 @@ module tb_channel;
     if (case_on("start_stop")) case_start_stop();
     if (case_on("ecc")) case_ecc();
     if (case_on("reset")) case_reset();
+    if (case_on("latency_edges")) case_latency_edges();
 
     case_check("channel");
     if (errors != 0) begin

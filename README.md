@@ -256,8 +256,6 @@ Targets not met or not measured:
   32-bit ripple chain (-47.9 ps, +16.7 ps in the default build). The failing
   paths of `model_eval`, `channel`, the spectrometer and the packetizer were
   removed in the RTL (`syn/README.rst`, Results).
-- The deliberate test bug M120 (the channel's reference offset added with the
-  wrong sign) survives `make test-channel` (`dv/known_failures.txt`).
 - Layout (`make pnr`) has finished for `scrub` and `ecc_merge` only. The
   layouts of `channel`, `model_eval` and `rotator` were stopped before they
   finished, `ingest`, `resampler`, `pfb` and `fft` have not been started,
@@ -336,9 +334,6 @@ details in `dv/mutants/survivors.rst`):
   `ring_membership` passed in the same run and is no longer listed. H1 is
   killed by `top_reconfig`, H3 by an assertion in `top_basic` and H4 by
   `top_arm_copy`, all in the CI run.
-- M120 (the channel's reference offset added with the wrong sign) survives
-  every case of `make test-channel`, because no channel case looks at the
-  reference.
 - M08, M09, M14, M22, M23, M24, M33, M41, M43, M45, M46, M50 and M58 can no
   longer be placed, because their lines were rewritten or moved to shared
   files. Each fault runs again as a new row on the line that now does its
