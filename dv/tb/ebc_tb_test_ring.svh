@@ -31,6 +31,9 @@ class ebc_tb_test_ring;
   // FFT schedule of every stream, or the length's default when negative
   int fft_schedule = -1;
 
+  // Gain words loaded per stream at Nmax = 1,024
+  int unsigned gain_words = 448;
+
   // The long form (+LONG) keeps the full waits. The CI form ends each wait at
   // the first count from which its checks still hold, so that the beams go off
   // at the first landing that the arm before them allows.
@@ -166,7 +169,7 @@ class ebc_tb_test_ring;
       envs[i].first_tap = 4;
       envs[i].last_tap = 4;
       envs[i].branches = 256;
-      envs[i].gain_channels = 448;
+      envs[i].gain_channels = gain_words;
 
       // The constant delays of the streams use phase 256 only
       envs[i].first_phase = 252;
@@ -1494,6 +1497,11 @@ class ebc_tb_test_ring;
     bit [19:0] address;
     bit found;
     ebc_ref_ring_node tail;
+
+    // Load every kept channel's gain, because a channel without one is zero in
+    // every row of its unit and a lost row there would look kept
+    gain_words = 7 * int'(nmax()) / 8;
+    foreach (envs[n]) envs[n].all_gains = 1'b1;
     bring_up();
 
     // Beam 0 alone reaches node 3, its tail, so only beam 0 writes the group 9 RAMs there

@@ -23,6 +23,10 @@ class ebc_tb_test_ring_faults extends ebc_tb_test_ring_random;
   longint unsigned ded_blanks = 0;
   longint unsigned ded_crc = 0;
 
+  // Drops that the core-reset node counted before its reset cleared them
+  int reset_node = -1;
+  longint unsigned reset_drops[2][ebc_pkg::NumDropCauses];
+
   function new(string name, longint unsigned seed, ebc_tb_env envs[$], int unsigned num_streams,
                int unsigned max_log2n);
     super.new(name, seed, envs, num_streams, max_log2n);
@@ -436,8 +440,15 @@ class ebc_tb_test_ring_faults extends ebc_tb_test_ring_random;
     repeat (4000) @(posedge envs[node].nif.clk_core);
 
     // Release it, start its models over and bring its inputs back once the RAMs are clear
+    reset_node = int'(node);
+    foreach (reset_drops[d, c]) reset_drops[d][c] = ring.ring.nodes[node].drops[d][c];
     ring.reset_node(node);
     envs[node].core_reset_release(0);
+
+    // Start the tail's in-order check over. The reset cleared every arm, so the
+    // node's beams resume at their landing, which the model predicts from there
+    // (interface specification, Resets and First access after reset).
+    foreach (envs[node].scoreboard.beam_any[f]) envs[node].scoreboard.beam_any[f] = 1'b0;
     envs[node].model.ring = ring.ring.nodes[node];
     ring.ring.nodes[node].in_reset = 1'b0;
     for (int i = 0; i <= 20000; i++) begin
@@ -571,6 +582,14 @@ class ebc_tb_test_ring_faults extends ebc_tb_test_ring_random;
     check_faults();
   endtask
 
+  // Drops of a node and input direction, with those that a core reset cleared.
+  // Counters are 0 after a core reset (interface specification, Resets).
+  function longint unsigned drops_seen(int unsigned node, int unsigned dir,
+                                       ebc_pkg::ring_drop_e cause);
+    drops_seen = ring.ring.nodes[node].drops[dir][cause];
+    if (int'(node) == reset_node) drops_seen += reset_drops[dir][cause];
+  endfunction
+
   // Every fault must have reached its drop counter on its link
   function void check_faults();
     foreach (rewrites_done[k]) begin
@@ -600,7 +619,7 @@ class ebc_tb_test_ring_faults extends ebc_tb_test_ring_random;
         causes.push_back(ebc_pkg::DropEarly);
       end
       foreach (causes[c])
-        if (ring.ring.nodes[receiver].drops[link%2][causes[c]] == 0)
+        if (drops_seen(receiver, link % 2, causes[c]) == 0)
           ebc_tb_log::error($sformatf("hits: %s counted no %s drop at node %0d", link_name(link),
                                       causes[c].name(), receiver));
     end
