@@ -364,7 +364,9 @@ the copy in the shadow bank.
        are clear, as ``ring_middle_reset`` does for node 1. The node then
        loads its tables and its streams and beams land again at one count,
        and its own books may miss the chunks from the reset to 8 frames
-       after that count. All three then change the membership of one or two beams in the arm that
+       after that count. The tail's in-order check of that node starts again
+       at its first unit after the landing, and its drop counts for the hit
+       check include those it counted before the reset cleared them. All three then change the membership of one or two beams in the arm that
        changes the length of one stream. Every packet is compared with the
        model, and every ring counter of every node at the end, drops by
        cause included, and the test fails when a link did not count CRC,
@@ -372,9 +374,6 @@ the copy in the shadow bank.
        where the receiver is a middle or tail node of a beam on it.
        ``+ROUNDS=N`` repeats the link faults N times, and the long forms with
        four rounds are listed in ``dv/tests/cases/long_tests.txt``.
-       None of the three has been run yet, because the four-node harness
-       could not be built in the time the shared machine allowed, so they are
-       in ``dv/known_failures.txt`` until a run decides them.
    * - ``throughput``
      - The throughput target at 8,192 points in the ``ring13`` build, outside
        CI (``make test-throughput``).
