@@ -309,9 +309,6 @@ cases), from the run above:
 - `ring_outage_five_beams`: after a 20 us outage at five beams, link 1E
   carried a packet whose header counts one contributor where the test counted
   two contributions into it (38 errors). Not triaged.
-- `ring_faults_c`: every link packet matches the model, but the scoreboard
-  and the hit check do not leave out the node that the seed resets, from its
-  reset to its landing, so 21 checks fail at that node.
 - `ring_tail_ram_error`: its data still leaves 128 rows of the held units zero
   in the model, so a lost row there would look kept, and the test's own check
   of its data fails.
