@@ -295,12 +295,11 @@ the copy in the shadow bank.
        must give group 9, instance 0 and the staging-buffer address of the
        last lost row (bank from the count of data jobs since the reset, and
        row). Every other beam and antenna packet, and every ring counter, is
-       compared with the model. The input noise is raised to 40 LSB and the
-       FFT runs with the schedule ``13'h1555``, so that every row of the held
-       beam packets has a value that requantizes to nonzero in the model, and
-       the test fails when a row of a held unit is zero in the model, because
-       a lost row there would look kept. The test has not been run with this
-       data yet (see ``dv/known_failures.txt``). ``+RING_SIGMA=<n>`` and
+       compared with the model. Every node loads the gains of all kept
+       channels, the input noise is raised to 40 LSB and the FFT runs with the
+       schedule ``13'h1555``. The test fails when a row of a held unit is zero
+       in the model, because a lost row there would look kept, and with this
+       data every row is zero (see ``dv/known_failures.txt``). ``+RING_SIGMA=<n>`` and
        ``+RING_SCALE=<hex>`` set the noise and the schedule for a run that
        looks for other values.
    * - ``ring_random_a`` to ``ring_random_c``

@@ -309,9 +309,12 @@ cases), from the run above:
 - `ring_outage_five_beams`: after a 20 us outage at five beams, link 1E
   carried a packet whose header counts one contributor where the test counted
   two contributions into it (38 errors). Not triaged.
-- `ring_tail_ram_error`: its data still leaves 128 rows of the held units zero
-  in the model, so a lost row there would look kept, and the test's own check
-  of its data fails.
+- `ring_tail_ram_error`: every row of its held units of streams 0 and 1 is
+  zero in the model,
+  so a lost row there would look kept, and the test's own check of its data
+  fails. Loading every kept channel's gain and lowering the noise to 20 LSB
+  did not change that. With no FFT stage scaled the rows are nonzero, but the
+  beam packets carry the blank flag, so the data is still to be chosen.
 
 Deliberate test bugs that are not killed (listed in `dv/known_failures.txt`,
 details in `dv/mutants/survivors.rst`):
