@@ -313,8 +313,9 @@ cases), from the run above:
   zero in the model,
   so a lost row there would look kept, and the test's own check of its data
   fails. Loading every kept channel's gain and lowering the noise to 20 LSB
-  did not change that. With no FFT stage scaled the rows are nonzero, but the
-  beam packets carry the blank flag, so the data is still to be chosen.
+  did not change that. With no FFT stage scaled this check was the only error
+  of the run, but the units carried the blank flag and those of streams 2
+  and 3 were still zero in every row, so the data is still to be chosen.
 
 Deliberate test bugs that are not killed (listed in `dv/known_failures.txt`,
 details in `dv/mutants/survivors.rst`):
