@@ -295,12 +295,11 @@ the copy in the shadow bank.
        must give group 9, instance 0 and the staging-buffer address of the
        last lost row (bank from the count of data jobs since the reset, and
        row). Every other beam and antenna packet, and every ring counter, is
-       compared with the model. The input noise is raised to 40 LSB and the
-       FFT runs with the schedule ``13'h1555``, so that every row of the held
-       beam packets has a value that requantizes to nonzero in the model, and
-       the test fails when a row of a held unit is zero in the model, because
-       a lost row there would look kept. The test has not been run with this
-       data yet (see ``dv/known_failures.txt``). ``+RING_SIGMA=<n>`` and
+       compared with the model. Every node loads the gains of all kept
+       channels, the input noise is raised to 40 LSB and the FFT runs with the
+       schedule ``13'h1555``. The test fails when a row of a held unit is zero
+       in the model, because a lost row there would look kept, and with this
+       data every row is zero (see ``dv/known_failures.txt``). ``+RING_SIGMA=<n>`` and
        ``+RING_SCALE=<hex>`` set the noise and the schedule for a run that
        looks for other values.
    * - ``ring_random_a`` to ``ring_random_c``
@@ -364,7 +363,9 @@ the copy in the shadow bank.
        are clear, as ``ring_middle_reset`` does for node 1. The node then
        loads its tables and its streams and beams land again at one count,
        and its own books may miss the chunks from the reset to 8 frames
-       after that count. All three then change the membership of one or two beams in the arm that
+       after that count. The tail's in-order check of that node starts again
+       at its first unit after the landing, and its drop counts for the hit
+       check include those it counted before the reset cleared them. All three then change the membership of one or two beams in the arm that
        changes the length of one stream. Every packet is compared with the
        model, and every ring counter of every node at the end, drops by
        cause included, and the test fails when a link did not count CRC,
@@ -372,9 +373,6 @@ the copy in the shadow bank.
        where the receiver is a middle or tail node of a beam on it.
        ``+ROUNDS=N`` repeats the link faults N times, and the long forms with
        four rounds are listed in ``dv/tests/cases/long_tests.txt``.
-       None of the three has been run yet, because the four-node harness
-       could not be built in the time the shared machine allowed, so they are
-       in ``dv/known_failures.txt`` until a run decides them.
    * - ``ring_random_d``
      - A constrained-random run on seed 59 with the beams, roles, directions,
        lengths and formats drawn as in ``ring_faults_a``, which resets every

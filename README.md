@@ -262,8 +262,6 @@ Targets not met or not measured:
 - The failing synthesis paths of `model_eval`, `channel`, the spectrometer
   and the packetizer were removed in the RTL (`syn/README.rst`, Results). No
   synthesized unit has negative slack.
-- The deliberate test bug M120 (the channel's reference offset added with the
-  wrong sign) survives `make test-channel` (`dv/known_failures.txt`).
 - The deliberate test bug M99 (the reset value of the switch compare's
   pending flag) survives `make test-channel`. It changes no output, which a
   Yosys induction shows, but `make mutants` has no proof for it
@@ -343,17 +341,18 @@ cases), from the run above:
   are dropped before the due check while they keep its count of waiting
   packets above zero. The ring unit case `hold_dropped` passes at a slower
   rate of such packets and does not show this.
-- `ring_faults_c`: every link packet matches the model, but the scoreboard
-  and the hit check do not leave out the node that the seed resets, from its
-  reset to its landing, so 21 checks fail at that node.
-- `ring_tail_ram_error`: its data still leaves 128 rows of the held units zero
-  in the model, so a lost row there would look kept, and the test's own check
-  of its data fails.
+- `ring_tail_ram_error`: every row of its held units of streams 0 and 1 is
+  zero in the model,
+  so a lost row there would look kept, and the test's own check of its data
+  fails. Loading every kept channel's gain and lowering the noise to 20 LSB
+  did not change that. With no FFT stage scaled this check was the only error
+  of the run, but the units carried the blank flag and those of streams 2
+  and 3 were still zero in every row, so the data is still to be chosen.
 - `ring_random_d`: its first run (seed 59) reset every node in both domains
   and ended with 41 errors after 1,777 s, close to the 1,800 s limit. After
   each core reset the scoreboard's in-order check at a tail sees the beams
-  resume at the node's landing, the same check that fails in
-  `ring_faults_c`. Single-bit errors injected into RAM group 8 of node 1 for
+  resume at the node's landing, the check that `ring_faults_c` now restarts
+  at the reset node and this test does not. Single-bit errors injected into RAM group 8 of node 1 for
   2,000 cycles gave no corrected count, while group 9 of node 2 counted 1,023.
   Not triaged.
 - `ring_random_e`: not run yet. The four-node harness with it has not been
@@ -382,9 +381,6 @@ details in `dv/mutants/survivors.rst`):
   the harness from the cache (outside CI H3 compiled 1 of 70 files in 129 s
   of processor time, H1 2 of 70 in 296 s, H4 1 of 70 in 246 s), but no CI
   run has shown it yet.
-- M120 (the channel's reference offset added with the wrong sign) survives
-  every case of `make test-channel`, because no channel case looks at the
-  reference.
 - M08, M09, M14, M22, M23, M24, M33, M41, M43, M45, M46, M50 and M58 can no
   longer be placed, because their lines were rewritten or moved to shared
   files. Each fault runs again as a new row on the line that now does its
