@@ -11,27 +11,24 @@ module ebc_secded_dec #(
     output logic                 ded_o
 );
 
+  logic [ParityBits-1:0] syndrome;
+  logic                  overall;
+  logic [ CodeWidth-1:0] code;
+
+  // Compute syndrome and overall parity
+  for (genvar check = 0; check < ParityBits; check++) begin : g_check
+    localparam int unsigned Reps = CodeWidth / (2 << check) + 1;
+    localparam logic [Reps*(2<<check)-1:0] Pattern = {Reps{{(1 << check){1'b1}}, {(1 << check){1'b0}}}};
+
+    assign syndrome[check] = ^(code_i & Pattern[CodeWidth-1:0]);
+  end
+  assign overall = ^code_i;
+
+  // Correct a single error, flag anything worse
   always_comb begin
-    logic        [ CodeWidth-1:0] code;
-    logic        [ParityBits-1:0] syndrome;
-    logic                         overall;
-    int unsigned                  data_index;
-
-    // Compute syndrome and overall parity
-    code = code_i;
-    syndrome = '0;
-    for (int unsigned check = 0; check < ParityBits; check++) begin
-      for (int unsigned position = 1; position < CodeWidth; position++) begin
-        if (position[check]) begin
-          syndrome[check] ^= code[position];
-        end
-      end
-    end
-    overall = ^code;
-
-    // Correct a single error, flag anything worse
-    sec_o   = 1'b0;
-    ded_o   = 1'b0;
+    code  = code_i;
+    sec_o = 1'b0;
+    ded_o = 1'b0;
     if (overall) begin
       if (32'(syndrome) < CodeWidth) begin
         sec_o = 1'b1;
@@ -42,15 +39,15 @@ module ebc_secded_dec #(
     end else if (syndrome != '0) begin
       ded_o = 1'b1;
     end
+  end
 
-    // Extract data bits
-    data_o = '0;
-    data_index = 0;
-    for (int unsigned position = 1; position < CodeWidth; position++) begin
-      if (!ebc_secded_pkg::is_pow2(position)) begin
-        data_o[data_index] = code[position];
-        data_index++;
-      end
+  // Extract data bits, one run between each two powers of two
+  for (genvar k = 0; k < ParityBits; k++) begin : g_run
+    localparam int unsigned Low = (1 << k) + 1;
+    localparam int unsigned High = (2 << k) - 1 < CodeWidth - 1 ? (2 << k) - 1 : CodeWidth - 1;
+
+    if (Low <= High) begin : g_data
+      assign data_o[High-k-2:Low-k-2] = code[High:Low];
     end
   end
 

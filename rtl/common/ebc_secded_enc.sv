@@ -9,35 +9,36 @@ module ebc_secded_enc #(
     output logic [CodeWidth-1:0] code_o
 );
 
+  logic [ CodeWidth-1:0] placed;
+  logic [ParityBits-1:0] parity;
+
+  // Place data bits at the non-power-of-two positions, one run between each two powers
+  assign placed[0] = 1'b0;
+  for (genvar k = 0; k < ParityBits; k++) begin : g_run
+    localparam int unsigned Low = (1 << k) + 1;
+    localparam int unsigned High = (2 << k) - 1 < CodeWidth - 1 ? (2 << k) - 1 : CodeWidth - 1;
+
+    assign placed[1<<k] = 1'b0;
+    if (Low <= High) begin : g_data
+      assign placed[High:Low] = data_i[High-k-2:Low-k-2];
+    end
+  end
+
+  // Fill each Hamming check bit from the positions whose index has that bit set
+  for (genvar check = 0; check < ParityBits; check++) begin : g_check
+    localparam int unsigned Reps = CodeWidth / (2 << check) + 1;
+    localparam logic [Reps*(2<<check)-1:0] Pattern = {Reps{{(1 << check){1'b1}}, {(1 << check){1'b0}}}};
+
+    assign parity[check] = ^(placed & Pattern[CodeWidth-1:0]);
+  end
+
+  // Insert the check bits and add the overall parity bit
   always_comb begin
-    logic        [CodeWidth-1:0] code;
-    int unsigned                 data_index;
-    logic                        parity;
-
-    // Place data bits at the non-power-of-two positions
-    code = '0;
-    data_index = 0;
-    for (int unsigned position = 1; position < CodeWidth; position++) begin
-      if (!ebc_secded_pkg::is_pow2(position)) begin
-        code[position] = data_i[data_index];
-        data_index++;
-      end
-    end
-
-    // Fill the Hamming check bits
+    code_o = placed;
     for (int unsigned check = 0; check < ParityBits; check++) begin
-      parity = 1'b0;
-      for (int unsigned position = 1; position < CodeWidth; position++) begin
-        if (position[check]) begin
-          parity ^= code[position];
-        end
-      end
-      code[1<<check] = parity;
+      code_o[1<<check] = parity[check];
     end
-
-    // Add the overall parity bit
-    code[0] = ^code[CodeWidth-1:1];
-    code_o  = code;
+    code_o[0] = ^{placed, parity};
   end
 
 endmodule
