@@ -306,6 +306,7 @@ Targets not met or not measured:
   | H1 on `top_reconfig` and H4 on `top_arm_copy`, the same way | 296 s (2 of 70 files compiled) and 246 s (1 of 70), both killed | `scripts/mutant_run.py 1 --rows H1 H4` |
   | Unit copies of `test-packetizer CASE=plain`, the first and the second row | 125 s (18 of 21 files compiled), 33 s (3 of 21) | `scripts/mutant_run.py 1 --rows M56 M57` |
   | Receive queue proof, passed | 397 s (1,564 s wall-clock) | `make formal-ring_rx` |
+  | `top_basic` (seed 1) before and after the SECDED encoder and decoder compute their parity from constant masks instead of a loop over every code position | 76.4 s before, 16.3 s after, the same log line for line | the simulator of `make tb-run-top_basic`, run directly |
 
   The tb13 and four-node harnesses, the whole of `make test` and a whole CI
   run were not measured.
@@ -323,13 +324,12 @@ Targets not met or not measured:
 Tests that fail and stay in (listed in `dv/known_failures.txt` with their
 cases), from the run above:
 
-- `make coverage` fails on 9 ring cover bins: `ring_random_e` is built to
-  fill the receive queue of every link but has not been run, so the
-  queue-full drop has no sample. The 6 reset bins have a sample in the data
-  file of `ring_random_d`, which fails (below), and `make coverage` has not
-  been run over the CI tests with it. 13
-  length-change pairs of the single-node `change_cg` are reached only by the
-  long form of `top_lengths` and are excluded from the count with that reason.
+- `make coverage` fails on 4 ring cover bins, the receive-queue-full drop
+  on links 1E, 2W, 3E and 3W, because `ring_random_e` overflowed the queue
+  on the other four links only. Every other ring bin is hit, the reset bins
+  by `ring_random_d`. 13 length-change pairs of the single-node `change_cg`
+  are reached only by the long form of `top_lengths` and are excluded from
+  the count with that reason.
 - `ring_outage_five_beams`: after a 20 us outage at five beams, node 1's
   receive queue overflows while every east flow catches up, and 7 packets of
   node 0 are dropped as receive queue full. The next catch-up of each flow
@@ -348,15 +348,18 @@ cases), from the run above:
   did not change that. With no FFT stage scaled this check was the only error
   of the run, but the units carried the blank flag and those of streams 2
   and 3 were still zero in every row, so the data is still to be chosen.
-- `ring_random_d`: its first run (seed 59) reset every node in both domains
-  and ended with 41 errors after 1,777 s, close to the 1,800 s limit. After
-  each core reset the scoreboard's in-order check at a tail sees the beams
-  resume at the node's landing, the check that `ring_faults_c` now restarts
-  at the reset node and this test does not. Single-bit errors injected into RAM group 8 of node 1 for
-  2,000 cycles gave no corrected count, while group 9 of node 2 counted 1,023.
-  Not triaged.
-- `ring_random_e`: not run yet. The four-node harness with it has not been
-  built, and only a Verilator lint of the harness has passed.
+- `ring_random_d` (seed 59) resets every node in both domains and ends
+  with 21 errors. After each core reset the scoreboard's in-order check at a
+  tail sees the beams resume at the node's landing, the check that
+  `ring_faults_c` now restarts at the reset node and this test does not.
+  Single-bit errors injected into RAM group 8 of node 1 for 2,000 cycles
+  gave no corrected count, while group 9 of node 2 counted 1,023. Not
+  triaged.
+- `ring_random_e` (seed 60) ends with 44 errors, all of the link check that
+  a flow sends its units in order: links 3E and 0W sent a unit 33,280
+  samples after the one before, about when the beams move two nodes on.
+  Its bursts overflowed the receive queue on four links of eight. Not
+  triaged.
 
 Deliberate test bugs that are not killed (listed in `dv/known_failures.txt`,
 details in `dv/mutants/survivors.rst`):
