@@ -306,7 +306,7 @@ Targets not met or not measured:
   | H1 on `top_reconfig` and H4 on `top_arm_copy`, the same way | 296 s (2 of 70 files compiled) and 246 s (1 of 70), both killed | `scripts/mutant_run.py 1 --rows H1 H4` |
   | Unit copies of `test-packetizer CASE=plain`, the first and the second row | 125 s (18 of 21 files compiled), 33 s (3 of 21) | `scripts/mutant_run.py 1 --rows M56 M57` |
   | Receive queue proof, passed | 397 s (1,564 s wall-clock) | `make formal-ring_rx` |
-  | `top_basic` (seed 1) before and after the SECDED encoder and decoder compute their parity from constant masks instead of a loop over every code position | 76.4 s before, 16.3 s after, the same log line for line | the simulator of `make tb-run-top_basic`, run directly |
+  | `top_basic` (seed 1) before and after the SECDED encoder and decoder compute their parity from constant masks instead of a loop over every code position | 76.4 s before, 16.3 s after, the same log line for line. The new encoder and decoder were proved equal to the old ones by a Yosys miter and `sat` at every data width from 1 to 80 bits and at 120 and 128 bits, and the decoder also at 512 bits (the encoder at 512 bits did not finish); a random comparison of 20,000 words at 19 widths up to 1,024 bits found no difference. The check was run by hand and is not in the repository | the simulator of `make tb-run-top_basic`, run directly |
 
   The tb13 and four-node harnesses, the whole of `make test` and a whole CI
   run were not measured.
