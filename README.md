@@ -227,7 +227,7 @@ does not install:
 | Slow-corner setup slack by unit after synthesis, default build, cell delays only, each unit port budgeted at 55 % of the period (`syn/README.rst`) | no negative slack at 437.5 MHz (core) and 250 MHz (ingest) | packetizer +203.0 ps (169,203 cells, 72 macros), spectrometer +19.7 ps (60,755, 224), model_eval +138.4 ps (28,523), channel +16.7 ps (14,074, 7), fft +114.8 ps (159,048, 127), control +127.6 ps (127,762), resampler +277.9 ps (72,232, 9), pfb +65.5 ps (60,435, 60), rotator +314.0 ps (16,232), ingest +443.0 ps core and +1,075.3 ps ingest (10,145, 3), ecc_merge +695.8 ps (448), scrub +817.3 ps (140); ring not synthesized | `make synth-<unit>` (outside CI) |
 | The same for the reduced build | as above | spectrometer +372.8 ps (18,737 cells, 14 macros), control +302.9 ps (103,842), rotator +385.9 ps (16,316), fft +420.3 ps (108,344, 15), ingest +333.2 ps core (8,184, 3), ecc_merge +763.0 ps (364), scrub +817.3 ps (132), model_eval +167.5 ps (16,157), channel +313.5 ps (13,747, 1); ring not synthesized | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
 | Layout of the reduced build's partitions, every net routed, no router DRC, setup and hold at the slow (WC) and fast (BC) corners | no violation, no negative slack | `ecc_merge` (403 cells): 0 unrouted, 0 DRC, WC +616.7 / +23.8 ps, BC +821.9 / +19.1 ps; `scrub` (162 cells): 0, 0, WC +817.2 / +12.1 ps, BC +933.5 / +3.5 ps; no other partition finished | `make pnr-<partition>` (outside CI) |
-| Line and branch coverage of the default build's RTL (Verilator's line and branch points), per RTL folder and in total, and the test plan's cover points | at least 90 % of lines and 90 % of branches per unit and in total, every cover point hit | over the CI tests of one `.ci/run`: 98.7 % of lines (886 of 898) and 97.5 % of branches (1,286 of 1,319), every folder at or above 96.1 % of lines and 90.9 % of branches; every single-node cover bin hit but 13 length-change pairs that only the long form of `top_lengths` reaches (excluded with that reason); 15 ring bins without a sample (the receive-queue-full drop on every link, six node and reset-domain pairs), so the target fails | `make coverage` |
+| Line and branch coverage of the default build's RTL (Verilator's line and branch points), per RTL folder and in total, and the test plan's cover points | at least 90 % of lines and 90 % of branches per unit and in total, every cover point hit | over the CI tests of one `.ci/run`: 98.7 % of lines (886 of 898) and 97.5 % of branches (1,278 of 1,311), every folder at or above 96.1 % of lines and 90.9 % of branches; every single-node cover bin hit but 13 length-change pairs that only the long form of `top_lengths` reaches (excluded with that reason); 4 ring bins without a sample (the receive-queue-full drop on links 1E, 2W, 3E and 3W), so the target fails | `make coverage` |
 | Four-node ring against the reference model | bit-exact | every ring, beam and antenna packet equal in every passing four-node test | `make test-ring` |
 
 The throughput figures were measured on the RTL before the packetizer's beam
@@ -262,10 +262,6 @@ Targets not met or not measured:
 - The failing synthesis paths of `model_eval`, `channel`, the spectrometer
   and the packetizer were removed in the RTL (`syn/README.rst`, Results). No
   synthesized unit has negative slack.
-- The deliberate test bug M99 (the reset value of the switch compare's
-  pending flag) survives `make test-channel`. It changes no output, which a
-  Yosys induction shows, but `make mutants` has no proof for it
-  (`dv/known_failures.txt`).
 - Layout (`make pnr`) has finished for `scrub` and `ecc_merge` only. The
   layouts of `channel`, `model_eval` and `rotator` were stopped before they
   finished, `ingest`, `resampler`, `pfb` and `fft` have not been started,
@@ -280,49 +276,41 @@ Targets not met or not measured:
   `NumStreams` and `MaxLog2N`, so no instance of it can take the whole reduced
   netlist yet.
 - CI aims at half an hour for `.ci/run` on the 8-core machine and at under
-  100 minutes on two cores (`taskset -c 0,1 .ci/run`). Both aims are missed,
-  and neither has been measured since the changes below. One run on a clean
-  clone from before those changes, alone on six cores of this machine, ended with
-  `402 passed, 0 failed` after 102.7 minutes (6,162 s for the parts):
-  `make lint elab` 779 s, `make formal` 237 s, `make test` 4,772 s,
-  `make coverage` 6 s and `make mutants` 5,925 s, side by side. In
-  `make test` the three top-level harnesses were compiled after about 31
-  minutes, and the four-node tests then took 411 to 1,059 s each and the
-  single-node tests 64 to 609 s. The four-node tests cannot be made much
-  shorter: bring-up takes about 23,800 core cycles, two beam arms are at least
-  28,672 core cycles apart, and the four-node harness runs at about 110 to 170
-  core cycles per CPU second. In that run `make mutants` took 7,278 s of
-  processor time in the copies, most of it in the hand-placed rows, because
-  each top-level copy compiled almost its whole harness again (H1 1,061 s,
-  H2 1,827 s).
-- The changes since that run were measured one by one, in processor time,
+  100 minutes on two cores (`taskset -c 0,1 .ci/run`). Both aims are missed
+  or unmeasured. One run of this release on a clean clone, on six cores of
+  this machine while four layouts ran beside it at the lowest priority,
+  ended with `415 passed, 0 failed` after 56.0 minutes (3,359 s):
+  `make lint elab` 1,017 s, `make formal` 942 s (the receive queue proof
+  included), `make test` 2,718 s, `make coverage` 5 s and `make mutants`
+  3,361 s (3,476 s of processor time in the copies), side by side. The run
+  before the changes below took 102.7 minutes alone on the same cores
+  (`make test` 4,772 s, `make mutants` 5,925 s). The 8-core time was not
+  measured on this machine, and no two-core run was made, because at the
+  rate of this run it would take about three hours (six cores for 3,359 s,
+  if every core was busy).
+- The changes behind that were measured one by one, in processor time,
   because the machine was shared (load average about 19):
 
   | Step | Processor time | Make target |
   |---|---|---|
   | tb10 harness, uncached, one file a compile | 58 s Verilator, 1,052 s C++ (489 s of it in the 235 files under 2,000 lines) | the two steps of `make build/tb/tb10/sim` run by hand with `CCACHE_RECACHE=1`, each compile timed |
   | tb10 harness, small files grouped, every other file from the cache | 54 s C++ | `make build/tb/tb10/sim` |
-  | H3 on `top_basic` after the tb10 harness was built in the same cache | 129 s in all: 68 s Verilator, 14 s C++ (1 of 70 files compiled, 69 direct cache hits), then the run to its kill | `scripts/mutant_run.py 1 --rows H3` |
-  | H1 on `top_reconfig` and H4 on `top_arm_copy`, the same way | 296 s (2 of 70 files compiled) and 246 s (1 of 70), both killed | `scripts/mutant_run.py 1 --rows H1 H4` |
-  | Unit copies of `test-packetizer CASE=plain`, the first and the second row | 125 s (18 of 21 files compiled), 33 s (3 of 21) | `scripts/mutant_run.py 1 --rows M56 M57` |
+  | Four-node harness in the CI run, small files grouped, uncached | 109 s Verilator, 975 s C++ | `make test` in `.ci/run` |
+  | `top_basic` (seed 1) before and after the SECDED encoder and decoder compute their parity from constant masks instead of a loop over every code position | 76.4 s before, 16.3 s after, the same log line for line | the simulator of `make tb-run-top_basic`, run directly |
+  | Four-node tests in the CI run, after that change | 146 s (`ring_random_e`) and 197 s (`ring_random_d`), against 411 to 1,059 s of wall time per four-node test in the run before | `make test` in `.ci/run` |
+  | Hand-placed rows in the CI run, with the harness from the cache | H1 90 s (2 of 54 C++ files compiled), H2 221 s (4 of 92), H3 67 s (1 of 54), against 1,061 s and 1,827 s for H1 and H2 in the run before | `make mutants` in `.ci/run` |
   | Receive queue proof, passed | 397 s (1,564 s wall-clock) | `make formal-ring_rx` |
-  | `top_basic` (seed 1) before and after the SECDED encoder and decoder compute their parity from constant masks instead of a loop over every code position | 76.4 s before, 16.3 s after, the same log line for line. The new encoder and decoder were proved equal to the old ones by a Yosys miter and `sat` at every data width from 1 to 80 bits and at 120 and 128 bits, and the decoder also at 512 bits (the encoder at 512 bits did not finish); a random comparison of 20,000 words at 19 widths up to 1,024 bits found no difference. The check was run by hand and is not in the repository | the simulator of `make tb-run-top_basic`, run directly |
 
-  The tb13 and four-node harnesses, the whole of `make test` and a whole CI
-  run were not measured.
-- The 8-core and 2-core times are estimates, not measurements. The
-  processor time of a whole run was not recorded. The 6-core run had at most
-  37,000 core-seconds (six cores for 6,162 s). Grouping saves about 430 s in
-  each of the three harnesses (measured on tb10, assumed for the others), and
-  the top-level copies that take their harness from the cache save about
-  4,000 s over the four hand-placed rows (H1 and H2 alone took 2,888 s in
-  that run, H1, H3 and H4 now take 296 s, 129 s and 246 s). If the 6-core run kept every
-  core busy, a run now needs about 32,000 s of processor time, which is about
-  67 minutes on eight cores and about 4.4 hours on two, again with every core
-  busy throughout. The simulations of `make test` are most of it.
+  The new SECDED encoder and decoder were proved equal to the old ones by a
+  Yosys miter and `sat` at every data width from 1 to 80 bits and at 120 and
+  128 bits, and the decoder also at 512 bits (the encoder at 512 bits did not
+  finish), and a random comparison of 20,000 words at 19 widths up to 1,024
+  bits found no difference. That check was run by hand and is not in the
+  repository.
 
 Tests that fail and stay in (listed in `dv/known_failures.txt` with their
-cases), from the run above:
+cases), from the run above. All four hand-placed rows (H1 to H4) were
+killed in that run.
 
 - `make coverage` fails on 4 ring cover bins, the receive-queue-full drop
   on links 1E, 2W, 3E and 3W, because `ring_random_e` overflowed the queue
@@ -373,17 +361,9 @@ details in `dv/mutants/survivors.rst`):
   cycles where the reorder output is valid. For M40 a second proof by
   induction shows that the channel-order assertion never sees the changed
   reset value (figures in `dv/mutants/survivors.rst`).
-- The hand-placed row H2 (the ring engine ignores the stream epoch) is not
-  decided: in the CI run its named test `ring_membership` failed on it, but
-  that test was still listed as a known failure, so the failure was no kill.
-  `ring_membership` passed in the same run and is no longer listed. H1 is
-  killed by `top_reconfig`, H3 by an assertion in `top_basic` and H4 by
-  `top_arm_copy`, all in the CI run. H1 to H4 stay listed in
-  `dv/known_failures.txt`, because in that run each copy compiled its
-  harness again and could be stopped at the budget. Their copies now take
-  the harness from the cache (outside CI H3 compiled 1 of 70 files in 129 s
-  of processor time, H1 2 of 70 in 296 s, H4 1 of 70 in 246 s), but no CI
-  run has shown it yet.
+- M99 (the reset value of the switch compare's pending flag) survives
+  `make test-channel`. It changes no output, which a Yosys induction run by
+  hand shows, but `make mutants` has no proof for it.
 - M08, M09, M14, M22, M23, M24, M33, M41, M43, M45, M46, M50 and M58 can no
   longer be placed, because their lines were rewritten or moved to shared
   files. Each fault runs again as a new row on the line that now does its
