@@ -357,8 +357,8 @@ details in `dv/mutants/survivors.rst`):
   0 in Verilator. M70 is the fault of M08 placed again.
 - M16, M21, M26, M27, M31, M40, M67, M80 and M99 are proved equivalent by yosys
   checks that run in `make mutants`, each in under a minute. All but M16 give
-  the same netlist on both sides, and M16 is proved by the solver, only on the
-  cycles where the reorder output is valid. For M40 a second proof by
+  the same netlist on both sides but M16 and M99, which the solver proves,
+  M16 only on the cycles where the reorder output is valid. For M40 a second proof by
   induction shows that the channel-order assertion never sees the changed
   reset value (figures in `dv/mutants/survivors.rst`).
 - M08, M09, M14, M22, M23, M24, M33, M41, M43, M45, M46, M50 and M58 can no
