@@ -56,22 +56,41 @@ class ebc_tb_test_ring_overflow extends ebc_tb_test_ring;
     check_plan();
   endfunction
 
-  // Lose one unit of every flow on a link, then hold the next unit for a unit period so
-  // that two units of every flow arrive back to back, as the ring document's Limits
-  // section describes for an overflow
+  // Lose one unit of every flow on a link, then hold the next two units so that three
+  // units of every flow arrive back to back. Two units back to back, as in the ring
+  // document's Limits section, filled the queue at some receivers only.
   task burst(int unsigned link);
     virtual ebc_tb_link_if vif;
     vif = ring.link(link / 2, link % 2);
-    ebc_tb_log::info($sformatf("link %0d%s: one unit period dropped, the next held", link / 2,
-                               link % 2 == 0 ? "E" : "W"));
+    ebc_tb_log::info($sformatf("link %0d%s: one unit period dropped, the next two held",
+                               link / 2, link % 2 == 0 ? "E" : "W"));
     vif.drop_percent = 100;
     repeat (UnitCycles) @(posedge envs[0].nif.clk_core);
     vif.drop_percent = 0;
+    vif.latency = LinkLatency + 2 * UnitCycles;
+    repeat (UnitCycles) @(posedge envs[0].nif.clk_core);
     vif.latency = LinkLatency + UnitCycles;
     repeat (UnitCycles) @(posedge envs[0].nif.clk_core);
     vif.latency = LinkLatency;
     burst_links[link] = 1'b1;
     repeat (6 * UnitCycles) @(posedge envs[0].nif.clk_core);
+  endtask
+
+  // Read the queue full count at the receiver of a link
+  task read_full(int unsigned link, output longint unsigned value);
+    int unsigned receiver;
+    receiver = ring.ring.downstream(link / 2, link % 2);
+    envs[receiver].cp.read_counter(RegLinkCntBase + LinkCntStride * 16'(1 - link % 2) +
+                                   LinkDropOffset[int'(ebc_pkg::DropOverflow)], value);
+  endtask
+
+  // Log the queue full drops of one burst
+  task report_burst(int unsigned link, longint unsigned earlier);
+    longint unsigned later;
+    read_full(link, later);
+    ebc_tb_log::info($sformatf("link %0d%s: %0d queue full drops at node %0d in this burst",
+                               link / 2, link % 2 == 0 ? "E" : "W", later - earlier,
+                               ring.ring.downstream(link / 2, link % 2)));
   endtask
 
   // Bursts on the three links of each direction whose receivers are members of every
@@ -80,12 +99,18 @@ class ebc_tb_test_ring_overflow extends ebc_tb_test_ring;
     for (int k = 0; k < 3; k++) begin
       int unsigned east_link;
       int unsigned west_link;
+      longint unsigned east_before;
+      longint unsigned west_before;
       east_link = 2 * ((east_head + k) % 4);
       west_link = 2 * ((west_head + 4 - k) % 4) + 1;
+      read_full(east_link, east_before);
+      read_full(west_link, west_before);
       fork
         burst(east_link);
         burst(west_link);
       join
+      report_burst(east_link, east_before);
+      report_burst(west_link, west_before);
     end
   endtask
 
@@ -99,8 +124,8 @@ class ebc_tb_test_ring_overflow extends ebc_tb_test_ring;
 
     // Every member waits long enough that a lost unit is not yet due when the held
     // unit after it arrives, so that the catch-up generates it
-    deadline_base = 1500;
-    deadline_step = 700;
+    deadline_base = 1800;
+    deadline_step = 600;
     first[0] = prng.below(2);
     first[1] = 3 - prng.below(2);
     second[0] = first[0] + 2;
@@ -127,6 +152,16 @@ class ebc_tb_test_ring_overflow extends ebc_tb_test_ring;
     for (int n = 0; n < 4; n++)
       for (int b = 0; b < ebc_pkg::NumBeams; b++) change[n][b] = plan[n][b];
     ring.land_beams(change, 10'h3FF, 0, at);
+
+    // Start the in-order check of a flow at the switch unit on the links whose sender
+    // joins it only there. The old tail of a direction sent its units to the output
+    // packetizer and none on its output link.
+    foreach (ring.agents[i])
+      for (int f = 0; f < ebc_pkg::NumFlows; f++)
+        if (!ring.agents[i].claim_any[f]) begin
+          ring.agents[i].claim_any[f] = 1'b1;
+          ring.agents[i].claim_last[f] = at - 512;
+        end
     ebc_tb_log::info($sformatf("east beams from node %0d and west beams from node %0d land at %0d",
                                second[0], second[1], at));
     wait_all(ring.ring.nodes[0].ready(at + 4 * 512) + 2000);
