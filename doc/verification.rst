@@ -402,19 +402,24 @@ the copy in the shadow bank.
        way at 256 points, each over all four nodes, the east beams from one
        head and the west beams from another, so that the three nodes after
        each head are members of every beam of that direction. Every member
-       waits 1,500 samples past the launch, and 700 more at each node after
+       waits 1,800 samples past the launch, and 600 more at each node after
        the first, so that a lost unit is not yet due when the next unit of
        its flow arrives. On each of the three links of each direction whose
        receiver is such a member, the link model drops every packet that
        starts within one unit period (896 cycles), then holds the packets of
-       the next unit period and lets them go behind the following ones. Two
-       units of every flow then arrive back to back after a lost one, and
-       each first packet starts a catch-up that adds a generated unit to the
-       row path, which is how the ring document's Limits section says the
-       queue overflows. The links of the two directions take their bursts
+       the next two unit periods and lets them go together with the
+       following ones. Three units of every flow then arrive back to back
+       after a lost one, and each first packet starts a catch-up that adds a
+       generated unit to the row path, which is how the ring document's
+       Limits section says the queue overflows. With two units back to back
+       only some receivers overflowed. The log gives the queue full drops of
+       each burst. The links of the two directions take their bursts
        side by side. The beams then move two nodes on in both directions by
        one arm, and the bursts repeat, which covers all eight links. The
-       heads of the first layout are drawn by the seed. Because the model
+       heads of the first layout are drawn by the seed. The old tail of a
+       direction sends that direction's units to its output packetizer, so
+       its output link carries a flow only from the switch unit of the move
+       on, and the in-order check of such a link starts there. Because the model
        does not predict which queued packets are dropped, every unit from
        the landing of the beams on is checked against the contributors it
        claims, as in ``ring_seven_beams_256``, on every link and at every
@@ -424,7 +429,7 @@ the copy in the shadow bank.
        mismatch or hop limit drop. On a node that ends no beam in a
        direction, the generated and skip counters of that direction must
        equal the packets on its output link. The test has no long form,
-       because its bursts already reach every link once per layout.
+       because its bursts already reach every link.
    * - ``throughput``
      - The throughput target at 8,192 points in the ``ring13`` build, outside
        CI (``make test-throughput``).
@@ -573,8 +578,9 @@ The links that a seed's beams use, and the lengths that its streams run,
 are drawn, so which bins of ``link_cause`` and ``role_dir_length`` a seed
 hits is known only from its log, where every sampled drop is printed as a
 ``cover:`` line. The table gives the test that is built to hit each point.
-``ring_random_e`` has not been run yet, so the receive queue full bins have
-no sample. The data file of the first run of ``ring_random_d`` holds a
+The data file of ``ring_random_e`` (``make tb-run-ring_random_e``) holds a
+sample of the receive queue full bin of every link, but ``make coverage`` has
+not been run over the CI tests with it. The data file of the first run of ``ring_random_d`` holds a
 sample of every ``reset_cg`` bin, but the test fails (see
 ``dv/known_failures.txt``), and ``make coverage`` has not been run over the
 CI tests with it.
