@@ -123,7 +123,7 @@ class ebc_tb_test_ring_overflow extends ebc_tb_test_ring;
     log2n = 8;
 
     // Every member waits long enough that a lost unit is not yet due when the held
-    // unit after it arrives, so that the catch-up generates it
+    // unit after it arrives, about 1,536 samples late, so that the catch-up generates it
     deadline_base = 1800;
     deadline_step = 600;
     first[0] = prng.below(2);
