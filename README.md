@@ -227,7 +227,7 @@ does not install:
 | Slow-corner setup slack by unit after synthesis, default build, cell delays only, each unit port budgeted at 55 % of the period (`syn/README.rst`) | no negative slack at 437.5 MHz (core) and 250 MHz (ingest) | packetizer +203.0 ps (169,203 cells, 72 macros), spectrometer +19.7 ps (60,755, 224), model_eval +138.4 ps (28,523), channel +16.7 ps (14,074, 7), fft +114.8 ps (159,048, 127), control +127.6 ps (127,762), resampler +277.9 ps (72,232, 9), pfb +65.5 ps (60,435, 60), rotator +314.0 ps (16,232), ingest +443.0 ps core and +1,075.3 ps ingest (10,145, 3), ecc_merge +695.8 ps (448), scrub +817.3 ps (140); ring not synthesized | `make synth-<unit>` (outside CI) |
 | The same for the reduced build | as above | spectrometer +372.8 ps (18,737 cells, 14 macros), control +302.9 ps (103,842), rotator +385.9 ps (16,316), fft +420.3 ps (108,344, 15), ingest +333.2 ps core (8,184, 3), ecc_merge +763.0 ps (364), scrub +817.3 ps (132), model_eval +167.5 ps (16,157), channel +313.5 ps (13,747, 1); ring not synthesized | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
 | Layout of the reduced build's partitions, every net routed, no router DRC, setup and hold at the slow (WC) and fast (BC) corners | no violation, no negative slack | `ecc_merge` (403 cells): 0 unrouted, 0 DRC, WC +616.7 / +23.8 ps, BC +821.9 / +19.1 ps; `scrub` (162 cells): 0, 0, WC +817.2 / +12.1 ps, BC +933.5 / +3.5 ps; `ingest` (8,106 cells, 3 macros): 0, 0, WC +260.8 / +8.6 ps, BC +671.8 / +8.7 ps; no other partition finished | `make pnr-<partition>` (outside CI) |
-| Line and branch coverage of the default build's RTL (Verilator's line and branch points), per RTL folder and in total, and the test plan's cover points | at least 90 % of lines and 90 % of branches per unit and in total, every cover point hit | over the CI tests of one `.ci/run`: 98.7 % of lines (886 of 898) and 97.5 % of branches (1,278 of 1,311), every folder at or above 96.1 % of lines and 90.9 % of branches; every single-node cover bin hit but 13 length-change pairs that only the long form of `top_lengths` reaches (excluded with that reason); 4 ring bins without a sample (the receive-queue-full drop on links 1E, 2W, 3E and 3W), so the target fails | `make coverage` |
+| Line and branch coverage of the default build's RTL (Verilator's line and branch points), per RTL folder and in total, and the test plan's cover points | at least 90 % of lines and 90 % of branches per unit and in total, every cover point hit | over the CI tests of one `.ci/run`: 98.7 % of lines (886 of 898) and 97.5 % of branches (1,278 of 1,311), every folder at or above 96.1 % of lines and 90.9 % of branches; every single-node cover bin hit but 13 length-change pairs that only the long form of `top_lengths` reaches (excluded with that reason); 4 ring bins without a sample in that run (the receive-queue-full drop on links 1E, 2W, 3E and 3W), so the target failed there. After `ring_random_e` was changed to hold two units per burst, its passing run (`make tb-run-ring_random_e`) gave that bin a sample on all eight links, and `make coverage` over the CI run's data with that run's file in place of the old one passed with every cover bin hit (the same line and branch figures); a whole CI run has not shown it yet | `make coverage` |
 | Four-node ring against the reference model | bit-exact | every ring, beam and antenna packet equal in every passing four-node test | `make test-ring` |
 
 The throughput figures were measured on the RTL before the packetizer's beam
@@ -313,14 +313,6 @@ Tests that fail and stay in (listed in `dv/known_failures.txt` with their
 cases), from the run above. All four hand-placed rows (H1 to H4) were
 killed in that run.
 
-- `make coverage` fails on 4 ring cover bins, the receive-queue-full drop
-  on links 1E, 2W, 3E and 3W, because `ring_random_e` overflowed the queue
-  on the other four links only. Every other ring bin is hit, the reset bins
-  by `ring_random_d`. `ring_random_e` now holds two units per burst, and its
-  own run (`make tb-run-ring_random_e`) passed with a sample of that bin on
-  all eight links. `make coverage` has not been run again with it. 13 length-change pairs of the single-node `change_cg`
-  are reached only by the long form of `top_lengths` and are excluded from
-  the count with that reason.
 - `ring_outage_five_beams`: after a 20 us outage at five beams, node 1's
   receive queue overflows while every east flow catches up, and 7 packets of
   node 0 are dropped as receive queue full. The next catch-up of each flow
