@@ -153,6 +153,9 @@ class ebc_tb_test_ring_reach extends ebc_tb_test_ring_faults;
     // Release it, start its models over and bring its inputs back once the RAMs are clear
     ring.reset_node(node);
     envs[node].core_reset_release(0);
+
+    // Restart the tail's in-order check, because the beams resume at the landing
+    foreach (envs[node].scoreboard.beam_any[f]) envs[node].scoreboard.beam_any[f] = 1'b0;
     envs[node].model.ring = ring.ring.nodes[node];
     ring.ring.nodes[node].in_reset = 1'b0;
     for (int i = 0; i <= 20000; i++) begin
