@@ -336,13 +336,18 @@ killed in that run.
   did not change that. With no FFT stage scaled this check was the only error
   of the run, but the units carried the blank flag and those of streams 2
   and 3 were still zero in every row, so the data is still to be chosen.
-- `ring_random_d` (seed 59) resets every node in both domains and ends
-  with 21 errors. After each core reset the scoreboard's in-order check at a
-  tail sees the beams resume at the node's landing, the check that
-  `ring_faults_c` now restarts at the reset node and this test does not.
-  Single-bit errors injected into RAM group 8 of node 1 for 2,000 cycles
-  gave no corrected count, while group 9 of node 2 counted 1,023. Not
-  triaged.
+- `ring_random_d` (seed 59) resets every node in both domains and now ends
+  with one error, after its in-order check at a tail was made to restart at
+  every node after its core reset. The case is as follows.
+
+  | Item | Value |
+  | --- | --- |
+  | Stimulus | ECC_INJECT single-bit errors at bit 18 into RAM group 8 (skew buffer) of node 1 for 2,000 cycles, after ingest resets of every node and beside a group 9 injection on node 2 |
+  | Expected | A corrected count in group 8 of node 1 12,000 cycles later, because node 1 heads, combines or ends six beams in both directions and its deadlines are at most 2,548 samples, so the injected rows are read |
+  | Seen | 0 corrected and 0 double-bit errors, while group 9 of node 2 counted 1,023 and every packet of node 1 matched the model and no row was blanked |
+
+  The same injection counted 1,213 to 2,227 errors at nodes 1 and 2 in
+  `ring_faults_a` to `_c`. The cause is not localized.
 - `ring_random_e` (seed 60) ends with 44 errors, all of the link check that
   a flow sends its units in order: links 3E and 0W sent a unit 33,280
   samples after the one before, about when the beams move two nodes on.
