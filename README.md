@@ -350,9 +350,9 @@ killed in that run.
   `ring_faults_a` to `_c`. In a run with the same injection added before
   the ingest resets (a probe, not kept in the test), group 8 of node 1
   counted 1,472 corrected errors before them and 0 after them, beside group
-  9 injections on nodes 2 and 0. The ingest reset must leave RAM group 8
-  alone (the ingest section, Resets), so the design's reporting or injection
-  of group 8 after an ingest reset is suspected. It is not localized further.
+  9 injections on nodes 2 and 0. An ingest reset alone leaves the core its
+  time base and settings (interface specification, Resets), so the design's
+  reporting or injection of group 8 after an ingest reset is suspected. It is not localized further.
 - `ring_random_e` (seed 60) ends with 44 errors, all of the link check that
   a flow sends its units in order: links 3E and 0W sent a unit 33,280
   samples after the one before, about when the beams move two nodes on.
