@@ -331,13 +331,24 @@ killed in that run.
   did not change that. With no FFT stage scaled this check was the only error
   of the run, but the units carried the blank flag and those of streams 2
   and 3 were still zero in every row, so the data is still to be chosen.
-- `ring_random_d` (seed 59) resets every node in both domains and ends
-  with 21 errors. After each core reset the scoreboard's in-order check at a
-  tail sees the beams resume at the node's landing, the check that
-  `ring_faults_c` now restarts at the reset node and this test does not.
-  Single-bit errors injected into RAM group 8 of node 1 for 2,000 cycles
-  gave no corrected count, while group 9 of node 2 counted 1,023. Not
-  triaged.
+- `ring_random_d` (seed 59) resets every node in both domains and now ends
+  with one error, after its in-order check at a tail was made to restart at
+  every node after its core reset. The case is as follows.
+
+  | Item | Value |
+  | --- | --- |
+  | Stimulus | ECC_INJECT single-bit errors at bit 18 into RAM group 8 (skew buffer) of node 1 for 2,000 cycles, after ingest resets of every node and beside a group 9 injection on node 2 |
+  | Expected | A corrected count in group 8 of node 1 12,000 cycles later, because node 1 heads, combines or ends six beams in both directions and its deadlines are at most 2,548 samples, so the injected rows are read |
+  | Seen | 0 corrected and 0 double-bit errors, while group 9 of node 2 counted 1,023 and every packet of node 1 matched the model and no row was blanked |
+
+  The same injection counted 1,213 to 2,227 errors at nodes 1 and 2 in
+  `ring_faults_a` to `_c`. In a run with the same injection added before
+  the ingest resets (a probe, not kept in the test), group 8 of node 1
+  counted 1,472 corrected errors before them and 0 after them, beside group
+  9 injections on nodes 2 and 0. An ingest reset alone leaves the core its
+  time base and settings (interface specification, Resets), so the design's
+  reporting or injection of group 8 after an ingest reset is suspected. It
+  is not localized further.
 
 Deliberate test bugs that are not killed (listed in `dv/known_failures.txt`,
 details in `dv/mutants/survivors.rst`):
@@ -346,9 +357,9 @@ details in `dv/mutants/survivors.rst`):
   one element past a packed port, which gives X in four-state simulation and
   0 in Verilator. M70 is the fault of M08 placed again.
 - M16, M21, M26, M27, M31, M40, M67, M80 and M99 are proved equivalent by yosys
-  checks that run in `make mutants`, each in under a minute. All but M16 give
-  the same netlist on both sides but M16 and M99, which the solver proves,
-  M16 only on the cycles where the reorder output is valid. For M40 a second proof by
+  checks that run in `make mutants`, each in under a minute. All but M16 and
+  M99 give the same netlist on both sides. The solver proves those two, M16
+  only on the cycles where the reorder output is valid. For M40 a second proof by
   induction shows that the channel-order assertion never sees the changed
   reset value (figures in `dv/mutants/survivors.rst`).
 - M08, M09, M14, M22, M23, M24, M33, M41, M43, M45, M46, M50 and M58 can no
