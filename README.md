@@ -226,7 +226,7 @@ does not install:
 | Ring link load, six beams in one direction at 256 points | 88 % in the ring specification (Ring load), no drop | 88.32 % to 88.36 % on the three loaded links, no drop, every packet equal to the model | `make test-ring` (`ring_six_beams_256`) |
 | Slow-corner setup slack by unit after synthesis, default build, cell delays only, each unit port budgeted at 55 % of the period (`syn/README.rst`) | no negative slack at 437.5 MHz (core) and 250 MHz (ingest) | packetizer +203.0 ps (169,203 cells, 72 macros), spectrometer +19.7 ps (60,755, 224), model_eval +138.4 ps (28,523), channel +16.7 ps (14,074, 7), fft +114.8 ps (159,048, 127), control +127.6 ps (127,762), resampler +277.9 ps (72,232, 9), pfb +65.5 ps (60,435, 60), rotator +314.0 ps (16,232), ingest +443.0 ps core and +1,075.3 ps ingest (10,145, 3), ecc_merge +695.8 ps (448), scrub +817.3 ps (140); ring not synthesized | `make synth-<unit>` (outside CI) |
 | The same for the reduced build | as above | spectrometer +372.8 ps (18,737 cells, 14 macros), control +302.9 ps (103,842), rotator +385.9 ps (16,316), fft +420.3 ps (108,344, 15), ingest +333.2 ps core (8,184, 3), ecc_merge +763.0 ps (364), scrub +817.3 ps (132), model_eval +167.5 ps (16,157), channel +313.5 ps (13,747, 1); ring not synthesized | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
-| Layout of the reduced build's partitions, every net routed, no router DRC, setup and hold at the slow (WC) and fast (BC) corners | no violation, no negative slack | `ecc_merge` (403 cells): 0 unrouted, 0 DRC, WC +616.7 / +23.8 ps, BC +821.9 / +19.1 ps; `scrub` (162 cells): 0, 0, WC +817.2 / +12.1 ps, BC +933.5 / +3.5 ps; `ingest` (8,106 cells, 3 macros): 0, 0, WC +260.8 / +8.6 ps, BC +671.8 / +8.7 ps; `model_eval` (16,784 cells): 0, 0, WC +90.0 / +2.6 ps, BC +596.7 / +7.0 ps; `rotator` (15,979 cells): 0, 0, WC +317.0 / +4.3 ps, BC +697.6 / +8.8 ps; no other partition finished | `make pnr-<partition>` (outside CI) |
+| Layout of the reduced build's partitions, every net routed, no router DRC, setup and hold at the slow (WC) and fast (BC) corners | no violation, no negative slack | `ecc_merge` (403 cells): 0 unrouted, 0 DRC, WC +616.7 / +23.8 ps, BC +821.9 / +19.1 ps; `scrub` (162 cells): 0, 0, WC +817.2 / +12.1 ps, BC +933.5 / +3.5 ps; `ingest` (8,106 cells, 3 macros): 0, 0, WC +260.8 / +8.6 ps, BC +671.8 / +8.7 ps; `model_eval` (16,784 cells): 0, 0, WC +90.0 / +2.6 ps, BC +596.7 / +7.0 ps; `rotator` (15,979 cells): 0, 0, WC +317.0 / +4.3 ps, BC +697.6 / +8.8 ps; `channel` (14,140 cells, 1 macro): 0, 0, WC +259.1 / +7.7 ps, BC +672.2 / +10.5 ps; `spectrometer` (20,165 cells, 14 macros): 0, 0, WC +265.4 / -7.9 ps (fails hold), BC +686.6 / +5.4 ps; no other partition finished | `make pnr-<partition>` (outside CI) |
 | Line and branch coverage of the default build's RTL (Verilator's line and branch points), per RTL folder and in total, and the test plan's cover points | at least 90 % of lines and 90 % of branches per unit and in total, every cover point hit | over the CI tests of one `.ci/run`: 98.7 % of lines (886 of 898) and 97.5 % of branches (1,278 of 1,311), every folder at or above 96.1 % of lines and 90.9 % of branches; every single-node cover bin hit but 13 length-change pairs that only the long form of `top_lengths` reaches (excluded with that reason); 4 ring bins without a sample in that run (the receive-queue-full drop on links 1E, 2W, 3E and 3W), so the target failed there. After `ring_random_e` was changed to hold two units per burst, its passing run (`make tb-run-ring_random_e`) gave that bin a sample on all eight links, and `make coverage` over the CI run's data with that run's file in place of the old one passed with every cover bin hit (the same line and branch figures); a whole CI run has not shown it yet | `make coverage` |
 | Four-node ring against the reference model | bit-exact | every ring, beam and antenna packet equal in every passing four-node test | `make test-ring` |
 
@@ -263,9 +263,16 @@ Targets not met or not measured:
   and the packetizer were removed in the RTL (`syn/README.rst`, Results). No
   synthesized unit has negative slack.
 - Layout (`make pnr`) has finished for `scrub`, `ecc_merge`, `ingest`,
-  `model_eval` and `rotator`, and each passes. The layout of `channel` had
-  not finished when the work stopped, `resampler` and `pfb`
-  have not been started, the reduced `fft` (108,344 cells) is far past what
+  `model_eval`, `rotator` and `channel`, and each passes. The layout of
+  `spectrometer` finishes with every net routed and no DRC but misses hold
+  at the slow corner by 7.9 ps. `make pnr-<partition>` prints its PASS line
+  without reading the slack, so only `make pnr-table` fails such a
+  partition. The reduced `resampler` (72,265 cells, 47,363 of them in its
+  multiply-add tree) and `pfb` (57,814 cells, 34,289 in its tree) are past
+  one flow run and have no partitions by submodule yet. The reduced
+  packetizer synthesizes to 145,812 cells (54 macros, +336.9 ps), so it needs
+  partitions too. The layout of the skew buffer (`make pnr-skew`) had not
+  finished when the work stopped, the reduced `fft` (108,344 cells) is far past what
   one flow run takes here, and no partition is defined for the FFT, control
   unit, packetizer, spectrometer and ring by submodule.
 - The whole reduced netlist (`make synth-top SYNTH_BUILD=reduced`) has not
