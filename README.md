@@ -266,15 +266,14 @@ Targets not met or not measured:
   `model_eval`, `rotator` and `channel`, and each passes. The layout of
   `spectrometer` finishes with every net routed and no DRC but misses hold
   at the slow corner by 7.9 ps. `make pnr-<partition>` prints its PASS line
-  without reading the slack, so only `make pnr-table` fails such a
-  partition. The reduced `resampler` (72,265 cells, 47,363 of them in its
+  without reading the slack (`make pnr-table` was not run on it). The reduced `resampler` (72,265 cells, 47,363 of them in its
   multiply-add tree) and `pfb` (57,814 cells, 34,289 in its tree) are past
   one flow run and have no partitions by submodule yet. The reduced
   packetizer synthesizes to 145,812 cells (54 macros, +336.9 ps), so it needs
   partitions too. The layout of the skew buffer (`make pnr-skew`) had not
   finished when the work stopped, the reduced `fft` (108,344 cells) is far past what
   one flow run takes here, and no partition is defined for the FFT, control
-  unit, packetizer, spectrometer and ring by submodule.
+  unit, packetizer, resampler, pfb and ring by submodule.
 - The whole reduced netlist (`make synth-top SYNTH_BUILD=reduced`) has not
   been synthesized from this RTL, so the netlist checks ran on units. `make
   netlist-xcheck` passed on the reduced `channel`, `model_eval`,
