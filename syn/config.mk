@@ -103,6 +103,11 @@ export ADDER_MAP_FILE =
 
 export MACRO_PLACE_HALO = 2 2
 
+# Repair hold to 20 ps above zero, because the repair runs on global-route
+# parasitics and detailed routing moved the spectrometer's worst hold path by
+# about 8 ps past them
+export HOLD_SLACK_MARGIN ?= 20
+
 # Floorplan of a partition
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
