@@ -57,10 +57,15 @@ class ebc_tb_test_ring_reach extends ebc_tb_test_ring_faults;
     ebc_tb_log::error($sformatf("node%0d: never sent inside a data packet", node));
   endtask
 
-  // Ingest reset of every node in traffic, at staggered times
+  // Ingest reset of every node in traffic, at staggered times. Then wait until
+  // the units that the fill flags reach are past on every node, because their
+  // skew rows are never read (ring document, Skew buffer), so that the RAM
+  // errors injected next are read and counted.
   task ingest_all();
     int unsigned delays[4];
     int unsigned lengths[4];
+    longint unsigned fills_end[4];
+    longint unsigned clean;
     foreach (delays[n]) begin
       delays[n] = prng.below(1800);
       lengths[n] = 20 + prng.below(181);
@@ -75,6 +80,7 @@ class ebc_tb_test_ring_reach extends ebc_tb_test_ring_faults;
               ebc_tb_log::info($sformatf("node%0d: ingest reset for %0d ingest cycles", node,
                                          lengths[node]));
               envs[node].ingest_reset(lengths[node]);
+              fills_end[node] = ring.now(node);
               ring.coverage.sample_reset(node, 1'b0);
               ingest_done[node] = 1'b1;
             end
@@ -83,7 +89,13 @@ class ebc_tb_test_ring_reach extends ebc_tb_test_ring_faults;
         wait fork;
       end
     join
-    repeat (4000) @(posedge envs[0].nif.clk_core);
+
+    // Skip the last flagged frame, seven frames of the longest length after the last fill
+    clean = 0;
+    foreach (fills_end[n]) if (fills_end[n] + 8 * nmax() > clean) clean = fills_end[n] + 8 * nmax();
+    clean = (clean + 511) / 512 * 512;
+    ebc_tb_log::info($sformatf("reach: fill flags end before unit %0d, waiting for its rows", clean));
+    wait_all(ring.ring.nodes[0].ready(clean));
   endtask
 
   // Single-bit errors in group 8 and group 9, on two different members at once
