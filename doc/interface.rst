@@ -816,7 +816,10 @@ stream ingest counters two cycles after it reaches the node counters, and the
 clearing rule above applies to the cycle in which it reaches each counter.
 
 The transmit queues cannot overflow (see the ring document), so they have no
-drop counter.
+drop counter. A double-bit error read from a transmit queue does not hold back
+its packet. The packet is sent whole with a CRC that fails, so the next node
+drops it and counts a CRC drop, and the ring document (Transmit queue) gives
+which counters move on each node.
 
 A counter adds at most one per cycle. Where several sources share one counter
 (the RAMs of the four streams in one RAM group, both ring directions for one

@@ -303,11 +303,42 @@ cycle and the link sends one flit per cycle, the queue holds at most the packet
 being written and the packet being sent, 66 flits, so it cannot overflow. An
 assertion checks this.
 
-The transmit queue RAM is corrected on read. A double-bit error in it is counted
-in RAM group 9, and the flit is sent with its data bits as they were read, under
-the CRC computed when the packet was written. When a data bit was flipped, the
-next node's CRC check fails and it drops the packet as a CRC failure. When only
-check bits were flipped, the packet is unchanged and is accepted.
+The transmit queue RAM is corrected on read. A double-bit error in a flit is
+counted in RAM group 9, and the packet still leaves whole, flit after flit, but
+always with a CRC that fails. The flits are sent as they were read, except that
+a header read with the error takes its kind from the queue's own count of the
+packet, so the packet keeps its length on the link. The queue follows the CRC of
+the flits as it sends them, and when it would still match at the last flit
+(because the error hit only check bits, for example), it inverts the top
+reserved bit of that flit (bit 479 of a skip header, bit 511 of a payload
+flit). The rows and the header fields that the next node uses are therefore
+never changed by the inversion.
+
+For each packet that was read from the transmit queue of link output L of
+node n with k flits holding a double-bit error, the counters move as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Node
+     - Counters
+   * - n
+     - CNT_DED of group 9 by k, within the backlog of a RAM group, and
+       ECC_CAPTURE with group 9, instance L and the transmit queue word of
+       the last such flit. CNT_LINK_TX_FLITS of L counts every flit.
+   * - The next node on L
+     - CNT_LINK_DROP_CRC of its input by 1. The unit is then lost there, as
+       after any CRC failure. A member of the beam in this direction generates
+       it from local data when the next packet of the flow is accepted or at
+       its deadline, and counts it in CNT_LINK_GENERATED. A node outside the
+       beam forwards nothing for it, and the next member downstream catches up
+       in the same way.
+
+The ``transmit_ded`` case of ``make test-ring-unit`` fails flits of forwarded
+packets as the queue writes them: two data bits of a payload flit, two check
+bits of a last flit and the kind bits of a data header and of a skip header.
+Every such packet leaves whole with a failing CRC, and only the first keeps
+its reserved bits.
 
 Skew buffer
 -----------
@@ -320,6 +351,16 @@ flags. The channel stage writes a row every 28 cycles per stream. Each
 direction engine reads its own copy at up to one row per cycle. Both copies sit
 behind the SECDED RAM wrapper in RAM group 8. A read whose tag differs from the
 one expected for the unit is treated as a blank row.
+
+The rows of a unit whose local contribution is missing are never read, so an
+error written into them is neither corrected nor counted. Note that this
+includes the units after an ingest reset. Its filled slots flag their frames,
+and the polyphase front end carries a fill flag on to the next seven frames.
+A unit that overlaps any frame from the first one with a filled slot to the
+seventh after the last one (at least 8,192 samples at N = 1,024) therefore
+counts no error in group 8. The ``skew_sec_fill`` case of ``make
+test-ring-unit`` injects single-bit errors into a head's rows before, during
+and after such a run of flagged frames and finds corrections only outside it.
 
 Tail output
 -----------

@@ -378,9 +378,11 @@ the copy in the shadow bank.
        lengths and formats drawn as in ``ring_faults_a``, which resets every
        node in both domains in traffic. First the ingest domain of each of the
        four nodes is reset for 20 to 200 ingest cycles, at times drawn within
-       1,800 cycles of each other, each with a beat on the bus. Single-bit
-       errors are then injected into RAM group 8 of one member node for 2,000
-       cycles and into group 9 of another for 1,000 cycles, as in
+       1,800 cycles of each other, each with a beat on the bus. Once the units
+       that the fill flags of the resets reach have passed (eight frames of
+       Nmax after the last reset), single-bit errors are injected into RAM
+       group 8 of one member node for 2,000 cycles and into group 9 of
+       another for 1,000 cycles, as in
        ``ring_faults_a``. The cores are then reset in two rounds, nodes 0 and 2
        together and nodes 1 and 3 together, in an order the seed draws. In
        each round one node of the pair is reset inside a data packet on one
@@ -840,14 +842,15 @@ target with that proof has not been timed.
        the RAM, and the packet queue never refuses a finished packet
      - ``ebc_ring_tx`` at its build size (``ring_tx``)
      - Induction, 3
-     - 45 s
+     - 85 s (18 s of processor time) at a load average of 25
      - ``queue_bound_a``, ``packet_overflow_a``
    * - Flits leave in the order written, none lost or repeated, each header
-       at its place
+       at its place. A flit read with a double-bit error keeps its place, and
+       its packet leaves with a CRC that fails
      - ``ebc_ring_tx`` at its build size (``ring_tx_order``)
      - Induction, 3
-     - 88 s
-     - ``link_order_a``
+     - 466 s (259 s of processor time) at a load average of 25
+     - ``link_order_a``, ``link_crc_a``
    * - Descriptors leave in the order that space was given. A packet leaves
        whole only if it closed with all its words, and otherwise its
        descriptor is void, so the reader skips its space whole
@@ -943,9 +946,19 @@ most one packet waits and no packet is open, and two or more waiting packets
 are all lone skip headers. For the order the harness keeps the address of the
 tracked flit in the abstract RAM, ties the reads in flight to the flits sent,
 and places every header from the packet being sent and the waiting packets.
-``link_order_a`` does not exempt a flit read with a double-bit error in its
-data bits, which leaves the queue corrupted and flagged, and no test injects
-one there.
+The abstract RAM reports a double-bit error on any read that the harness
+chooses and then returns a free word, which is free in the same bits as a
+written flit. The harness checks that every word in the RAM and on the link
+stays within those bits and the bits that the queue sets on the way out, so
+that the CRC depends on few free bits. A first form with a fully free word
+ran past 10 minutes in its induction step and was stopped. A flit read that way must still leave in
+its place, a header with the length of its packet, and the harness follows the
+CRC of each packet on the link as the next node computes it. At the last flit
+of a packet with such an error that CRC must fail. The harness ties its CRC and
+error state to the queue's own, and it takes the last flit of a packet from
+the queue's read counters, so the framing on the link rests on the order
+proof. ``link_crc_a`` checks the same rule in simulation with its own framing
+from the link.
 
 The packetizer region is checked with two streams of packets of four words,
 of 256 bits or of 128 bits (two or four words to a beat, so packets of three

@@ -3,7 +3,9 @@
 // Keeps the word of one free address and returns zero for every other address,
 // with the read timing of the real wrapper. The clear after reset ends in the
 // cycle after inject_i.enable is first set, so the harness drives the inject
-// port with a free value. No ECC error is injected or reported.
+// port with a free value. A read issued while inject_i.double_bit is set
+// reports a double-bit error and returns a free word instead of the stored
+// one. No single-bit error is reported.
 module ebc_ram_1r1w #(
     parameter int unsigned DataWidth = 32,
     parameter int unsigned Depth = 1024,
@@ -30,9 +32,12 @@ module ebc_ram_1r1w #(
   logic                 read_q      [2];
   logic                 hit_q       [2];
   logic [DataWidth-1:0] read_data_q [2];
+  logic                 ded_q       [2];
+  logic [DataWidth-1:0] bad_word;
 
-  // Hold the kept address from the free initial state
+  // Hold the kept address and the word of a failed read from the free initial state
   always_ff @(posedge clk_i) kept_addr <= kept_addr;
+  always_ff @(posedge clk_i) bad_word <= bad_word;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -41,6 +46,8 @@ module ebc_ram_1r1w #(
       read_q[1] <= 1'b0;
       hit_q[0] <= 1'b0;
       hit_q[1] <= 1'b0;
+      ded_q[0] <= 1'b0;
+      ded_q[1] <= 1'b0;
     end else begin
       if (inject_i.enable) begin
         init_q <= 1'b0;
@@ -49,6 +56,8 @@ module ebc_ram_1r1w #(
       read_q[1] <= read_q[0];
       hit_q[0] <= rd_addr_i == kept_addr;
       hit_q[1] <= hit_q[0];
+      ded_q[0] <= rd_en_i && !init_q && inject_i.double_bit;
+      ded_q[1] <= ded_q[0];
     end
   end
 
@@ -65,7 +74,11 @@ module ebc_ram_1r1w #(
 
   assign init_done_o = !init_q;
   assign rd_valid_o = read_q[1];
-  assign rd_data_o = hit_q[1] ? read_data_q[1] : '0;
-  assign err_o = '0;
+  assign rd_data_o = ded_q[1] ? bad_word : hit_q[1] ? read_data_q[1] : '0;
+
+  always_comb begin
+    err_o = '0;
+    err_o.ded = read_q[1] && ded_q[1];
+  end
 
 endmodule

@@ -8,7 +8,8 @@ module ring_tx_formal (
     input logic [                   1:0]   wr_kind,
     input logic                            wr_flag,
     input logic                            wr_ram_error,
-    input logic                            init_end
+    input logic                            init_end,
+    input logic                            ded_read
 );
 
   import ebc_pkg::*;
@@ -18,6 +19,21 @@ module ring_tx_formal (
   localparam int unsigned CountWidth = AddrWidth + 1;
   localparam int unsigned MaxQueued = 2 * RingPacketFlits;
   localparam int unsigned LengthWidth = $clog2(RingPacketFlits + 1);
+
+  // Bits that a flit can hold here: the free bits of a write, the CRC and the
+  // RAM error flag set on the way out, and the reserved bits inverted in a
+  // packet read with a double-bit error
+  function automatic logic [FlitWidth-1:0] free_bits();
+    ring_hdr_t header;
+    header = '0;
+    header.kind[1:0] = '1;
+    header.beam = '1;
+    header.flags[RingFlagRamError] = 1'b1;
+    header.crc = '1;
+    return header | (FlitWidth'(1) << (FlitWidth - 33)) | (FlitWidth'(1) << (FlitWidth - 1));
+  endfunction
+
+  localparam logic [FlitWidth-1:0] FreeBits = free_bits();
 
   logic                   started_q = 1'b0;
   logic                   rst_n;
@@ -64,10 +80,11 @@ module ring_tx_formal (
 
   assign wr_data = wr_fields;
 
-  // End the RAM clear at a free cycle
+  // End the RAM clear at a free cycle, and fail free reads with a double-bit error
   always_comb begin
     inject = '0;
     inject.enable = init_end;
+    inject.double_bit = ded_read;
   end
 
   assign wr_flit = '{valid: wr_valid, sop: wr_sop, data: wr_data};
@@ -111,6 +128,7 @@ module ring_tx_formal (
       assume (!wr_valid || wr_sop != open_q);
       assume (!wr_ram_error || (wr_valid && !wr_sop));
       assume (dut.u_ram.kept_addr == chosen[AddrWidth-1:0]);
+      assume ((dut.u_ram.bad_word & ~FreeBits) == '0);
     end
   end
 
@@ -183,11 +201,68 @@ module ring_tx_formal (
   end
 
 `ifdef TX_ORDER
+  localparam int unsigned CrcBits = 32;
+  localparam crc_masks_t HeaderMasks = crc_masks(FlitWidth - CrcBits);
+  localparam crc_masks_t RowMasks = crc_masks(FlitWidth);
+
   logic [CountWidth-1:0] chosen_unread;
   logic [CountWidth-1:0] next_start;
   logic                  chosen_waiting;
   logic [           1:0] chosen_stage;
   logic                  chosen_header_place;
+  logic                  sent_ded_q;
+  logic                  sent_last_q;
+  logic [   CrcBits-1:0] link_crc;
+  logic [   CrcBits-1:0] link_crc_q;
+  logic [   CrcBits-1:0] header_crc;
+  logic [   CrcBits-1:0] header_crc_q;
+  logic                  link_ded;
+  logic                  link_ded_q;
+  logic                  broken_q;
+  logic                  may_break;
+  logic [ FlitWidth-1:0] break_mask;
+  ring_hdr_t             unbroken_header;
+  logic [CountWidth-1:0] after_start;
+  logic                  chosen_skip;
+
+  // Note the flits on the link that were read with a double-bit error or end their packet
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_ded_q  <= 1'b0;
+      sent_last_q <= 1'b0;
+    end else begin
+      sent_ded_q  <= dut.ram_valid && dut.ram_err.ded;
+      sent_last_q <= dut.ram_valid && dut.tag_last_q[2];
+    end
+  end
+
+  // Follow the CRC of each packet on the link as the next node computes it
+  always_comb begin
+    link_crc = link.sop ? crc_apply(HeaderMasks, Crc32Init, link.data) :
+        crc_apply(RowMasks, link_crc_q, link.data);
+    header_crc = link.sop ? link.data[FlitWidth-1-:CrcBits] : header_crc_q;
+    link_ded = sent_ded_q || (link_ded_q && !link.sop);
+    may_break = sent_last_q && link_ded;
+    break_mask = '0;
+    break_mask[link.sop ? FlitWidth - CrcBits - 1 : FlitWidth - 1] = 1'b1;
+    unbroken_header = ring_hdr_t'(link.data ^ break_mask);
+    unbroken_header.crc = '0;
+    unbroken_header.flags[RingFlagRamError] = 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_crc_q <= '0;
+      header_crc_q <= '0;
+      link_ded_q <= 1'b0;
+      broken_q <= 1'b0;
+    end else if (link.valid) begin
+      link_crc_q <= link_crc;
+      header_crc_q <= header_crc;
+      link_ded_q <= link_ded && !sent_last_q;
+      broken_q <= may_break;
+    end
+  end
 
   // Place the chosen flit among the flits still held
   assign chosen_unread = chosen - dut.read_ptr_q;
@@ -204,11 +279,12 @@ module ring_tx_formal (
     end
   end
 
+  assign after_start = chosen - next_start;
+  assign chosen_skip = chosen_header.kind == 8'(RingSkip);
+
   // Find whether a header belongs at the chosen flit's place
   always_comb begin
-    logic [CountWidth-1:0] after_start;
     logic [CountWidth-1:0] open_start;
-    after_start = chosen - next_start;
     open_start = dut.write_ptr_q - (CountWidth'(RingPacketFlits) - CountWidth'(left_q));
     chosen_header_place = 1'b0;
     if (dut.reading_q && chosen == dut.read_ptr_q) begin
@@ -275,14 +351,94 @@ module ring_tx_formal (
               dut.first_q);
       assert (!dut.first_q || dut.reading_q);
 
-      // Check the chosen flit leaves in its place, unchanged
+      // Tie the length of the chosen header's packet to its kind on every step
+      if (chosen_waiting && chosen_sop_q) begin
+        if (dut.reading_q && chosen == dut.read_ptr_q) begin
+          assert ((dut.read_left_q == LengthWidth'(1)) == chosen_skip);
+        end else if (32'(after_start) < 32'(waiting_flits_q)) begin
+          if (dut.u_packets.level_q > 7'd1) begin
+            assert (chosen_skip);
+          end else begin
+            assert (dut.u_packets.mem_q[dut.u_packets.rd_ptr_q][33] == chosen_skip);
+          end
+        end else begin
+          assert (!chosen_skip);
+        end
+      end
+      if (chosen_stage == 2'd1 && chosen_sop_q) begin
+        assert (dut.tag_last_q[1] == chosen_skip);
+      end
+      if (chosen_stage == 2'd2 && chosen_sop_q) begin
+        assert (dut.tag_last_q[2] == chosen_skip);
+      end
+
+      // Check the chosen flit leaves in its place, unchanged unless it was
+      // read with a double-bit error, when a header still keeps its length.
+      // The last flit of a packet with such an error may have its reserved
+      // bit flipped.
       if (link.valid && out_count_q == chosen) begin
         assert (CountWidth'(wr_count_q - chosen) != '0 && link.sop == chosen_sop_q);
-        if (chosen_sop_q) begin
-          assert (sent_header == chosen_header);
+        if (sent_ded_q) begin
+          if (chosen_sop_q) begin
+            assert ((sent_header.kind == 8'(RingSkip)) == (chosen_header.kind == 8'(RingSkip)));
+          end
+        end else if (chosen_sop_q) begin
+          assert (sent_header == chosen_header || (may_break && unbroken_header == chosen_header));
         end else begin
-          assert (link.data == chosen_data_q);
+          assert (link.data == chosen_data_q ||
+                  (may_break && (link.data ^ break_mask) == chosen_data_q));
         end
+      end
+
+      // Follow a flit that ends its packet with a header, and any other with
+      // the next flit of its packet, at the read, the RAM output and the link
+      if (dut.tag_valid_q[1]) begin
+        assert (dut.tag_last_q[1] ? !(dut.reading_q && !dut.first_q) :
+                                    (dut.reading_q && !dut.first_q));
+      end
+      if (dut.tag_valid_q[2]) begin
+        assert (dut.tag_last_q[2] ? !(dut.tag_valid_q[1] && !dut.tag_first_q[1]) :
+                                    (dut.tag_valid_q[1] && !dut.tag_first_q[1]));
+      end
+      if (link.valid) begin
+        assert (sent_last_q ? !(dut.ram_valid && !dut.tag_first_q[2]) :
+                              (dut.ram_valid && !dut.tag_first_q[2]));
+      end
+
+      // Keep every word within the free bits, so that the CRC depends on few
+      assert ((dut.u_ram.kept_q & ~FreeBits) == '0);
+      assert (!dut.u_ram.read_q[0] || (dut.u_ram.read_data_q[0] & ~FreeBits) == '0);
+      assert (!dut.u_ram.read_q[1] || (dut.u_ram.read_data_q[1] & ~FreeBits) == '0);
+      assert ((link.data & ~FreeBits) == '0);
+
+      // Keep the error state of a packet only while the packet is on the link
+      assert (!dut.packet_ded_q || (link.valid && !sent_last_q));
+
+      // Tie the CRC and the error state of the packet on the link to the queue's
+      if (link.valid) begin
+        if (!may_break) begin
+          assert (link_crc == dut.sent_crc_q);
+        end
+        assert ((link_ded && !sent_last_q) == dut.packet_ded_q);
+      end else begin
+        if (!broken_q) begin
+          assert (link_crc_q == dut.sent_crc_q);
+        end
+        assert (link_ded_q == dut.packet_ded_q);
+      end
+      if (dut.ram_valid && !dut.tag_first_q[2]) begin
+        assert (link.valid && dut.tag_crc_q[2] == header_crc);
+      end
+      if (dut.tag_valid_q[1] && dut.tag_valid_q[2] && !dut.tag_first_q[1]) begin
+        assert (dut.tag_crc_q[1] == dut.tag_crc_q[2]);
+      end
+      if (dut.reading_q && !dut.first_q && dut.tag_valid_q[1]) begin
+        assert (dut.read_crc_q == dut.tag_crc_q[1]);
+      end
+
+      // Check that a packet read with a double-bit error fails its CRC at the next node
+      if (link.valid && sent_last_q && link_ded) begin
+        assert (~link_crc != header_crc);
       end
 `endif
     end

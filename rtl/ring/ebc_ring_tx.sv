@@ -47,6 +47,18 @@ module ebc_ring_tx #(
   // Skip packets can queue up one per flit behind a packet that is being sent
   localparam int unsigned PacketQueueDepth = MaxQueued;
 
+  // Reserved bit inverted in the last flit of a packet read with a
+  // double-bit error, in a skip header or in the last payload flit
+  localparam int unsigned HeaderBreakBit = HeaderBits - 1;
+  localparam int unsigned PayloadBreakBit = FlitWidth - 1;
+
+  function automatic logic [FlitWidth-1:0] break_mask(logic header);
+    logic [FlitWidth-1:0] mask;
+    mask = '0;
+    mask[header?HeaderBreakBit : PayloadBreakBit] = 1'b1;
+    return mask;
+  endfunction
+
   typedef logic [PointerWidth-1:0] pointer_t;
 
   // Finished packet, its CRC, whether it is a lone header and whether its
@@ -88,12 +100,20 @@ module ebc_ring_tx #(
   logic                                        read_issue;
   logic       [                  RamLatency:1] tag_valid_q;
   logic       [                  RamLatency:1] tag_first_q;
+  logic       [                  RamLatency:1] tag_last_q;
   logic       [                  RamLatency:1] tag_error_q;
   logic                                        read_error_q;
   ring_hdr_t                                   out_header;
   logic       [                   CrcBits-1:0] tag_crc_q     [1:RamLatency];
   logic                                        ram_valid;
   logic       [                 FlitWidth-1:0] ram_data;
+  ecc_event_t                                  ram_err;
+  logic       [                 FlitWidth-1:0] send_data;
+  logic       [                   CrcBits-1:0] sent_crc;
+  logic       [                   CrcBits-1:0] sent_crc_q;
+  logic                                        packet_ded;
+  logic                                        packet_ded_q;
+  logic                                        break_crc;
   ring_flit_t                                  link_q;
 
   assign used = write_ptr_q - read_ptr_q;
@@ -216,14 +236,17 @@ module ebc_ring_tx #(
       .rd_addr_i  (read_ptr_q[AddrWidth-1:0]),
       .rd_valid_o (ram_valid),
       .rd_data_o  (ram_data),
-      .err_o      (ecc_o)
+      .err_o      (ram_err)
   );
+
+  assign ecc_o = ram_err;
 
   // Follow each read to the RAM output
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_valid_q <= '0;
       tag_first_q <= '0;
+      tag_last_q  <= '0;
       tag_error_q <= '0;
       for (int unsigned stage = 1; stage <= RamLatency; stage++) begin
         tag_crc_q[stage] <= '0;
@@ -231,6 +254,7 @@ module ebc_ring_tx #(
     end else begin
       tag_valid_q  <= {tag_valid_q[RamLatency-1:1], read_issue};
       tag_first_q  <= {tag_first_q[RamLatency-1:1], read_issue && first_q};
+      tag_last_q   <= {tag_last_q[RamLatency-1:1], read_issue && read_left_q == LengthWidth'(1)};
       tag_error_q  <= {tag_error_q[RamLatency-1:1], read_error_q};
       tag_crc_q[1] <= read_crc_q;
       for (int unsigned stage = 2; stage <= RamLatency; stage++) begin
@@ -239,12 +263,45 @@ module ebc_ring_tx #(
     end
   end
 
-  // Put the CRC and the RAM error flag into the header on its way out
+  // Put the CRC and the RAM error flag into the header on its way out. A
+  // header read with a double-bit error takes its kind from the read
+  // counters, so that the packet keeps its length on the link.
   always_comb begin
     out_header = ring_hdr_t'(ram_data);
     out_header.crc = tag_crc_q[RamLatency];
     out_header.flags[RingFlagRamError] = out_header.flags[RingFlagRamError] ||
         tag_error_q[RamLatency];
+    if (ram_err.ded) begin
+      out_header.kind = tag_last_q[RamLatency] ? 8'(RingSkip) : 8'(RingData);
+    end
+  end
+
+  assign send_data = tag_first_q[RamLatency] ? out_header : ram_data;
+
+  // Follow the CRC of the flits as they are sent
+  always_comb begin
+    if (tag_first_q[RamLatency]) begin
+      sent_crc = crc_apply(HeaderMasks, Crc32Init, send_data);
+    end else begin
+      sent_crc = crc_apply(RowMasks, sent_crc_q, send_data);
+    end
+  end
+  assign packet_ded = packet_ded_q || ram_err.ded;
+
+  // Break the CRC of a packet that was read with a double-bit error. The
+  // error can lie in check bits alone and leave the CRC intact, and such a
+  // packet gets the top reserved bit of its last flit inverted.
+  assign break_crc = ram_valid && tag_last_q[RamLatency] && packet_ded &&
+      ~sent_crc == tag_crc_q[RamLatency];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_crc_q   <= '0;
+      packet_ded_q <= 1'b0;
+    end else if (ram_valid) begin
+      sent_crc_q   <= sent_crc;
+      packet_ded_q <= packet_ded && !tag_last_q[RamLatency];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -255,10 +312,8 @@ module ebc_ring_tx #(
       link_q.sop   <= ram_valid && tag_first_q[RamLatency];
       if (!ram_valid) begin
         link_q.data <= '0;
-      end else if (tag_first_q[RamLatency]) begin
-        link_q.data <= out_header;
       end else begin
-        link_q.data <= ram_data;
+        link_q.data <= send_data ^ (break_crc ? break_mask(tag_first_q[RamLatency]) : '0);
       end
     end
   end
@@ -282,12 +337,23 @@ module ebc_ring_tx #(
 
   // Queue properties of the formal harness, checked in simulation
 `ifndef SYNTHESIS
-  logic      [  FlitWidth:0] shadow_q      [$];
-  logic                      shadow_sop;
-  logic      [FlitWidth-1:0] shadow_data;
-  ring_hdr_t                 sent_header;
-  ring_hdr_t                 shadow_header;
-  logic                      shadow_match;
+  logic      [    FlitWidth:0] shadow_q           [$];
+  logic                        shadow_sop;
+  logic      [  FlitWidth-1:0] shadow_data;
+  logic      [  FlitWidth-1:0] sent_data;
+  ring_hdr_t                   sent_header;
+  ring_hdr_t                   shadow_header;
+  logic                        shadow_match;
+  logic                        sent_ded_q;
+  logic                        sent_break_q;
+  logic      [    CrcBits-1:0] check_crc;
+  logic      [    CrcBits-1:0] check_crc_q;
+  logic      [    CrcBits-1:0] check_packet_crc_q;
+  logic      [    CrcBits-1:0] check_packet_crc;
+  logic      [LengthWidth-1:0] check_left_q;
+  logic                        check_ded_q;
+  logic                        check_last;
+  logic                        check_ded;
 
   // Mirror every written flit and drop it when it leaves
   always @(posedge clk_i or negedge rst_ni) begin
@@ -303,21 +369,67 @@ module ebc_ring_tx #(
     end
   end
 
-  // Compare headers without the CRC and the RAM error flag set on the way out
+  // Note the flits sent that were read with a double-bit error, and the broken CRCs
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_ded_q   <= 1'b0;
+      sent_break_q <= 1'b0;
+    end else begin
+      sent_ded_q   <= ram_valid && ram_err.ded;
+      sent_break_q <= break_crc;
+    end
+  end
+
+  // Compare headers without the CRC and the RAM error flag set on the way out.
+  // A flit read with a double-bit error only keeps its place, and a header
+  // also its length.
   always_comb begin
     {shadow_sop, shadow_data} = shadow_q.size() != 0 ? shadow_q[0] : '0;
-    sent_header = ring_hdr_t'(link_o.data);
+    sent_data = link_o.data ^ (sent_break_q ? break_mask(link_o.sop) : '0);
+    sent_header = ring_hdr_t'(sent_data);
     shadow_header = ring_hdr_t'(shadow_data);
     sent_header.crc = '0;
     shadow_header.crc = '0;
     sent_header.flags[RingFlagRamError] = 1'b0;
     shadow_header.flags[RingFlagRamError] = 1'b0;
-    shadow_match = shadow_q.size() != 0 && link_o.sop == shadow_sop &&
-        (link_o.sop ? sent_header == shadow_header : link_o.data == shadow_data);
+    shadow_match = shadow_q.size() != 0 && link_o.sop == shadow_sop;
+    if (sent_ded_q) begin
+      shadow_match = shadow_match && (!link_o.sop ||
+          (sent_header.kind == 8'(RingSkip)) == (shadow_header.kind == 8'(RingSkip)));
+    end else begin
+      shadow_match = shadow_match &&
+          (link_o.sop ? sent_header == shadow_header : sent_data == shadow_data);
+    end
+  end
+
+  // Check the CRC of every packet on the link as the next node will
+  always_comb begin
+    check_crc = link_o.sop ? crc_apply(HeaderMasks, Crc32Init, link_o.data) :
+        crc_apply(RowMasks, check_crc_q, link_o.data);
+    check_packet_crc = link_o.sop ? link_o.data[FlitWidth-1-:CrcBits] : check_packet_crc_q;
+    check_last = link_o.valid &&
+        (link_o.sop ? sent_header.kind == 8'(RingSkip) : check_left_q == LengthWidth'(1));
+    check_ded = sent_ded_q || (check_ded_q && !link_o.sop);
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_crc_q <= '0;
+      check_packet_crc_q <= '0;
+      check_left_q <= '0;
+      check_ded_q <= 1'b0;
+    end else if (link_o.valid) begin
+      check_crc_q <= check_crc;
+      check_packet_crc_q <= check_packet_crc;
+      check_left_q <= link_o.sop ? LengthWidth'(RingPayloadFlits) : check_left_q - 1'b1;
+      check_ded_q <= check_ded;
+    end
   end
 `endif
 
   `EBC_ASSERT_NEVER(packet_overflow_a, packet_push && !packet_ready, clk_i, rst_ni)
   `EBC_ASSERT(link_order_a, !link_o.valid || shadow_match, clk_i, rst_ni)
+  `EBC_ASSERT(link_crc_a, !check_last || ((~check_crc != check_packet_crc) == check_ded), clk_i,
+              rst_ni)
 
 endmodule

@@ -122,6 +122,8 @@ module tb_ring;
   ram_group_e                 inject_group;
   int                         inject_bit_a;
   int                         inject_bit_b;
+  bit                         inject_double;
+  int                         skew_sec_by_slot[int];
   int                         frame_flags     [Streams] [longint];
 
   // Output capture
@@ -149,6 +151,23 @@ module tb_ring;
   int                         queue_seen      [      3] [            $];
   int                         queue_want      [      3] [            $];
   int                         data_packets    [      2];
+
+  // East transmit queue flits failed with a double-bit error as they are
+  // written: the packet, the flit in it and the two inverted code bits
+  typedef struct {
+    longint key;
+    int     flit;
+    int     bit_a;
+    int     bit_b;
+  } transmit_fault_t;
+  transmit_fault_t            transmit_faults [$];
+  int                         transmit_written;
+  int                         transmit_flit;
+  longint                     transmit_key;
+  logic       [FlitWidth-1:0] transmit_failed [int];
+  bit                         rx_ded          [      2];
+  bit                         rx_broken       [      2];
+  bit                         broken_packets  [longint];
   longint                     tail_start      [      2];
   bit                         bank_unsure     [      2];
   int                         most_slots;
@@ -252,6 +271,21 @@ module tb_ring;
     position = plan[link].size();
     while (position > 0 && plan[link][position-1].start > start) position--;
     plan[link].insert(position, item);
+  endfunction
+
+  function automatic longint packet_key(int beam, int stream, longint t);
+    return (t * NumBeams + beam) * 8 + stream;
+  endfunction
+
+  // Fail one flit of a packet as the east transmit queue writes it
+  function automatic void fail_transmit(int beam, int stream, longint t, int flit, int bit_a,
+                                        int bit_b);
+    transmit_fault_t fault;
+    fault.key = packet_key(beam, stream, t);
+    fault.flit = flit;
+    fault.bit_a = bit_a;
+    fault.bit_b = bit_b;
+    transmit_faults.push_back(fault);
   endfunction
 
   // Inject double-bit errors into every write of inject_group from count on
@@ -529,27 +563,50 @@ module tb_ring;
         if (rx_packet[link] != null)
           report($sformatf("link %0d: %s cut short", link, rx_packet[link].name()));
         rx_packet[link] = new();
-        rx_packet[link].parse_header(flit.data);
+        rx_ded[link] = link == 0 && transmit_failed.exists(raw_flits[link] - 1);
+        rx_packet[link].parse_header(rx_ded[link] ? transmit_failed[raw_flits[link]-1] : flit.data);
+        rx_ded[link] |= model.transmit_lost.exists(
+            packet_key(rx_packet[link].beam, rx_packet[link].stream, rx_packet[link].ts));
+        rx_broken[link] = rx_ded[link] && rx_packet[link].kind == 1 && flit.data[479];
         rx_header[link] = flit.data;
         rx_crc[link] = crc_bits(32'hFFFF_FFFF, flit.data, 480);
         rx_row[link] = 0;
         expect_queue_errors(link, 1, rx_packet[link], raw_flits[link] - 1);
-        if (flit.data[479:160] != '0) report($sformatf("link %0d: reserved header bits set", link));
+        if ({flit.data[479] && !rx_broken[link], flit.data[478:160]} != '0)
+          report($sformatf("link %0d: reserved header bits set", link));
       end else if (flit.valid) begin
         if (rx_packet[link] == null) begin
           report($sformatf("link %0d: payload flit outside a packet", link));
         end else begin
-          rx_packet[link].parse_payload(rx_row[link], flit.data);
+          logic [FlitWidth-1:0] data;
+          bit                   last;
+          data = flit.data;
+          last = rx_row[link] == ChunkRows - 1;
+          if (link == 0 && transmit_failed.exists(raw_flits[link] - 1)) begin
+            data = transmit_failed[raw_flits[link]-1];
+            rx_ded[link] = 1;
+          end
+          if (rx_ded[link] && last && flit.data[511]) begin
+            rx_broken[link] = 1;
+            data[511] = 1'b0;
+          end
+          rx_packet[link].parse_payload(rx_row[link], data);
           rx_crc[link] = crc_bits(rx_crc[link], flit.data, FlitWidth);
-          if (flit.data[511:504] != '0)
+          if ({flit.data[511] && !(rx_broken[link] && last), flit.data[510:504]} != '0)
             report($sformatf("link %0d: reserved payload bits set", link));
           rx_row[link]++;
         end
       end
       if (rx_packet[link] != null && rx_row[link] == rx_packet[link].flit_count() - 1) begin
-        if (~rx_crc[link] != rx_header[link][511:480]) begin
-          report($sformatf("link %0d: %s has a bad CRC", link, rx_packet[link].name()));
+        // A packet read from the transmit queue with a double-bit error must fail
+        if ((~rx_crc[link] != rx_header[link][511:480]) != rx_ded[link]) begin
+          report($sformatf("link %0d: %s has a %s CRC", link, rx_packet[link].name(),
+                           rx_ded[link] ? "good" : "bad"));
         end
+        if (rx_ded[link])
+          broken_packets[packet_key(
+              rx_packet[link].beam, rx_packet[link].stream, rx_packet[link].ts
+          )] = rx_broken[link];
         seen_flits[link] += rx_packet[link].flit_count();
         check_packet(0, link, rx_packet[link]);
         rx_packet[link] = null;
@@ -600,6 +657,10 @@ module tb_ring;
       if (beam_events[s].beam_sat) seen_saturations[s]++;
     end
     if (ecc_skew.ded) seen_ded++;
+    if (ecc_skew.sec) begin
+      int slot = int'(ecc_skew.addr % Rows) / ChunkRows;
+      skew_sec_by_slot[slot] = skew_sec_by_slot.exists(slot) ? skew_sec_by_slot[slot] + 1 : 1;
+    end
     if (ecc_queue.ded) begin
       seen_queue_ded++;
       record_queue_error();
@@ -627,11 +688,12 @@ module tb_ring;
       if (count >= inject_on[k] && count < inject_off[k]) begin
         inject.enable = 1'b1;
         inject.group = inject_group;
-        inject.double_bit = 1'b1;
+        inject.double_bit = inject_double;
         inject.bit_a = 10'(inject_bit_a);
         inject.bit_b = 10'(inject_bit_b);
       end
     end
+    fail_transmit_flit();
     if (locked && time_base.slot) model.step(count);
     drive_channels();
     drive_links();
@@ -654,6 +716,35 @@ module tb_ring;
     end
     ring_cfg.hop_limit = 8'(model.hop_limit);
   endtask
+
+  // Invert the chosen code bits of a flit that the east transmit queue
+  // writes at the next edge, and expect its error at the flit's position
+  function automatic void fail_transmit_flit();
+    ring_flit_t write;
+    ring_packet header;
+    if (transmit_faults.size() == 0 || !dut.g_engine[0].u_tx.write_en) return;
+    write = dut.g_engine[0].u_tx.wr_i;
+    if (write.sop) begin
+      header = new();
+      header.parse_header(write.data);
+      transmit_key  = packet_key(header.beam, header.stream, header.ts);
+      transmit_flit = 0;
+    end else begin
+      transmit_flit++;
+    end
+    foreach (transmit_faults[k]) begin
+      if (transmit_faults[k].key == transmit_key && transmit_faults[k].flit == transmit_flit) begin
+        inject.enable = 1'b1;
+        inject.group = RamTxQueue;
+        inject.double_bit = 1'b1;
+        inject.bit_a = 10'(transmit_faults[k].bit_a);
+        inject.bit_b = 10'(transmit_faults[k].bit_b);
+        transmit_failed[transmit_written] = write.data;
+        queue_want[2].push_back(queue_word(0, 2, transmit_written % TxQueueFlits));
+      end
+    end
+    transmit_written++;
+  endfunction
 
   // Start a test from reset with fresh settings
   task automatic begin_test();
@@ -687,6 +778,14 @@ module tb_ring;
       queue_want[ram].delete();
     end
     data_packets = '{0, 0};
+    transmit_faults.delete();
+    transmit_failed.delete();
+    broken_packets.delete();
+    transmit_written = 0;
+    transmit_flit = 0;
+    transmit_key = -1;
+    rx_ded = '{0, 0};
+    rx_broken = '{0, 0};
     tail_start = '{-1000, -1000};
     bank_unsure = '{0, 0};
     most_slots = 0;
@@ -701,6 +800,8 @@ module tb_ring;
     inject_group = RamSkew;
     inject_bit_a = 3;
     inject_bit_b = 40;
+    inject_double = 1'b1;
+    skew_sec_by_slot.delete();
     time_base = '0;
     link_in = '0;
     chan_valid = '0;
@@ -1298,6 +1399,45 @@ module tb_ring;
       return ready_at(12) + 3000;
     endfunction
 
+    // Double-bit errors in the east transmit queue as it forwards the packets
+    // of a beam the node is not in: data bits of a payload flit, check bits of
+    // a last flit, and the kind bits of a data header and of a skip header.
+    // Each such packet must leave whole with a CRC that fails, and the
+    // packets whose CRC would still hold with the top reserved bit of their
+    // last flit inverted.
+    function longint test_transmit_ded();
+      set_beam(3, RoleOff, DirEast, 1600);
+      for (int index = -1; index < 8; index++)
+        send(1, ready_at(index) + 300, upstream(3, 0, unit_at(index)));
+      send(1, ready_at(5) + 600, upstream_skip(3, 1, unit_at(5)));
+      fail_transmit(3, 0, unit_at(2), 7, 3, 5);
+      fail_transmit(3, 0, unit_at(4), 32, 1, 2);
+      fail_transmit(3, 0, unit_at(5), 0, 3, 5);
+      fail_transmit(3, 1, unit_at(5), 0, 3, 5);
+      return ready_at(8) + 4000;
+    endfunction
+
+    // Single-bit errors in the skew rows of a head's units before, during and
+    // after a run of fill-flagged frames, as an ingest reset leaves them (the
+    // fill flag of a frame spreads over the next seven). A flagged unit's
+    // rows are never read, so only the units before and after it count
+    // corrected errors.
+    function longint test_skew_sec_fill();
+      set_beam(0, RoleHead, DirEast, 1600);
+      for (int s = 0; s < Streams; s++) begin
+        longint length = longint'(1) << model.streams[s].cur.log2n;
+        for (longint frame = unit_at(4); frame < unit_at(6); frame += length)
+          frame_flags[s][frame] = 2;
+      end
+      inject_group  = RamSkew;
+      inject_double = 1'b0;
+      inject_bit_a  = 18;
+      inject_window(unit_at(1) + ChanLatency + 32, unit_at(2) + ChanLatency - 32);
+      inject_window(unit_at(4) + ChanLatency + 32, unit_at(6) + ChanLatency - 32);
+      inject_window(unit_at(7) + ChanLatency + 32, unit_at(8) + ChanLatency - 32);
+      return ready_at(9) + 3000;
+    endfunction
+
     function longint test_random_reset();
       set_beam(0, RoleHead, DirEast, 1600);
       return LockCount + 2000;
@@ -1333,6 +1473,8 @@ module tb_ring;
         23: stop = test_outage_due();
         24: stop = test_late_catch_up();
         25: stop = test_hold_dropped();
+        26: stop = test_transmit_ded();
+        27: stop = test_skew_sec_fill();
         default: stop = test_random_reset();
       endcase
       return stop;
@@ -1340,7 +1482,7 @@ module tb_ring;
   endclass
 
   // Cases in the order they run, after the reset from random flop contents
-  localparam int NumCases = 26;
+  localparam int NumCases = 28;
   localparam string CaseNames[NumCases] = '{
       "roles",
       "crc",
@@ -1367,7 +1509,9 @@ module tb_ring;
       "bank_release",
       "outage_due",
       "late_catch_up",
-      "hold_dropped"
+      "hold_dropped",
+      "transmit_ded",
+      "skew_sec_fill"
   };
 
   // Check that a case reached the condition it was written for
@@ -1427,6 +1571,55 @@ module tb_ring;
         failed_tests++;
       end else begin
         $display("TEST ring_late_catch_up_reached PASS");
+      end
+    end
+    if (index >= 0 && CaseNames[index] == "skew_sec_fill") begin
+      int counted[int];
+      bit reached;
+      reached = 1;
+      foreach (counted[i]) counted.delete(i);
+      for (int i = 0; i < 10; i++) begin
+        int slot = int'((unit_at(i) / ChunkSamples) % (Rows / ChunkRows));
+        counted[i] = skew_sec_by_slot.exists(slot) ? skew_sec_by_slot[slot] : 0;
+        if (counted[i] != 0 || i inside {1, 4, 5, 7})
+          $display("  unit %0d: %0d corrected skew errors", i, counted[i]);
+        if ((i inside {1, 7}) != (counted[i] != 0)) reached = 0;
+      end
+      if (!reached) begin
+        $display("TEST ring_skew_sec_fill_counts FAIL");
+        failed_tests++;
+      end else begin
+        $display("TEST ring_skew_sec_fill_counts PASS");
+      end
+    end
+    if (index >= 0 && CaseNames[index] == "transmit_ded") begin
+      bit     want   [4] = '{0, 1, 1, 1};
+      longint keys   [4];
+      bit     reached;
+      keys = '{
+          packet_key(3, 0, unit_at(2)),
+          packet_key(3, 0, unit_at(4)),
+          packet_key(3, 0, unit_at(5)),
+          packet_key(3, 1, unit_at(5))
+      };
+      reached = queue_want[2].size() == 4;
+      foreach (keys[k]) begin
+        if (!broken_packets.exists(keys[k])) begin
+          $display("  failed packet %0d never left with a double-bit error", k);
+          reached = 0;
+        end else if (broken_packets[keys[k]] != want[k]) begin
+          $display("  failed packet %0d: reserved bit %s, expected %s", k,
+                   broken_packets[keys[k]] ? "inverted" : "kept", want[k] ? "inverted" : "kept");
+          reached = 0;
+        end
+      end
+      $display("  %0d transmit queue flits failed, %0d packets left with a failing CRC",
+               queue_want[2].size(), broken_packets.size());
+      if (!reached) begin
+        $display("TEST ring_transmit_ded_reached FAIL");
+        failed_tests++;
+      end else begin
+        $display("TEST ring_transmit_ded_reached PASS");
       end
     end
     if (index >= 0 && CaseNames[index] == "stage_ded") begin
