@@ -94,9 +94,9 @@ engine visits every flow in turn and does the following for unit ``next``:
 
 The scan leaves unit ``next`` of a flow alone while a packet of that flow
 that arrived before the unit was due waits in the receive queue, because
-that packet's decision takes the unit (see Receive). Because ``next`` follows the time base whatever the
-local data, a stopped stream at a member node neither stalls its flows nor
-floods the ring when it restarts.
+that packet's decision takes the unit (see Receive). Because ``next``
+follows the time base whatever the local data, a stopped stream at a member
+node neither stalls its flows nor floods the ring when it restarts.
 
 Receive
 -------
@@ -124,11 +124,12 @@ first cycle in which the node's RAMs are all clear is taken. Payload rows are
 stored without their 8 reserved bits, so a forwarded packet carries zeros
 there and in the reserved bits of its header.
 
-The arrival count of a packet is the value of T in the cycle in which its
-CRC check passes, two cycles after its last flit is at the link input. The
-engine can decide a packet later than that, but it decides it with T equal
-to its arrival count. A complete packet of flow (b, s) with timestamp p is
-checked in this order, and the first check that fails decides.
+The arrival count A of a packet is the value of T in the cycle in which its
+CRC check passes, two cycles after its last flit is at the link input. Every
+decision on a received packet uses A in place of T, whenever the engine
+makes it, so T is never read for it. A complete packet of flow (b, s) with
+timestamp p is checked in this order, and the first check that fails
+decides.
 
 .. list-table::
    :header-rows: 1
@@ -137,38 +138,50 @@ checked in this order, and the first check that fails decides.
      - Outcome when it fails
    * - CRC good
      - dropped, cause CRC
+   * - ``next`` was not due at A
+     - unit ``next`` is handled as its deadline requires, and the check is
+       made again
    * - hops below the hop limit (RING_CFG, default 15)
      - dropped, cause hop limit
+   * - A before ``ready(p) + L``, where L is the limit of the launch delay and
+       the deadline (see Limits)
+     - dropped, cause late
    * - beam b has a role other than off at p
      - forwarded on the output of the same direction, hops plus one
    * - role is middle or tail and dir is this engine's direction
      - dropped, cause mismatch
-   * - ``next`` is above p or was not due at the arrival count
-     - unit ``next`` is handled as its deadline requires, and the check is
-       made again
    * - p at or after ``next``
      - dropped, cause late
-   * - T at or after ``ready(p)``
+   * - A at or after ``ready(p)``
      - dropped, cause early
    * - beam epoch, stream epoch, log2n and chunk equal the local settings for p
      - dropped, cause mismatch
 
 A packet whose kind is neither 0 nor 1, whose beam or stream does not exist
-in the build, or whose timestamp is not a multiple of 512, is dropped with
-cause mismatch right after the hop check. While
-the time base is unlocked no unit is ready, so a packet that reaches the late
-check is dropped as early.
+in the build, or whose timestamp is not a multiple of 512, belongs to no
+flow. It takes no unit and is dropped with cause mismatch right after the
+hop check. While the time base is unlocked no unit is due or ready, so a
+packet that reaches the first late check passes it, and one that reaches
+the second is dropped as early.
 
-A unit is due at the arrival count when that count is at or after its
-``ready`` (a unit in which the node is not a member), ``ready +
-launch_delay`` (head) or ``ready + deadline`` (middle or tail). A due unit
-from ``next`` to p is handled exactly as the flow state section describes:
-it is passed, or generated from local data, and ``next`` advances. A unit
-generated this way is counted as generated, as a deadline is, and the units
-are taken in order until ``next`` is not due or is above p. When p itself
-was due, the packet is then dropped as late. As in the scan, only ``next`` is
-tested, so a later unit whose deadline is earlier after a settings switch
-waits for the units before it.
+A unit is due at A when A is at or after its ``ready`` (a unit in which the
+node is not a member), ``ready + launch_delay`` (head) or ``ready +
+deadline`` (middle or tail). The due units of the flow are handled first,
+whatever the packet's own outcome, so a packet that is then dropped,
+forwarded or found late still takes them. Each is handled exactly as the
+flow state section describes: it is passed, or generated from local data,
+and ``next`` advances. A unit generated this way is counted as generated, as
+a deadline is, and the units are taken in order until ``next`` is not due.
+When p itself was due, the packet is then dropped as late. As in the scan,
+only ``next`` is tested, so a later unit whose deadline is earlier after a
+settings switch waits for the units before it.
+
+The first late check reads no setting of the unit. It drops every packet
+that arrives after any deadline of the build could have passed, which
+includes a packet of a unit before an arm's count that arrives after the
+old bank was released. A node that is off for the beam drops such a packet
+as late too, instead of forwarding it, because no node downstream could
+accept it.
 
 A packet that passes every check is accepted. If p is above ``next``, the
 units from ``next`` to p - 512 were lost upstream, and unit ``next`` was not
@@ -396,8 +409,8 @@ decision order.
    * - Stage
      - Work
    * - 0
-     - Pick the candidate, read ``next`` of its flow, and take T, or the
-       arrival count for a received packet
+     - Pick the candidate, read ``next`` of its flow, and take T, or A for a
+       received packet
    * - 1
      - Start the bank compares at p and at ``next``, ask the skew buffer for
        the chunk state of ``next``, subtract the low halves of T - ``next``,
@@ -407,7 +420,8 @@ decision order.
    * - 3
      - Select the settings of both units, find whether the local contribution
        is present, add the launch delay or deadline to the ready margin, test
-       T at or after ``ready(p)`` and p at or after ``next``
+       T at or after ``ready(p)`` and at or after ``ready(p) + L``, and p at
+       or after ``next``
    * - 4
      - Compare T - ``next`` with that sum, and the epochs, log2n and chunk
        with the local settings, and compare the ``next`` the candidate
@@ -421,25 +435,30 @@ cycle, beam by beam and stream by stream within a beam. When both wait, they
 take turns: after a received packet is picked, the next pick goes to the scan.
 A scan step does not pick a flow while another candidate of the same flow is in
 the pipeline, and a received packet is not picked while a scan candidate of its
-flow is. A received packet that follows another received packet of its flow in
+flow is. A received packet that belongs to no flow (see Receive) holds no
+flow in this way. A received packet that follows another received packet of its flow in
 the pipeline carries ``next`` as the packet ahead will leave it if that one is
 accepted in sequence (its p + 512). Stage 5 checks the value against the flow
 table, and a packet whose value was wrong is replayed: nothing is counted or
 sent, and it is picked again. Every decision therefore sees ``next`` as the
-previous decision on its flow wrote it. A candidate is also held back unless
-the job queue has room for it and every candidate ahead of it.
+previous decision on its flow wrote it. The replay check comes first, ahead of
+every other check of a received packet that belongs to a flow. A candidate is
+also held back unless the job queue has room for it and every candidate ahead
+of it.
 
 Each header entry of the receive queue keeps the 16 low bits of the arrival
 count, and the receiver restores the upper bits from T when the entry is
 picked. This is exact while a packet waits less than 65,536 samples, and an
 assertion checks that the oldest entry has waited less than 32,768 samples.
 The engine counts the packets of each flow in the receive queue, from the
-cycle after their arrival count until they are popped, and keeps the
-arrival count of the packet that found the count at zero. A scan step whose
-unit is due leaves it alone when the count is not zero and that unit was not
-due at the kept arrival count. The kept count can be older than that of the
-oldest packet still waiting, so the scan may leave a unit to a packet that
-arrived after it was due, and that packet's first pass then takes it. A scan
+cycle after their arrival count until they are popped, whatever their
+outcome, and keeps the arrival count of the packet that found the count at
+zero. A scan step whose unit is due leaves it alone when the count is not
+zero and that unit was not due at the kept arrival count. The kept count can
+be older than that of the oldest packet still waiting, so the scan may leave
+a unit to a packet that arrived after it was due. That packet takes the unit
+in its first pass whatever its outcome, because every received packet of a
+flow handles the units due at its arrival count first (see Receive). A scan
 step that reads T in the cycle of an arrival count sees the same T as the
 packet, so the scan and the packet agree on which units were due.
 
@@ -641,61 +660,86 @@ The launch delay and the deadline are limited to
 
 .. code-block:: text
 
-   min(15,000, 16 SkewRows - 1,800, 6 Nmax - 2,228)
+   L = min(15,000, 16 SkewRows - 2,740, 6 Nmax - 2,228)
 
-samples, which is 14,584 (58.3 us) in the default build, 2,296 in the reduced
-build and 3,916 in the four-node test build (Nmax 1,024 with 1,024 skew rows).
-The second term keeps the skew rows of a unit in the buffer while its job
-waits behind other flows, and the third keeps the old bank of an arm until the
-engine has read it for the last time.
+samples, which is 13,644 (54.6 us) in the default build, 1,356 in the
+reduced build and 3,916 in the four-node test build (Nmax 1,024 with 1,024
+skew rows). The second term keeps the skew rows of a unit in the buffer while
+its job waits behind other flows, and the third keeps the old bank of an arm
+until the engine has read it for the last time. A received packet that
+arrives L samples or more after its unit was ready is late (see Receive).
 
-A due unit waits a bounded time for its decision and its job. The scan reaches
-every flow within NumFlows steps (40 at four streams), and at most one received
-packet is picked between two steps, so at most 40 received packets and 39 scan
-candidates are decided ahead of a unit that has fallen due. With the eight jobs
-that can be queued at its deadline, each holding the row path for at most 33
-cycles, the job of a due unit starts within 3,000 cycles (1,715 samples) of its
-deadline. The scan passes a flow while a received packet of it is in the
-pipeline, or waits in the receive queue after arriving before the unit was
-due, and that packet decides the unit unless it is dropped before the due
-check. For such a unit the bound holds from the decision of the packets
-ahead of that packet, and it fails when dropped packets of the same flow
-meet the scan at every visit. When
-every flow of five beams in one direction comes due at one count behind a full
-job queue, the last of the 20 jobs starts about 924 cycles (528 samples) after
-the deadline.
+A due unit waits a bounded time for its decision and its job, whatever
+arrives. The scan reaches every flow within NumFlows steps (40 at four
+streams), and at most one received packet is picked between two steps, so at
+most 40 received packets and 39 scan candidates are decided ahead of a unit
+that has fallen due. With the eight jobs that can be queued at its deadline,
+each holding the row path for at most 33 cycles, the job of a due unit starts
+within 3,000 cycles (1,715 samples) of its deadline. This bound, W, holds for
+every unit whose flow has no packet waiting at its deadline that arrived
+before it. A packet that belongs to no flow holds no unit. When every flow of
+five beams in one direction comes due at one count behind a full job queue,
+the last of the 20 jobs starts about 924 cycles (528 samples) after the
+deadline.
+
+A unit whose flow has a packet waiting at its deadline that arrived before it
+is decided by the first of these events:
+
+* the decision of such a packet that accepts the unit or catches up over it,
+* the first pass of the first packet of the flow that arrived at or after
+  the deadline, whatever that packet's outcome,
+* a scan visit after the last packet of the flow has left the receive queue.
+
+Every one of these packets was in the receive queue at the deadline or is the
+first of the flow behind it, so the unit is decided once at most 63 entries of
+the receive queue (the 32 that can wait at the deadline and the 31 that can
+wait ahead of that first packet) have been decided, or one scan round after
+that. Its job then starts within W of that decision. The time those entries
+take depends on their catch-ups, one pass per unit from ``next`` to p of each.
+A stream of packets of the flow that are dropped, forwarded or late therefore
+holds the unit no longer than the first of them that arrives after the
+deadline takes to reach the head of the queue.
 
 In the ``outage_due`` case of ``make test-ring-unit`` (a 100 us outage of one
 input at five beams per direction, with the beams coming back one unit period
 apart), a generated unit leaves the node at most 478 samples after its
 deadline, and no row is blanked.
 
-The ``hold_dropped`` case sends packets of one flow at the hop limit, two in
-every three samples, from 200 samples before the deadline of its first lost
-unit until after the deadline of its sixth. Each is dropped before the due
-check, but the flow's count of waiting packets still falls to zero between
-them, so the scan takes every lost unit, at most 360 samples after its
-deadline. No case keeps that count above zero for longer than the bound,
-which takes packets of one flow arriving faster than the engine picks them,
-so the unbounded hold above is not shown by a test and is not fixed.
+The ``hold_dropped`` case sends skip packets of one flow at the hop limit, one
+in every two samples, from 200 samples before the deadline of its first lost
+unit until after the deadline of its sixth. The engine removes them more
+slowly than that, so the flow's count of waiting packets never falls to zero
+between the first and the sixth deadline, which the case checks. Each lost
+unit must leave the node within W of its deadline. Before every packet took
+the units due at its arrival, the scan left all six units alone until the
+packets stopped.
 
-The second term leaves 776 samples, plus the channel stage's latency beyond
-2 Nmax, from the deadline of a unit to the overwrite of its first skew row.
-That is less than the wait bound, so a unit whose deadline is within about
-940 samples of the second term (above 13,644 in the default build and 1,356
-in the reduced build) can still lose rows when a long run of catch-ups that
-carry data comes ahead of it. The tag check then blanks the rows and counts
-them as tag misses, so no newer data is summed. In the four-node test build
-the third term keeps every deadline clear of this.
+The second term of L keeps the first skew row of a unit due at the largest
+deadline until it is read: 2,740 samples are the ready margin (1,024), W
+(1,715) and one sample to the first row read. The channel stage's latency
+beyond 2 Nmax adds to this margin. The ``deadline_wait`` case of
+``make test-ring-unit`` sets every flow of ten beams to the largest deadline
+of the default build, lets 20 units fall due at each of three deadlines
+behind data at the link rate, and checks that a generated unit leaves at
+least 1,000 samples and at most W + 48 samples after its deadline and that no
+row is blanked. With the earlier second term ``16 SkewRows - 1,800`` (a
+deadline of 14,584) it lost rows. A unit held for a waiting packet can be
+decided later than W after its deadline, and then the limit no longer covers
+its rows. The tag check blanks such rows and counts them as tag misses, so no
+newer data is summed.
 
 The engine reads the beam and stream settings of unit t until it decides the
-unit, which is at most 1,715 samples after ``ready(t)`` plus the launch delay
-or deadline. For the last unit before an arm's count C that is
-``C + 2 Nmax + 512 + delay + 1,715``. The old bank of an arm is kept until
-C + 8 Nmax (see the interface specification), so the third term keeps the
-last read before the release. The beam bank checks this ordering when the
-design is elaborated. A build with beams and Nmax 256, or with fewer than 128
-skew rows, would have no room for a delay and does not elaborate.
+unit, which is at most W after ``ready(t)`` plus the launch delay or
+deadline, unless the unit is held for a waiting packet. For the last unit
+before an arm's count C that is ``C + 2 Nmax + 512 + delay + 1,715``. The old
+bank of an arm is kept until C + 8 Nmax (see the interface specification), so
+the third term keeps the last read before the release. A received packet
+that arrives after the release is at least L after its unit's readiness, so
+it is dropped as late before any setting is read. The beam bank checks this
+ordering, and that a unit due at L is read before its first skew row is
+overwritten, when the design is elaborated. A build with beams and Nmax 256,
+or with fewer than 172 skew rows, would have no room for a delay and does not
+elaborate.
 
 The pipeline model (``ring_pipe``) keeps one received packet in the pipeline
 at a time and does not cover the guessed ``next`` and the replay of this
@@ -783,10 +827,10 @@ The unit period is scaled so that the link load matches the default build: a
 packet is a header and two payload rows, and units are 8 cycles apart, so two
 flows of three flits load the link to 75 %. One model cycle stands for 64
 samples. The skew buffer holds four units, and the deadline of 4 cycles is the
-limit ``16 SkewRows - 1,800`` at that scale. It leaves 15 cycles (960 samples)
-from a deadline to the overwrite of the unit's first row, where the RTL has
-776 samples plus the channel stage's latency beyond 2 Nmax (about 200
-samples). The upstream node sends data or skip packets of four units per flow in
+earlier limit ``16 SkewRows - 1,800`` at that scale, above the present one.
+It leaves 15 cycles (960 samples) from a deadline to the overwrite of the
+unit's first row, where the RTL has 1,716 samples plus the channel stage's
+latency beyond 2 Nmax (about 200 samples). The upstream node sends data or skip packets of four units per flow in
 order, from 2 cycles before ready to 3 cycles after the deadline, may leave
 units out, and corrupts up to two packets.
 
@@ -836,9 +880,10 @@ Every finding changed the rules above.
        of 10 cycles) the model found a unit decided at its deadline that
        waited behind the received packets and the job of the other flow, and
        read an overwritten row.
-     - The limit is ``min(15,000, 16 SkewRows - 1,800)``, and a larger
+     - The limit became ``min(15,000, 16 SkewRows - 1,800)``, and a larger
        DEADLINE returns PSLVERR. The model runs at that limit (4 cycles) and
-       finds no error.
+       finds no error. The second term is now ``16 SkewRows - 2,740`` (see
+       Limits).
    * - 3. A skew row is overwritten before it is read
      - Found when decisions were first made at the arrival, with a scan that
        left a flow alone while any packet of it waited. A unit lost to a CRC

@@ -323,7 +323,7 @@ BEAM_BANK = Block("Beam banks", "BEAM_", 0x2000, [("n", "beams", 0x100), ("b", "
     Reg("LAUNCH_DELAY", 0x08, "RW", "Launch delay in samples",
         [Field("delay", 15, 0, 0, "Launch delay, at most the limit of DEADLINE")], directed=True),
     Reg("DEADLINE", 0x0C, "RW", "Deadline in samples",
-        [Field("deadline", 15, 0, 12000, "Deadline, at most min(15,000, 16 SkewRows - 1,800, 6 Nmax - 2,228). "
+        [Field("deadline", 15, 0, 12000, "Deadline, at most min(15,000, 16 SkewRows - 2,740, 6 Nmax - 2,228). "
                "It resets to the limit where that is below 12,000")], directed=True),
     Reg("PHASE_STEP", 0x10, "RW", "Channel phase step for stream i at N = 8,192",
         one("step", 0, "Phase step"), ("i", "streams", 8)),

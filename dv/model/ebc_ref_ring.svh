@@ -1,13 +1,13 @@
 // Beam and ring model
 
-// Largest launch delay and deadline, min(15,000, 16 SkewRows - 1,800,
+// Largest launch delay and deadline, min(15,000, 16 SkewRows - 2,740,
 // 6 Nmax - 2,228), from the ring specification (Limits). The testbench
 // builds the default skew buffer of 1,024 rows.
 function automatic int unsigned ebc_ref_delay_limit(int unsigned max_log2n,
                                                     int unsigned skew_rows = 1024);
   longint limit;
   limit = 15000;
-  if (16 * longint'(skew_rows) - 1800 < limit) limit = 16 * longint'(skew_rows) - 1800;
+  if (16 * longint'(skew_rows) - 2740 < limit) limit = 16 * longint'(skew_rows) - 2740;
   if (6 * (longint'(1) << max_log2n) - 2228 < limit) limit = 6 * (longint'(1) << max_log2n) - 2228;
   return int'(limit);
 endfunction
@@ -852,6 +852,17 @@ class ebc_ref_ring_node;
     end
     p = packet.timestamp;
     flow = packet.beam * 4 + packet.stream;
+
+    // A packet that arrives the build's limit after its unit was ready is
+    // late, whatever the settings of its unit
+    if (locked && now + margin >= ready(p) + ebc_ref_delay_limit(max_log2n) &&
+        now < ready(p) + ebc_ref_delay_limit(max_log2n) + margin)
+      unclear($sformatf("flow %0d unit %0d arrived at %0d, next to the limit after its readiness",
+                        flow, p, now));
+    if (locked && now >= ready(p) + ebc_ref_delay_limit(max_log2n)) begin
+      count_drop(d, ebc_pkg::DropLate, packet.timestamp);
+      return;
+    end
     cfg = beam_at(packet.beam, p);
 
     // Forward the packets of a beam this node is not in

@@ -224,6 +224,16 @@ begin
   q := p;
   t := p.ts;
   if !p.crc_ok then return; endif;
+
+  -- Units that were due at the arrival go first, as the scan takes them,
+  -- whatever the packet's own outcome
+  while scan_due(n, d) do
+    if !member(n, d, next[n][d]) then
+      mark_handled(n, d, next[n][d]);
+    else
+      generate(n, d, next[n][d]);
+    endif;
+  end;
   if p.hops >= HOP_LIMIT then return; endif;
 
   -- Forward a beam this node is off for
@@ -235,14 +245,6 @@ begin
 
   if !(role(n, t) = MIDDLE | role(n, t) = TAIL) | dir_of(t) != d then return; endif;
 
-  -- Units that were due at the arrival go first, as the scan takes them
-  while next[n][d] <= t & scan_due(n, d) do
-    if !member(n, d, next[n][d]) then
-      mark_handled(n, d, next[n][d]);
-    else
-      generate(n, d, next[n][d]);
-    endif;
-  end;
   if t < next[n][d] then return; endif;
   if local_time(n) < ready(t) then return; endif;
   if p.beam_epoch != local_beam_epoch(n, t) | p.stream_epoch != local_stream_epoch(n, t) then

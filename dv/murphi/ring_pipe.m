@@ -9,8 +9,9 @@ const
   WRITE0: 19;
   ROW_CYCLES: 4;
   SKEW_UNITS: 4;
-  -- One cycle stands for 64 samples. At this scale the limit 16 SkewRows -
-  -- 1,800 leaves 15 cycles from a deadline to the overwrite of the first row.
+  -- One cycle stands for 64 samples. At this scale the earlier limit
+  -- 16 SkewRows - 1,800, above the present one, leaves 15 cycles from a
+  -- deadline to the overwrite of the first row.
   DEADLINE: 4;
   DECIDE_LATENCY: 5;
   RX_SLOTS: 2;
@@ -301,9 +302,10 @@ begin
       return;
     endif;
 
-    -- Units due at the arrival go first, each generated as its deadline
-    -- requires, and leave the first generation of the catch-up to the next
-    if next[f] < rx[slot].due_below & next[f] <= t then
+    -- Units due at the arrival go first, whatever the packet's outcome, each
+    -- generated as its deadline requires, and leave the first generation of
+    -- the catch-up to the next
+    if next[f] < rx[slot].due_below & !rx[slot].first_done then
       start(f, next[f], next[f] + 1, false, true, RX_SLOTS);
       return;
     endif;

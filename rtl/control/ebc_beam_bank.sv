@@ -125,6 +125,8 @@ module ebc_beam_bank #(
 
   `EBC_ASSERT_INIT(DeadlineFits, DelayLimit < 65536)
   `EBC_ASSERT_INIT(RowsCoverDelay, RowSamples * SkewRows > DeadlineRowMargin)
+  `EBC_ASSERT_INIT(ReadBeforeOverwrite,
+                   RingReadyMargin + DelayLimit + RingWaitSamples < RowSamples * SkewRows)
   `EBC_ASSERT_INIT(
       BankLimitPositive,
       (ReleaseLengths - 2) * (1 << MaxLog2N) > RingReadyMargin - ChunkSamples + RingWaitSamples + 1)

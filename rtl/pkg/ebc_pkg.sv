@@ -72,10 +72,6 @@ package ebc_pkg;
   localparam int unsigned DeadlineCap = 15000;
   localparam int unsigned HopLimitDefault = 15;
 
-  // Keep 776 samples between the largest deadline and the overwrite of a
-  // unit's first skew row, for the row path's backlog behind other flows
-  localparam int unsigned DeadlineRowMargin = 1800;
-
   // Old bank of an arm kept until C + ReleaseLengths Nmax
   localparam int unsigned ReleaseLengths = 8;
 
@@ -85,6 +81,10 @@ package ebc_pkg;
   localparam int unsigned RingWaitCycles = 3000;
   localparam int unsigned RingWaitSamples = (RingWaitCycles * SlotsPerPeriod + SlotCycles - 1) /
       SlotCycles;
+
+  // Keep the ready margin, the wait and the first row read of a unit due at
+  // the largest deadline inside the skew buffer
+  localparam int unsigned DeadlineRowMargin = RingReadyMargin + RingWaitSamples + 1;
 
   // Largest launch delay and deadline of a build
   function automatic int unsigned ring_delay_limit(int unsigned max_log2n, int unsigned skew_rows);

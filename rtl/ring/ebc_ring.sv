@@ -159,6 +159,7 @@ module ebc_ring #(
     ebc_ring_engine #(
         .NumStreams(NumStreams),
         .MaxLog2N  (MaxLog2N),
+        .SkewRows  (SkewRows),
         .Dir       (EngineDir),
         .JobDepth  (JobDepth)
     ) u_engine (

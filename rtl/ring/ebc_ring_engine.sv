@@ -3,6 +3,7 @@
 module ebc_ring_engine #(
     parameter int unsigned        NumStreams = 4,
     parameter int unsigned        MaxLog2N   = 13,
+    parameter int unsigned        SkewRows   = 1024,
     parameter ebc_pkg::ring_dir_e Dir        = ebc_pkg::DirEast,
     parameter int unsigned        JobDepth   = 8
 ) (
@@ -54,6 +55,7 @@ module ebc_ring_engine #(
   localparam int unsigned SpaceWidth = $clog2(JobDepth + 1);
   localparam int unsigned ReadyMargin = 2 * (1 << MaxLog2N) + RingReadyMargin;
   localparam int unsigned ReadyUnits = ReadyMargin / ChunkSamples;
+  localparam int unsigned LateMargin = ReadyMargin + ring_delay_limit(MaxLog2N, SkewRows);
   localparam int unsigned LowUnitBits = 28;
   localparam int unsigned HighUnitBits = UnitWidth - LowUnitBits;
   localparam int unsigned Half = CountWidth / 2;
@@ -68,6 +70,7 @@ module ebc_ring_engine #(
     logic                 rx;
     logic                 hold;
     logic                 bad;
+    logic                 keep;
     beam_id_t             beam;
     stream_index_t        stream;
     logic [SlotWidth-1:0] slot;
@@ -139,9 +142,11 @@ module ebc_ring_engine #(
   logic                              s4_ready_p_q;
   logic                              s4_late_q;
   logic                              s4_same_q;
+  logic                              s4_time_late_q;
   logic                              s5_ready_p_q;
   logic                              s5_late_q;
   logic                              s5_same_q;
+  logic                              s5_time_late_q;
   logic                              s5_due_q;
   logic                              s5_match_q;
   logic                              s5_table_same_q;
@@ -268,8 +273,9 @@ module ebc_ring_engine #(
 
   // Find the flows in flight. A flow in the pipeline is only picked again for
   // a received packet behind a received packet, with next taken as the one
-  // that the packet ahead will leave if it is accepted in sequence. Stage 5
-  // replays the packet when that guess was wrong.
+  // that the packet ahead will leave if it is accepted in sequence, or as it
+  // is when the packet ahead is at the hop limit. Stage 5 replays the packet
+  // when that guess was wrong.
   function automatic logic fields_bad(logic [7:0] kind, logic [7:0] beam, logic [7:0] stream,
                                       logic [UnitShift-1:0] offset);
     return 32'(beam) >= NumBeams || 32'(stream) >= NumStreams || kind > 8'(RingSkip) ||
@@ -357,13 +363,15 @@ module ebc_ring_engine #(
     for (int stage = 1; stage <= Stages; stage++) begin
       if (valid_q[stage]) begin
         inflight = inflight + 1'b1;
-        scan_busy = scan_busy ||
-            (held[stage].beam == scan_beam_q && held[stage].stream == scan_stream_q);
-        if (!found && held[stage].beam == head_beam && held[stage].stream == head_stream) begin
+        scan_busy = scan_busy || (!(held[stage].rx && held[stage].bad) &&
+                                  held[stage].beam == scan_beam_q &&
+                                  held[stage].stream == scan_stream_q);
+        if (!found && !head_bad && !(held[stage].rx && held[stage].bad) &&
+            held[stage].beam == head_beam && held[stage].stream == head_stream) begin
           found = 1'b1;
           head_follows = held[stage].rx;
           head_busy = !held[stage].rx;
-          head_next = held[stage].unit_next;
+          head_next = held[stage].keep ? held[stage].next : held[stage].unit_next;
         end
       end
     end
@@ -394,6 +402,7 @@ module ebc_ring_engine #(
     if (pick_rx) begin
       pick.rx = 1'b1;
       pick.bad = head_bad;
+      pick.keep = head_i.hops >= cfg_i.hop_limit;
       pick.beam = head_beam;
       pick.stream = head_stream;
       pick.slot = head_slot_i;
@@ -602,6 +611,8 @@ module ebc_ring_engine #(
         (unit_delta_q[CountWidth-2:Half] != '0 || unit_delta_q[Half-1:0] >= Half'(ReadyMargin));
     s4_late_q <= gap_q[CountWidth-1];
     s4_same_q <= gap_low_zero_q && gap_q[CountWidth-1:Half] == '0;
+    s4_time_late_q <= !unit_delta_q[CountWidth-1] &&
+        (unit_delta_q[CountWidth-2:Half] != '0 || unit_delta_q[Half-1:0] >= Half'(LateMargin));
   end
 
   // Compare with the deadline and the local settings
@@ -611,6 +622,7 @@ module ebc_ring_engine #(
     s5_ready_p_q <= s4_ready_p_q;
     s5_late_q <= s4_late_q;
     s5_same_q <= s4_same_q;
+    s5_time_late_q <= s4_time_late_q;
     s5_due_q <= !s4_next_delta_q[CountWidth-1] && (s4_next_delta_q[CountWidth-2:Half] != '0 ||
                                                   s4_next_delta_q[Half-1:0] >=
                                                   Half'(s4_cfg_q.threshold_n));
@@ -683,24 +695,9 @@ module ebc_ring_engine #(
     job.fields = local_fields;
 
     if (valid_q[Stages] && s5_q.rx) begin
-      if (s5_q.fields.hops >= cfg_i.hop_limit) begin
-        drop_o[DropHops] = 1'b1;
-      end else if (s5_q.bad) begin
-        drop_o[DropMismatch] = 1'b1;
-      end else if (s5_cfg_q.role_p == RoleOff) begin
-        job_valid_o = 1'b1;
-        job.tail = 1'b0;
-        job.rows = s5_q.fields.kind == 8'(RingData);
-        job.up_rows = job.rows;
-        job.fields = s5_q.fields;
-        job.fields.hops = s5_q.fields.hops + 1'b1;
-      end else if (s5_cfg_q.role_p == RoleHead || s5_cfg_q.dir_p != Dir) begin
-        drop_o[DropMismatch] = 1'b1;
-      end else if (s5_stale) begin
+      if (!s5_q.bad && s5_stale) begin
         replay = 1'b1;
-      end else if (!tracking_q) begin
-        drop_o[DropEarly] = 1'b1;
-      end else if (s5_due_q && !s5_late_q && !catching_q) begin
+      end else if (!s5_q.bad && tracking_q && s5_due_q && !catching_q) begin
         due_pass = 1'b1;
         commit   = 1'b1;
         if (s5_cfg_q.member_n) begin
@@ -711,6 +708,23 @@ module ebc_ring_engine #(
           job.fields.contributors = s5_cfg_q.present_n ? 8'd1 : 8'd0;
           job.fields.flags[RingFlagBlank] = !s5_cfg_q.present_n;
         end
+      end else if (s5_q.fields.hops >= cfg_i.hop_limit) begin
+        drop_o[DropHops] = 1'b1;
+      end else if (s5_q.bad) begin
+        drop_o[DropMismatch] = 1'b1;
+      end else if (tracking_q && s5_time_late_q) begin
+        drop_o[DropLate] = 1'b1;
+      end else if (s5_cfg_q.role_p == RoleOff) begin
+        job_valid_o = 1'b1;
+        job.tail = 1'b0;
+        job.rows = s5_q.fields.kind == 8'(RingData);
+        job.up_rows = job.rows;
+        job.fields = s5_q.fields;
+        job.fields.hops = s5_q.fields.hops + 1'b1;
+      end else if (s5_cfg_q.role_p == RoleHead || s5_cfg_q.dir_p != Dir) begin
+        drop_o[DropMismatch] = 1'b1;
+      end else if (!tracking_q) begin
+        drop_o[DropEarly] = 1'b1;
       end else if (s5_late_q) begin
         drop_o[DropLate] = 1'b1;
       end else if (!s5_ready_p_q) begin

@@ -40,8 +40,8 @@ task automatic test_bank_rules();
   if (BeamEnable) begin
     int limit;
 
-    // Check the limit min(15,000, 16 SkewRows - 1,800, 6 Nmax - 2,228)
-    limit = 16 * SkewRows - 1800;
+    // Check the limit min(15,000, 16 SkewRows - 2,740, 6 Nmax - 2,228)
+    limit = 16 * SkewRows - 2740;
     if (limit > 15000) limit = 15000;
     if (limit > 6 * (1 << MaxLog2N) - 2228) limit = 6 * (1 << MaxLog2N) - 2228;
     $display("  delay limit %0d at Nmax %0d and %0d skew rows", limit, 1 << MaxLog2N, SkewRows);

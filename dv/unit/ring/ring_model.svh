@@ -612,6 +612,10 @@
         drops[link][DropMismatch]++;
         return;
       end
+      if (now >= ready(up.ts) + BuildLimit) begin
+        drops[link][DropLate]++;
+        return;
+      end
       cfg = beam_at(up.beam, up.ts);
       if (cfg.role == RoleOff) begin
         ring_packet copy = up.clone();

@@ -20,10 +20,10 @@ module tb_ring;
   localparam longint FirstUnit = 63488;
   // Offset of a case whose units cross 2^32 in its middle
   localparam longint HighOffset = (longint'(1) << 32) - 65536;
-  // Largest DEADLINE of the default build, where 16 SkewRows - 1,800 sets it.
-  // The engine takes its settings as driven, so the cases can use it at this
-  // Nmax, where the limit of a build is lower.
-  localparam int DeadlineLimit = 14584;
+  // Largest DEADLINE of the default build as the package gives it, where the
+  // skew rows set it. The engine takes its settings as driven, so the cases
+  // can use it at this Nmax, where the limit of a build is lower.
+  localparam int DeadlineLimit = int'(ring_delay_limit(13, Rows));
   // Largest DEADLINE at this Nmax, 6 Nmax - 2,228
   localparam int BuildLimit = 3916;
   // Wait of a due unit for its job, 3,000 cycles, in samples
@@ -99,6 +99,8 @@ module tb_ring;
     bit         may_overflow;
     bit         overflow_generates;
     longint     landing;
+    bit         probe;
+    longint     probe_deadline;
   endclass
 
   // A packet counts as arrived when its CRC check passes, two cycles after
@@ -153,6 +155,10 @@ module tb_ring;
   bit                         bank_unsure     [      2];
   int                         most_slots;
   longint                     generate_lag;
+  longint                     probe_offsets   [      $];
+  longint                     hold_from;
+  longint                     hold_to;
+  int                         hold_gaps;
   int                         due_catch_ups;
   int                         errors;
   int                         failed_tests;
@@ -239,7 +245,8 @@ module tb_ring;
   endfunction
 
   function automatic void send(int link, longint start, ring_packet packet, bit crc_bad = 0,
-                               int bad_flit = 1, bit may_overflow = 0, bit overflow_generates = 0);
+                               int bad_flit = 1, bit may_overflow = 0, bit overflow_generates = 0,
+                               longint probe_deadline = -1);
     injection item = new();
     int       position;
     item.link = link;
@@ -249,6 +256,8 @@ module tb_ring;
     item.bad_flit = bad_flit;
     item.may_overflow = may_overflow;
     item.overflow_generates = overflow_generates;
+    item.probe = probe_deadline >= 0;
+    item.probe_deadline = probe_deadline;
     position = plan[link].size();
     while (position > 0 && plan[link][position-1].start > start) position--;
     plan[link].insert(position, item);
@@ -373,6 +382,7 @@ module tb_ring;
     // Hand the model the packets whose check is in this cycle
     while (landing.size() > 0 && landing[0].landing <= cycle_index) begin
       injection item = landing.pop_front();
+      if (item.probe) probe_offsets.push_back(count - item.probe_deadline);
       model.receive(item.link, item.packet, item.crc_bad, count, item.may_overflow,
                     item.overflow_generates);
     end
@@ -606,6 +616,8 @@ module tb_ring;
     end
     slots = $countones(dut.g_engine[0].u_rx.used_q);
     if (dut.g_engine[0].u_engine.due_pass) due_catch_ups++;
+    if (count >= hold_from && count < hold_to && dut.g_engine[0].u_engine.waiting_q[0][0] == '0)
+      hold_gaps++;
     if (slots > most_slots) most_slots = slots;
   endfunction
 
@@ -692,6 +704,10 @@ module tb_ring;
     most_slots = 0;
     due_catch_ups = 0;
     generate_lag = 0;
+    probe_offsets.delete();
+    hold_from = 0;
+    hold_to = 0;
+    hold_gaps = 0;
     errors = 0;
     locked = 0;
     base = 0;
@@ -1274,28 +1290,129 @@ module tb_ring;
       return ready_at(8) + 3000;
     endfunction
 
-    // Stream 0 of beam 0 loses units 2 to 7 upstream. From 200 samples
-    // before the deadline of unit 2 until well after that of unit 7, packets
-    // of that flow arrive two in every three samples at the hop limit, so
-    // two or more of them wait in the receive queue whenever one is popped,
-    // and every one is dropped before the due check. Each unit must still be generated within the wait bound.
+    // Beam 0 loses units 2 to 10 upstream. From 200 samples before the
+    // deadline of unit 2 until well after that of unit 7, skip packets of
+    // stream 0 arrive at the hop limit one in every two samples, faster than
+    // the engine removes them, so the flow always has a packet waiting, and
+    // every one is dropped before the flow check. Each unit must still be
+    // generated within the wait bound.
     function longint test_hold_dropped();
       ring_packet packet;
       set_beam(0, RoleMiddle, DirEast, 1600);
-      for (int index = -1; index < 12; index++) begin
+      for (int index = -1; index < 14; index++) begin
+        if (index < 2 || index >= 11) send_unit(0, index, 300);
+      end
+      for (longint at = ready_at(2) + 1400; at < ready_at(7) + 2000; at += 2) begin
+        packet = upstream_skip(0, 0, unit_at(1));
+        packet.hops = HopLimitDefault;
+        send(1, at, packet);
+      end
+      hold_from = ready_at(2) + 1600;
+      hold_to = ready_at(7) + 1600;
+      return ready_at(14) + 3000;
+    endfunction
+
+    // Beam 1 leaves the direction at an arm's count C and beam 2 becomes a
+    // head there. Late packets of the unit before C arrive after the release
+    // of the old banks, and must be dropped as late, not forwarded or dropped
+    // as a mismatch. Beam 3 is off, and its packets that arrive the build's
+    // limit after ready are late too.
+    function longint test_late_release();
+      longint at;
+      at = unit_at(4);
+      set_beam(1, RoleMiddle, DirEast, 1600);
+      set_beam(2, RoleMiddle, DirEast, 1600);
+      set_beam(3, RoleOff, DirEast, 1600);
+      model.beams[1].pending = 1'b1;
+      model.beams[1].at = count_t'(at);
+      model.beams[1].next.role = RoleOff;
+      model.beams[2].pending = 1'b1;
+      model.beams[2].at = count_t'(at);
+      model.beams[2].next.role = RoleHead;
+      for (int index = -1; index < 4; index++) begin
+        send_unit(1, index, 300);
+        send_unit(2, index, 300 + 4 * Spacing);
+      end
+      for (int s = 0; s < 2; s++) begin
+        send(1, at + 8 * Nmax + 100 + Spacing * s, upstream(1, s, unit_at(3)));
+        send(1, at + 8 * Nmax + 100 + Spacing * (s + 2), upstream(2, s, unit_at(3)));
+      end
+      send(1, ready_at(3) + BuildLimit + 100, upstream(1, 2, unit_at(3)));
+      send(1, ready_at(0) + BuildLimit - 100, upstream(3, 0, unit_at(0)));
+      send(1, ready_at(0) + BuildLimit + 100, upstream(3, 1, unit_at(0)));
+      return at + 8 * Nmax + 3000;
+    endfunction
+
+    // Beams 0, 2, 3 and 4 stop sending after unit 1, so sixteen units fall
+    // due at each deadline and fill the job queue. Stream 0 of beam 1 loses
+    // units 3 to 5, and its unit 6 arrives just before the deadline of unit
+    // 3, so its catch-up is in progress when skip packets of unit 5 of seven
+    // other flows, which lost units 3 and 4, arrive one count apart from
+    // three counts before that deadline to three counts after it. Each is
+    // decided after the deadline, and the units it generates or skips must
+    // follow from its arrival count.
+    function longint test_deadline_instant();
+      longint deadline;
+      int     flow;
+      bit     lost;
+      int     others[4] = '{0, 2, 3, 4};
+      set_beam(1, RoleMiddle, DirEast, 1600);
+      set_beam(8, RoleMiddle, DirEast, 1600);
+      foreach (others[k]) begin
+        set_beam(others[k], RoleMiddle, DirEast, 1600);
+        for (int index = -1; index < 2; index++) send_unit(others[k], index, 300 + 4 * Spacing * k);
+      end
+      deadline = ready_at(3) + 1600;
+      for (int index = -1; index < 9; index++) begin
         for (int s = 0; s < Streams; s++) begin
-          if (s == 0 && index >= 2 && index < 8) continue;
-          send(1, ready_at(index) + 300 + Spacing * s, upstream(0, s, unit_at(index)));
+          lost = s == 0 ? index >= 3 && index <= 6 : index >= 3 && index <= 5;
+          if (!lost) send(1, ready_at(index) + 400 + Spacing * s, upstream(1, s, unit_at(index)));
+          if (!(index >= 3 && index <= 5))
+            send(1, ready_at(index) + 400 + Spacing * (s + 4), upstream(8, s, unit_at(index)));
         end
       end
-      for (longint at = ready_at(2) + 1400; at < ready_at(7) + 2000; at += 3) begin
-        for (int k = 0; k < 2; k++) begin
-          packet = upstream_skip(0, 0, unit_at(1));
-          packet.hops = HopLimitDefault;
-          send(1, at + k, packet);
+      send(1, deadline - 60, upstream(1, 0, unit_at(6)));
+      flow = 0;
+      for (int b = 0; b < 2; b++) begin
+        for (int s = 0; s < Streams; s++) begin
+          if (b == 0 && s == 0) continue;
+          send(1, deadline - 3 + flow, upstream_skip(b == 0 ? 1 : 8, s, unit_at(5)), 0, 1, 0, 0,
+               deadline);
+          flow++;
         end
       end
-      return ready_at(12) + 3000;
+      return ready_at(9) + 3000;
+    endfunction
+
+    // Every flow of ten beams is a member of this direction at the largest
+    // deadline of the default build. Beams 5 to 9 send skip packets of units
+    // -1 and 0 and then nothing, so twenty units fall due at every deadline
+    // from that of unit 1. Beams 0 to 4 send data at the link rate the
+    // five-beam rule allows until about 1,500 samples after the deadline of
+    // unit 1 and skip packets after that, so the row path falls behind at
+    // the deadlines of units 1 to 3 and catches up after them. No skew row
+    // may be overwritten before it is read.
+    function longint test_deadline_wait();
+      int last;
+      last = 1 + (DeadlineLimit + 1203) / ChunkSamples;
+      for (int b = 0; b < NumBeams; b++) set_beam(b, RoleMiddle, DirEast, DeadlineLimit);
+      for (int index = -1; index < 1; index++) begin
+        for (int b = 5; b < NumBeams; b++) begin
+          for (int s = 0; s < Streams; s++)
+            send(1, ready_at(index) + 100 + 4 * (4 * (b - 5) + s), upstream_skip(b, s, unit_at(index)));
+        end
+      end
+      for (int index = -1; index < 42; index++) begin
+        for (int b = 0; b < 5; b++) begin
+          if (index <= last) begin
+            send_unit(b, index, 300 + 100 * b, 25);
+          end else begin
+            for (int s = 0; s < Streams; s++)
+              send(1, ready_at(index) + 100 + 4 * (4 * b + s), upstream_skip(b, s, unit_at(index)));
+          end
+        end
+      end
+      return ready_at(5) + DeadlineLimit + 2500;
     endfunction
 
     function longint test_random_reset();
@@ -1333,6 +1450,9 @@ module tb_ring;
         23: stop = test_outage_due();
         24: stop = test_late_catch_up();
         25: stop = test_hold_dropped();
+        26: stop = test_late_release();
+        27: stop = test_deadline_instant();
+        28: stop = test_deadline_wait();
         default: stop = test_random_reset();
       endcase
       return stop;
@@ -1340,7 +1460,7 @@ module tb_ring;
   endclass
 
   // Cases in the order they run, after the reset from random flop contents
-  localparam int NumCases = 26;
+  localparam int NumCases = 29;
   localparam string CaseNames[NumCases] = '{
       "roles",
       "crc",
@@ -1367,7 +1487,10 @@ module tb_ring;
       "bank_release",
       "outage_due",
       "late_catch_up",
-      "hold_dropped"
+      "hold_dropped",
+      "late_release",
+      "deadline_instant",
+      "deadline_wait"
   };
 
   // Check that a case reached the condition it was written for
@@ -1412,11 +1535,39 @@ module tb_ring;
     if (index >= 0 && CaseNames[index] == "hold_dropped") begin
       $display("  generated units left at most %0d samples after their deadline, bound %0d + 48",
                generate_lag, WaitBound);
-      if (generate_lag > WaitBound + 48 || model.drops[1][DropHops] == 0) begin
+      $display("  the flow had no packet waiting in %0d cycles between the deadlines", hold_gaps);
+      if (generate_lag > WaitBound + 48 || model.drops[1][DropHops] == 0 || hold_gaps != 0) begin
         $display("TEST ring_hold_dropped_bound FAIL");
         failed_tests++;
       end else begin
         $display("TEST ring_hold_dropped_bound PASS");
+      end
+    end
+    if (index >= 0 && CaseNames[index] == "deadline_instant") begin
+      bit one_before;
+      bit one_after;
+      one_before = 0;
+      one_after = 0;
+      foreach (probe_offsets[k]) begin
+        if (probe_offsets[k] == -1) one_before = 1;
+        if (probe_offsets[k] == 1) one_after = 1;
+      end
+      $display("  skip packets arrived at %p counts from the deadline", probe_offsets);
+      if (!one_before || !one_after) begin
+        $display("TEST ring_deadline_instant_reached FAIL");
+        failed_tests++;
+      end else begin
+        $display("TEST ring_deadline_instant_reached PASS");
+      end
+    end
+    if (index >= 0 && CaseNames[index] == "deadline_wait") begin
+      $display("  generated units left at most %0d samples after their deadline, bound %0d + 48",
+               generate_lag, WaitBound);
+      if (generate_lag < 1000) begin
+        $display("TEST ring_deadline_wait_reached FAIL");
+        failed_tests++;
+      end else begin
+        $display("TEST ring_deadline_wait_reached PASS");
       end
     end
     if (index >= 0 && CaseNames[index] == "late_catch_up") begin
