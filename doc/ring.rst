@@ -436,9 +436,10 @@ take turns: after a received packet is picked, the next pick goes to the scan.
 A scan step does not pick a flow while another candidate of the same flow is in
 the pipeline, and a received packet is not picked while a scan candidate of its
 flow is. A received packet that belongs to no flow (see Receive) holds no
-flow in this way. A received packet that follows another received packet of its flow in
-the pipeline carries ``next`` as the packet ahead will leave it if that one is
-accepted in sequence (its p + 512). Stage 5 checks the value against the flow
+flow in this way. A received packet that follows another received packet of
+its flow in the pipeline carries ``next`` as the packet ahead will leave it if
+that one is accepted in sequence (its p + 512), or unchanged when the packet
+ahead is at the hop limit. Stage 5 checks the value against the flow
 table, and a packet whose value was wrong is replayed: nothing is counted or
 sent, and it is picked again. Every decision therefore sees ``next`` as the
 previous decision on its flow wrote it. The replay check comes first, ahead of
@@ -705,14 +706,16 @@ input at five beams per direction, with the beams coming back one unit period
 apart), a generated unit leaves the node at most 478 samples after its
 deadline, and no row is blanked.
 
-The ``hold_dropped`` case sends skip packets of one flow at the hop limit, one
-in every two samples, from 200 samples before the deadline of its first lost
-unit until after the deadline of its sixth. The engine removes them more
-slowly than that, so the flow's count of waiting packets never falls to zero
-between the first and the sixth deadline, which the case checks. Each lost
-unit must leave the node within W of its deadline. Before every packet took
-the units due at its arrival, the scan left all six units alone until the
-packets stopped.
+The ``hold_dropped`` case of ``make test-ring-unit`` sends skip packets of
+one flow at the hop limit, one in every two samples, from 200 samples before
+the deadline of its first lost unit until after the deadline of its sixth.
+Each waits at least six cycles for its decision and the next arrives within
+four, so the flow's count of waiting packets never falls to zero between the
+first and the sixth deadline, which the case checks. Each lost
+unit must leave the node within W of its deadline, and the last left 134
+samples after it. Before every packet took the units due at its arrival, the
+scan left all six units alone until the packets stopped, and one left 3,038
+samples after its deadline.
 
 The second term of L keeps the first skew row of a unit due at the largest
 deadline until it is read: 2,740 samples are the ready margin (1,024), W
@@ -720,10 +723,10 @@ deadline until it is read: 2,740 samples are the ready margin (1,024), W
 beyond 2 Nmax adds to this margin. The ``deadline_wait`` case of
 ``make test-ring-unit`` sets every flow of ten beams to the largest deadline
 of the default build, lets 20 units fall due at each of three deadlines
-behind data at the link rate, and checks that a generated unit leaves at
-least 1,000 samples and at most W + 48 samples after its deadline and that no
-row is blanked. With the earlier second term ``16 SkewRows - 1,800`` (a
-deadline of 14,584) it lost rows. A unit held for a waiting packet can be
+behind data at the link rate, and checks that no row is blanked and that
+some generated unit leaves at least 1,000 samples after its deadline. The
+latest left 1,294 samples after it. With the earlier second term
+``16 SkewRows - 1,800`` (a deadline of 14,584) the case lost rows. A unit held for a waiting packet can be
 decided later than W after its deadline, and then the limit no longer covers
 its rows. The tag check blanks such rows and counts them as tag misses, so no
 newer data is summed.
@@ -766,17 +769,17 @@ under the build folder.
      - Time
    * - ``ring_msg``
      - no error
-     - 1,503,969
-     - 215 s
+     - 1,443,941
+     - 204 s
    * - ``ring_pipe``
      - no error
      - 3,212,088
-     - 115 s
+     - 96 s
 
-The figures were measured with ``make model`` (two threads, run as
-``make model-ring_msg`` and ``make model-ring_pipe``) on a heavily loaded
-machine, so the times are only a guide. They are from the rules in which a
-packet is decided at its arrival count.
+The figures were measured with ``make model`` (two threads) on a heavily
+loaded machine, so the times are only a guide. They are from the rules in
+which every received packet takes the units due at its arrival count first,
+whatever its outcome.
 
 Message model
 ~~~~~~~~~~~~~
@@ -795,7 +798,8 @@ beam epoch mismatch. While time runs, any two of these events can happen on
 the links inside the chain: a lost packet, a CRC failure, or a link outage
 with its recovery. Packets may be delivered at any time, so late and early
 packets occur, and the catch-up sends skip packets. A delivered packet first
-takes the units that were due at its delivery, as the receive rules require.
+takes the units that were due at its delivery, as the receive rules require,
+whether it is then dropped, forwarded or accepted.
 
 The model checks that every engine handles every unit exactly once and in
 order, that every packet sums contributions of one timestamp, one beam epoch
