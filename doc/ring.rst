@@ -397,8 +397,10 @@ Direction engine
 ----------------
 
 Each direction engine (``ebc_ring_engine``) is a decision pipeline followed by
-a row path (``ebc_ring_rows``). The pipeline takes one candidate per cycle and
-decides it five cycles later. A candidate is either the packet at the head of
+a row path (``ebc_ring_rows``). The engine picks the candidates, keeps the flow
+table and decides in stage 5, and ``ebc_ring_checks`` makes the subtracts, bank
+compares and settings reads of stages 1 to 4. The pipeline takes one candidate
+per cycle and decides it five cycles later. A candidate is either the packet at the head of
 the receive queue or the next flow of the scan. A decision that sends a packet
 becomes a job in a queue of eight, and the row path works through the jobs in
 decision order.

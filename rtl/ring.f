@@ -3,6 +3,7 @@ rtl/ring/ebc_skew_buffer.sv
 rtl/ring/ebc_beam_lanes.sv
 rtl/ring/ebc_ring_tx.sv
 rtl/ring/ebc_ring_rx.sv
+rtl/ring/ebc_ring_checks.sv
 rtl/ring/ebc_ring_engine.sv
 rtl/ring/ebc_ring_rows.sv
 rtl/ring/ebc_ring.sv

@@ -55,7 +55,6 @@ module ebc_ring_engine #(
   localparam int unsigned SpaceWidth = $clog2(JobDepth + 1);
   localparam int unsigned ReadyMargin = 2 * (1 << MaxLog2N) + RingReadyMargin;
   localparam int unsigned ReadyUnits = ReadyMargin / ChunkSamples;
-  localparam int unsigned LateMargin = ReadyMargin + ring_delay_limit(MaxLog2N, SkewRows);
   localparam int unsigned LowUnitBits = 28;
   localparam int unsigned HighUnitBits = UnitWidth - LowUnitBits;
   localparam int unsigned Half = CountWidth / 2;
@@ -81,27 +80,6 @@ module ebc_ring_engine #(
     unit_t                unit_next;
   } cand_t;
 
-  // Settings of the unit, picked by bank
-  typedef struct packed {
-    beam_role_e  role_p;
-    ring_dir_e   dir_p;
-    logic [15:0] beam_epoch_p;
-    logic [15:0] stream_epoch_p;
-    log2n_t      log2n_p;
-    logic [7:0]  chunk_p;
-    beam_role_e  role_n;
-    logic        member_n;
-    out_fmt_e    fmt_n;
-    logic [15:0] beam_epoch_n;
-    logic [15:0] stream_epoch_n;
-    log2n_t      log2n_n;
-    logic [7:0]  chunk_n;
-    logic [31:0] phase_n;
-    logic [31:0] step_n;
-    logic        present_n;
-    logic [17:0] threshold_n;
-  } unit_cfg_t;
-
   // Flow table and lock
   unit_t                             next_q            [NumBeams][NumStreams];
   logic                              tracking_q;
@@ -122,27 +100,8 @@ module ebc_ring_engine #(
   cand_t                             s5_q;
   cand_t         [         Stages:1] held;
   count_t                            time_q;
-  logic          [           Half:0] next_low_q;
-  logic          [           Half:0] unit_low_q;
-  logic          [           Half:0] gap_low_q;
-  logic          [         Half-1:0] time_high_q;
-  logic          [         Half-1:0] unit_high_q;
-  logic          [    LowUnitBits:0] inc_low_q;
-  count_t                            next_delta_q;
-  count_t                            unit_delta_q;
-  count_t                            gap_q;
-  logic                              gap_low_zero_q;
-  unit_t                             s3_inc_q;
-  unit_t                             s4_inc_q;
   unit_t                             s5_inc_q;
-  unit_cfg_t                         s4_cfg_q;
   unit_cfg_t                         s5_cfg_q;
-  unit_cfg_t                         unit_cfg;
-  count_t                            s4_next_delta_q;
-  logic                              s4_ready_p_q;
-  logic                              s4_late_q;
-  logic                              s4_same_q;
-  logic                              s4_time_late_q;
   logic                              s5_ready_p_q;
   logic                              s5_late_q;
   logic                              s5_same_q;
@@ -167,7 +126,6 @@ module ebc_ring_engine #(
   arrival_t                          scan_arrival;
   count_t                            hold_time;
   count_t                            unit_time_q;
-  count_t                            s4_unit_delta_q;
   logic                              s5_hold_due_q;
   logic                              caught_q;
   logic                              catching_q;
@@ -190,27 +148,10 @@ module ebc_ring_engine #(
   logic                              scan_step;
   cand_t                             pick;
 
-  // Bank selection
-  logic                              beam_p_valid;
-  logic                              beam_p_next;
-  beam_id_t                          beam_p_id;
-  logic                              beam_n_valid;
-  logic                              stream_p_valid;
-  logic                              stream_n_valid;
-  logic                              beam_n_next;
-  beam_id_t                          beam_n_id;
-  logic                              stream_p_next;
-  stream_index_t                     stream_p_id;
-  logic                              stream_n_next;
-  stream_index_t                     stream_n_id;
-  count_t                            s1_next_count;
-  count_t                            s1_unit_count;
+  // Unit checks
+  logic                              cmp_valid;
 
   // Decision
-  beam_cfg_t                         beam_p;
-  beam_cfg_t                         beam_n;
-  stream_cfg_t                       stream_p;
-  stream_cfg_t                       stream_n;
   logic                              unused_fields;
   logic                              commit;
   logic                              replay;
@@ -465,174 +406,44 @@ module ebc_ring_engine #(
     s5_q <= s4_q;
   end
 
-  // Subtract the low halves
-  assign s1_next_count = {s1_q.next, UnitShift'(0)};
-  assign s1_unit_count = {s1_q.unit, UnitShift'(0)};
-
-  always_ff @(posedge clk_i) begin
-    unit_high_q <= unit_time_q[CountWidth-1:Half];
-    next_low_q  <= {1'b0, time_q[Half-1:0]} - {1'b0, s1_next_count[Half-1:0]};
-    unit_low_q  <= {1'b0, unit_time_q[Half-1:0]} - {1'b0, s1_unit_count[Half-1:0]};
-    gap_low_q   <= {1'b0, s1_unit_count[Half-1:0]} - {1'b0, s1_next_count[Half-1:0]};
-    time_high_q <= time_q[CountWidth-1:Half];
-    inc_low_q   <= {1'b0, s1_q.next[LowUnitBits-1:0]} + 1'b1;
-  end
-
-  // Subtract the high halves
-  always_ff @(posedge clk_i) begin
-    next_delta_q <= {
-      time_high_q - s2_q.next[UnitWidth-1-:Half] - Half'(next_low_q[Half]), next_low_q[Half-1:0]
-    };
-    unit_delta_q <= {
-      unit_high_q - s2_q.unit[UnitWidth-1-:Half] - Half'(unit_low_q[Half]), unit_low_q[Half-1:0]
-    };
-    gap_q <= {
-      s2_q.unit[UnitWidth-1-:Half] - s2_q.next[UnitWidth-1-:Half] - Half'(gap_low_q[Half]),
-      gap_low_q[Half-1:0]
-    };
-    gap_low_zero_q <= gap_low_q[Half-1:0] == '0;
-    s3_inc_q <= {
-      s2_q.next[UnitWidth-1:LowUnitBits] + HighUnitBits'(inc_low_q[LowUnitBits]),
-      inc_low_q[LowUnitBits-1:0]
-    };
-  end
-
-  // Pick the banks for the unit and for the next expected unit
-  ebc_count_cmp #(
-      .PayloadWidth(BeamIdWidth)
-  ) u_beam_unit_cmp (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .valid_i   (valid_q[1]),
-      .count_i   (s1_unit_count),
-      .pending_i (beam_sw_i[s1_q.beam].pending),
-      .at_i      (beam_sw_i[s1_q.beam].at),
-      .payload_i (s1_q.beam),
-      .valid_o   (beam_p_valid),
-      .use_next_o(beam_p_next),
-      .payload_o (beam_p_id)
+  // Check the candidate against the time base and the settings
+  ebc_ring_checks #(
+      .NumStreams(NumStreams),
+      .MaxLog2N  (MaxLog2N),
+      .SkewRows  (SkewRows),
+      .Dir       (Dir)
+  ) u_checks (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .stream_sw_i (stream_sw_i),
+      .beam_sw_i   (beam_sw_i),
+      .valid_i     (valid_q[1]),
+      .time_i      (time_q),
+      .unit_time_i (unit_time_q),
+      .beam_i      (s1_q.beam),
+      .stream_i    (s1_q.stream),
+      .next_i      (s1_q.next),
+      .unit_i      (s1_q.unit),
+      .s2_next_i   (s2_q.next),
+      .s2_unit_i   (s2_q.unit),
+      .s3_stream_i (s3_q.stream),
+      .s3_next_i   (s3_q.next),
+      .s3_unit_i   (s3_q.unit),
+      .s4_fields_i (s4_q.fields),
+      .stat_valid_o(stat_valid_o),
+      .stat_req_o  (stat_req_o),
+      .stat_rsp_i  (stat_rsp_i),
+      .cmp_valid_o (cmp_valid),
+      .cfg_o       (s5_cfg_q),
+      .inc_o       (s5_inc_q),
+      .due_o       (s5_due_q),
+      .hold_due_o  (s5_hold_due_q),
+      .late_o      (s5_late_q),
+      .time_late_o (s5_time_late_q),
+      .same_o      (s5_same_q),
+      .ready_o     (s5_ready_p_q),
+      .match_o     (s5_match_q)
   );
-
-  ebc_count_cmp #(
-      .PayloadWidth(BeamIdWidth)
-  ) u_beam_next_cmp (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .valid_i   (valid_q[1]),
-      .count_i   (s1_next_count),
-      .pending_i (beam_sw_i[s1_q.beam].pending),
-      .at_i      (beam_sw_i[s1_q.beam].at),
-      .payload_i (s1_q.beam),
-      .valid_o   (beam_n_valid),
-      .use_next_o(beam_n_next),
-      .payload_o (beam_n_id)
-  );
-
-  ebc_count_cmp #(
-      .PayloadWidth(StreamWidth)
-  ) u_stream_unit_cmp (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .valid_i   (valid_q[1]),
-      .count_i   (s1_unit_count),
-      .pending_i (stream_sw_i[s1_q.stream].pending),
-      .at_i      (stream_sw_i[s1_q.stream].at),
-      .payload_i (s1_q.stream),
-      .valid_o   (stream_p_valid),
-      .use_next_o(stream_p_next),
-      .payload_o (stream_p_id)
-  );
-
-  ebc_count_cmp #(
-      .PayloadWidth(StreamWidth)
-  ) u_stream_next_cmp (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .valid_i   (valid_q[1]),
-      .count_i   (s1_next_count),
-      .pending_i (stream_sw_i[s1_q.stream].pending),
-      .at_i      (stream_sw_i[s1_q.stream].at),
-      .payload_i (s1_q.stream),
-      .valid_o   (stream_n_valid),
-      .use_next_o(stream_n_next),
-      .payload_o (stream_n_id)
-  );
-
-  // Ask for the chunk state of the next expected unit
-  assign stat_valid_o = valid_q[1];
-  assign stat_req_o = '{stream: StreamIdWidth'(s1_q.stream), timestamp: s1_next_count};
-
-  // Read the settings of both units
-  assign beam_p = beam_p_next ? beam_sw_i[beam_p_id].next : beam_sw_i[beam_p_id].cur;
-  assign beam_n = beam_n_next ? beam_sw_i[beam_n_id].next : beam_sw_i[beam_n_id].cur;
-  assign stream_p = stream_p_next ? stream_sw_i[stream_p_id].next : stream_sw_i[stream_p_id].cur;
-  assign stream_n = stream_n_next ? stream_sw_i[stream_n_id].next : stream_sw_i[stream_n_id].cur;
-
-  function automatic logic [7:0] chunk_of(logic [3:0] unit_low, log2n_t log2n);
-    logic [3:0] mask;
-    mask = log2n > log2n_t'(UnitShift) ? 4'((1 << (log2n - log2n_t'(UnitShift))) - 1) : 4'd0;
-    return 8'(unit_low & mask);
-  endfunction
-
-  always_comb begin
-    logic [15:0] delay;
-
-    unit_cfg.role_p = beam_p.role;
-    unit_cfg.dir_p = beam_p.dir;
-    unit_cfg.beam_epoch_p = beam_p.epoch;
-    unit_cfg.stream_epoch_p = stream_p.epoch;
-    unit_cfg.log2n_p = stream_p.log2n;
-    unit_cfg.chunk_p = chunk_of(s3_q.unit[3:0], stream_p.log2n);
-
-    unit_cfg.role_n = beam_n.role;
-    unit_cfg.member_n = beam_n.role != RoleOff && beam_n.dir == Dir;
-    unit_cfg.fmt_n = beam_n.out_fmt;
-    unit_cfg.beam_epoch_n = beam_n.epoch;
-    unit_cfg.stream_epoch_n = stream_n.epoch;
-    unit_cfg.log2n_n = stream_n.log2n;
-    unit_cfg.chunk_n = chunk_of(s3_q.next[3:0], stream_n.log2n);
-    unit_cfg.phase_n = beam_n.phase[s3_q.stream];
-    unit_cfg.step_n = beam_n.phase_step[s3_q.stream];
-    unit_cfg.present_n = stream_n.enable && stat_rsp_i.complete && stat_rsp_i.flags == '0;
-
-    delay = '0;
-    if (unit_cfg.member_n) begin
-      delay = beam_n.role == RoleHead ? beam_n.launch_delay : beam_n.deadline;
-    end
-    unit_cfg.threshold_n = 18'(ReadyMargin) + 18'(delay);
-  end
-
-  always_ff @(posedge clk_i) begin
-    s4_cfg_q <= unit_cfg;
-    s4_inc_q <= s3_inc_q;
-    s4_next_delta_q <= next_delta_q;
-    s4_unit_delta_q <= unit_delta_q;
-    s4_ready_p_q <= !unit_delta_q[CountWidth-1] &&
-        (unit_delta_q[CountWidth-2:Half] != '0 || unit_delta_q[Half-1:0] >= Half'(ReadyMargin));
-    s4_late_q <= gap_q[CountWidth-1];
-    s4_same_q <= gap_low_zero_q && gap_q[CountWidth-1:Half] == '0;
-    s4_time_late_q <= !unit_delta_q[CountWidth-1] &&
-        (unit_delta_q[CountWidth-2:Half] != '0 || unit_delta_q[Half-1:0] >= Half'(LateMargin));
-  end
-
-  // Compare with the deadline and the local settings
-  always_ff @(posedge clk_i) begin
-    s5_cfg_q <= s4_cfg_q;
-    s5_inc_q <= s4_inc_q;
-    s5_ready_p_q <= s4_ready_p_q;
-    s5_late_q <= s4_late_q;
-    s5_same_q <= s4_same_q;
-    s5_time_late_q <= s4_time_late_q;
-    s5_due_q <= !s4_next_delta_q[CountWidth-1] && (s4_next_delta_q[CountWidth-2:Half] != '0 ||
-                                                  s4_next_delta_q[Half-1:0] >=
-                                                  Half'(s4_cfg_q.threshold_n));
-    s5_hold_due_q <= !s4_unit_delta_q[CountWidth-1] &&
-        (s4_unit_delta_q[CountWidth-2:Half] != '0 ||
-         s4_unit_delta_q[Half-1:0] >= Half'(s4_cfg_q.threshold_n));
-    s5_match_q <= s4_cfg_q.beam_epoch_p == s4_q.fields.beam_epoch &&
-        s4_cfg_q.stream_epoch_p == s4_q.fields.stream_epoch &&
-        8'(s4_cfg_q.log2n_p) == s4_q.fields.log2n && s4_cfg_q.chunk_p == s4_q.fields.chunk;
-  end
 
   // Check the guessed next of a received packet against the flow table, and
   // against the decision in stage 5, which is only written at this edge
@@ -653,7 +464,7 @@ module ebc_ring_engine #(
   assign s5_stale = s5_behind_q && commit_q ? !s5_after_same_q : !s5_table_same_q;
 
   // Settings fields that no check reads
-  assign unused_fields = ^{time_i.slot, beam_p, stream_p, stream_n, s5_cfg_q, arrive_fields_i};
+  assign unused_fields = ^{time_i.slot, s5_cfg_q, arrive_fields_i};
 
   // Header of a unit made here
   always_comb begin
@@ -818,9 +629,7 @@ module ebc_ring_engine #(
   `EBC_ASSERT_NEVER(due_after_catch_a, due_pass && catching_q, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(waiting_wrap_a, pop_o && !s5_q.bad && waiting_q[s5_q.beam][s5_q.stream] == '0,
                     clk_i, rst_ni)
-  `EBC_ASSERT_NEVER(stat_cmp_skew_a, valid_q[3] && !beam_p_valid, clk_i, rst_ni)
-  `EBC_ASSERT_NEVER(cmp_skew_a, {beam_n_valid, stream_p_valid, stream_n_valid} != {3{beam_p_valid}},
-                    clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(stat_cmp_skew_a, valid_q[3] && !cmp_valid, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(job_valid_known_a, job_valid_o, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(pop_known_a, pop_o, clk_i, rst_ni)
 

@@ -49,6 +49,27 @@ package ebc_ring_pkg;
     ring_hdr_t   fields;
   } ring_job_t;
 
+  // Settings of a candidate's unit p and of its flow's next unit n
+  typedef struct packed {
+    beam_role_e  role_p;
+    ring_dir_e   dir_p;
+    logic [15:0] beam_epoch_p;
+    logic [15:0] stream_epoch_p;
+    log2n_t      log2n_p;
+    logic [7:0]  chunk_p;
+    beam_role_e  role_n;
+    logic        member_n;
+    out_fmt_e    fmt_n;
+    logic [15:0] beam_epoch_n;
+    logic [15:0] stream_epoch_n;
+    log2n_t      log2n_n;
+    logic [7:0]  chunk_n;
+    logic [31:0] phase_n;
+    logic [31:0] step_n;
+    logic        present_n;
+    logic [17:0] threshold_n;
+  } unit_cfg_t;
+
   // Clear the CRC and the reserved bits of a header. The engines keep neither,
   // so that synthesis removes their flops.
   function automatic ring_hdr_t header_fields(ring_hdr_t header);
