@@ -717,7 +717,11 @@ first and the sixth deadline, which the case checks. Each lost
 unit must leave the node within W of its deadline, and the last left 134
 samples after it. Before every packet took the units due at its arrival, the
 scan left all six units alone until the packets stopped, and one left 3,038
-samples after its deadline.
+samples after its deadline. The ``bad_flood`` case sends the same packets with
+beam 12, which belongs to no flow. The scan must reach the flow of the lost
+units although one such packet is always in the pipeline, and the last unit
+left 150 samples after its deadline. When such a packet held stream 0 of beam
+0 in the pipeline, one left 3,038 samples after it.
 
 The second term of L keeps the first skew row of a unit due at the largest
 deadline until it is read: 2,740 samples are the ready margin (1,024), W

@@ -1415,6 +1415,25 @@ module tb_ring;
       return ready_at(5) + DeadlineLimit + 2500;
     endfunction
 
+    // As hold_dropped, but the skip packets name beam 12, which the build
+    // does not have, so they belong to no flow and hold none. The engine
+    // picks them one in every two samples, so one of them is always in the
+    // pipeline, and the scan must still reach stream 0 of beam 0 and
+    // generate each lost unit within the wait bound.
+    function longint test_bad_flood();
+      ring_packet packet;
+      set_beam(0, RoleMiddle, DirEast, 1600);
+      for (int index = -1; index < 14; index++) begin
+        if (index < 2 || index >= 11) send_unit(0, index, 300);
+      end
+      for (longint at = ready_at(2) + 1400; at < ready_at(7) + 2000; at += 2) begin
+        packet = upstream_skip(0, 0, unit_at(1));
+        packet.beam = 12;
+        send(1, at, packet);
+      end
+      return ready_at(14) + 3000;
+    endfunction
+
     function longint test_random_reset();
       set_beam(0, RoleHead, DirEast, 1600);
       return LockCount + 2000;
@@ -1453,6 +1472,7 @@ module tb_ring;
         26: stop = test_late_release();
         27: stop = test_deadline_instant();
         28: stop = test_deadline_wait();
+        29: stop = test_bad_flood();
         default: stop = test_random_reset();
       endcase
       return stop;
@@ -1460,7 +1480,7 @@ module tb_ring;
   endclass
 
   // Cases in the order they run, after the reset from random flop contents
-  localparam int NumCases = 29;
+  localparam int NumCases = 30;
   localparam string CaseNames[NumCases] = '{
       "roles",
       "crc",
@@ -1490,7 +1510,8 @@ module tb_ring;
       "hold_dropped",
       "late_release",
       "deadline_instant",
-      "deadline_wait"
+      "deadline_wait",
+      "bad_flood"
   };
 
   // Check that a case reached the condition it was written for
@@ -1541,6 +1562,16 @@ module tb_ring;
         failed_tests++;
       end else begin
         $display("TEST ring_hold_dropped_bound PASS");
+      end
+    end
+    if (index >= 0 && CaseNames[index] == "bad_flood") begin
+      $display("  generated units left at most %0d samples after their deadline, bound %0d + 48",
+               generate_lag, WaitBound);
+      if (generate_lag > WaitBound + 48 || model.drops[1][DropMismatch] == 0) begin
+        $display("TEST ring_bad_flood_bound FAIL");
+        failed_tests++;
+      end else begin
+        $display("TEST ring_bad_flood_bound PASS");
       end
     end
     if (index >= 0 && CaseNames[index] == "deadline_instant") begin
