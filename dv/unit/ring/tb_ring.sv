@@ -24,7 +24,8 @@ module tb_ring;
   // skew rows set it. The engine takes its settings as driven, so the cases
   // can use it at this Nmax, where the limit of a build is lower.
   localparam int DeadlineLimit = int'(ring_delay_limit(13, Rows));
-  // Largest DEADLINE at this Nmax, 6 Nmax - 2,228
+  // Largest DEADLINE at this Nmax, 6 Nmax - 2,228, and the time after ready
+  // from which a received packet is late whatever its settings
   localparam int BuildLimit = 3916;
   // Wait of a due unit for its job, 3,000 cycles, in samples
   localparam longint WaitBound = 1715;
