@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 12
+mode prove
+depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -I . ebc_pkg.sv ebc_sync_bit.sv ebc_fifo_sync.sv ebc_ingest_read.sv ingest_read_formal.sv --top ingest_read_formal

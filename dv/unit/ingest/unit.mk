@@ -3,7 +3,8 @@
 UNIT_TESTS += test-ingest
 
 INGEST_BUILD := $(BUILD)/ingest
-INGEST_VFLAGS := $(VFLAGS_SIM) -f rtl/common.f -f rtl/ingest.f dv/unit/ingest/tb_ingest.sv
+INGEST_VFLAGS := $(VFLAGS_SIM) -f rtl/common.f -f rtl/ingest.f dv/unit/ingest/tb_ingest.sv \
+  dv/formal/ingest_check.sv
 INGEST_TESTS := gap late_burst latency_step early_step overflow relock playout_max playout_small \
   ingest_reset core_reset held_beat first_cycle_core first_cycle_ingest far_stale relock_gap \
   stale_drain count_fifo_full count_fifo_full_drained count_fifo_full_queued
@@ -14,7 +15,7 @@ INGEST_RUNS := $(INGEST_TESTS) $(addsuffix _phase9,$(INGEST_PHASE_TESTS))
 
 .PHONY: test-ingest $(addprefix test-ingest-,$(INGEST_RUNS))
 
-$(INGEST_BUILD)/tb_ingest: $(SIM_DEPS) dv/unit/ingest/tb_ingest.sv
+$(INGEST_BUILD)/tb_ingest: $(SIM_DEPS) dv/unit/ingest/tb_ingest.sv dv/formal/ingest_check.sv
 	$(call verilate,$@,tb_ingest,$(INGEST_VFLAGS))
 
 test-ingest: $(addprefix test-ingest-,$(or $(subst @9,_phase9,$(CASE)),$(INGEST_RUNS)))
