@@ -8,7 +8,9 @@ module fifo_async_formal #(
     input logic             rd_clk,
     input logic             wr_valid,
     input logic [Width-1:0] wr_data,
-    input logic             rd_ready
+    input logic             rd_ready,
+    input logic             wr_ptr_late,
+    input logic             rd_ptr_late
 );
 
   localparam int unsigned PtrWidth = $clog2(Depth) + 1;
@@ -28,8 +30,10 @@ module fifo_async_formal #(
   logic [CountWidth-1:0] wr_count_q;
   logic [CountWidth-1:0] rd_count_q;
   logic [CountWidth-1:0] occupancy;
-  logic [CountWidth-1:0] rd_seen_q     [2];
-  logic [CountWidth-1:0] wr_seen_q     [2];
+  logic [CountWidth-1:0] rd_seen_q        [2];
+  logic [CountWidth-1:0] wr_seen_q        [2];
+  logic [CountWidth-1:0] rd_held_q;
+  logic [CountWidth-1:0] wr_held_q;
   logic [CountWidth-1:0] wr_view;
   logic [CountWidth-1:0] rd_view;
   logic                  tracked_q;
@@ -63,6 +67,10 @@ module fifo_async_formal #(
       .rd_level_o(rd_level)
   );
 
+  // Let each pointer crossing resolve an edge late
+  assign dut.u_sync_rd_ptr.late = rd_ptr_late;
+  assign dut.u_sync_wr_ptr.late = wr_ptr_late;
+
   assign wr_fire = wr_valid && wr_ready;
   assign rd_fire = rd_valid && rd_ready;
 
@@ -71,6 +79,7 @@ module fifo_async_formal #(
     if (!rst_n) begin
       wr_count_q <= '0;
       tracked_data_q <= '0;
+      rd_held_q <= '0;
       rd_seen_q[0] <= '0;
       rd_seen_q[1] <= '0;
     end else begin
@@ -78,7 +87,8 @@ module fifo_async_formal #(
       if (wr_fire && wr_count_q == chosen) begin
         tracked_data_q <= wr_data;
       end
-      rd_seen_q[0] <= rd_count_q;
+      rd_held_q <= rd_count_q;
+      rd_seen_q[0] <= rd_ptr_late ? rd_held_q : rd_count_q;
       rd_seen_q[1] <= rd_seen_q[0];
     end
   end
@@ -87,11 +97,13 @@ module fifo_async_formal #(
   always_ff @(posedge rd_clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_count_q <= '0;
+      wr_held_q <= '0;
       wr_seen_q[0] <= '0;
       wr_seen_q[1] <= '0;
     end else begin
       rd_count_q <= rd_count_q + CountWidth'(rd_fire);
-      wr_seen_q[0] <= wr_count_q;
+      wr_held_q <= wr_count_q;
+      wr_seen_q[0] <= wr_ptr_late ? wr_held_q : wr_count_q;
       wr_seen_q[1] <= wr_seen_q[0];
     end
   end
@@ -101,24 +113,36 @@ module fifo_async_formal #(
   assign tracked_q = CountWidth'(chosen - rd_count_q) < occupancy;
 
   // Each side sees the other's count through two flops
-  assign wr_view = wr_count_q - rd_seen_q[1];
-  assign rd_view = wr_seen_q[1] - rd_count_q;
+  assign wr_view   = wr_count_q - rd_seen_q[1];
+  assign rd_view   = wr_seen_q[1] - rd_count_q;
 
   function automatic logic [PtrWidth-1:0] gray(logic [CountWidth-1:0] count);
     return count[PtrWidth-1:0] ^ (count[PtrWidth-1:0] >> 1);
   endfunction
 
   function automatic logic [CountWidth+2:0] gap(logic [CountWidth-1:0] ahead,
-                                               logic [CountWidth-1:0] behind);
+                                                logic [CountWidth-1:0] behind);
     logic [CountWidth-1:0] difference;
     difference = ahead - behind;
     return (CountWidth + 3)'(difference);
   endfunction
 
   // Order the counts around the two synchronizers
-  assign chain_sum = gap(wr_count_q, wr_seen_q[0]) + gap(wr_seen_q[0], wr_seen_q[1]) +
-      gap(wr_seen_q[1], rd_count_q) + gap(rd_count_q, rd_seen_q[0]) +
-      gap(rd_seen_q[0], rd_seen_q[1]);
+  assign chain_sum = gap(
+      wr_count_q, wr_held_q
+  ) + gap(
+      wr_held_q, wr_seen_q[0]
+  ) + gap(
+      wr_seen_q[0], wr_seen_q[1]
+  ) + gap(
+      wr_seen_q[1], rd_count_q
+  ) + gap(
+      rd_count_q, rd_held_q
+  ) + gap(
+      rd_held_q, rd_seen_q[0]
+  ) + gap(
+      rd_seen_q[0], rd_seen_q[1]
+  );
 
   always_comb begin
     if (started_q) begin
@@ -131,6 +155,8 @@ module fifo_async_formal #(
       assert (dut.u_sync_wr_ptr.stage_q[1] == gray(wr_seen_q[1]));
       assert (dut.u_sync_rd_ptr.stage_q[0] == gray(rd_seen_q[0]));
       assert (dut.u_sync_rd_ptr.stage_q[1] == gray(rd_seen_q[1]));
+      assert (dut.u_sync_wr_ptr.held_q == gray(wr_held_q));
+      assert (dut.u_sync_rd_ptr.held_q == gray(rd_held_q));
       assert (chain_sum <= (CountWidth + 3)'(Depth));
       if (tracked_q) begin
         assert (dut.g_flops.mem_q[chosen[PtrWidth-2:0]] == tracked_data_q);
