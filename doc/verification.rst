@@ -796,24 +796,46 @@ target with that proof has not been timed.
    * - Words leave in the order written, none lost or repeated. Never more
        than Depth words held, no read when empty. Full and empty exact: each
        side's level is its own count less the other side's count of two of
-       its clock edges earlier
-     - ``ebc_fifo_async``, 8 words of 4 bits (``fifo_async``)
+       its clock edges earlier, or three when the crossing resolves late
+     - ``ebc_fifo_async``, 8 words of 4 bits, with late synchronizers
+       (``fifo_async``)
      - Induction, 12
-     - 8 s
+     - 5 s (6 s of processor time)
      - ``fifo_order_a``, ``fifo_no_overflow_a``, ``fifo_no_underflow_a``,
        ``fifo_full_exact_a``, ``fifo_empty_exact_a``
    * - Each locked slot's count is the previous one plus one
-     - ``ebc_ingest_read``, one stream, count FIFO of 8 beats, playout delay
-       up to 4, no relock (``ingest_time``)
+     - ``ebc_ingest_read``, one stream, playout delay 2 to 48, no relock
+       (``ingest_time``)
      - Induction, 3
-     - 3 s
+     - 4 s
      - ``time_step_a``, ``slot_count_step_a``
    * - A beat is taken only in the slot of its own count, and a live beat at
-       the head in that slot is taken, so a slot without its beat is filled
+       the head in that slot is taken, so a slot without its beat is filled.
+       Every popped beat leaves the head exactly once, and a live one with
+       exactly one of a take, a stale drop and an out-of-window drop
      - ``ebc_ingest_read``, as above (``ingest_read``)
-     - Bounded, 12
-     - 13 s
-     - ``take_own_slot_a``
+     - Induction, 1
+     - 109 s (96 s of processor time)
+     - ``take_own_slot_a``, ``ingest_take_due_a``, ``ingest_held_a``,
+       ``ingest_leave_once_a``
+   * - Every accepted beat is written to the data FIFO once with its data,
+       dropped and counted once, or discarded with its held packet, as the
+       write-side rules give. A count entry is written where the rules ask
+       for one and tagged with the place that its beat takes, and the count
+       that the read side rebuilds is the packet's TUSER plus the beat index.
+       Neither FIFO is written when full. TREADY is low while either reset is
+       asserted and is never high before the third ready edge (E3). From the
+       cycle after E3 it is high whenever the data FIFO had room for two more
+       beats at the last edge, which after a reset it always has
+     - ``ebc_ingest_write`` at its build size, 64 data and 32 count entries
+       (``ingest_write``)
+     - Induction, 2
+     - 8 s (6 s of processor time)
+     - ``ingest_ready_reset_a``, ``ingest_ready_early_a``,
+       ``ingest_ready_first_a``, ``ingest_write_once_a``,
+       ``ingest_write_data_a``, ``ingest_drop_once_a``,
+       ``ingest_no_overflow_a``, ``ingest_entry_a``, ``ingest_count_a``,
+       ``ingest_tag_a``
    * - Reason of every arm and cancel by the rules of the interface
        specification, lowest code first. An accepted arm takes its count, a
        refused one changes nothing. A target is locked from the cycle after
@@ -869,21 +891,83 @@ is one change of the inputs. Both resets are held in the first step only. The
 induction is strengthened by assertions that tie the binary and Gray pointers
 and both synchronizer stages to the harness counts, bound the sum of the gaps
 between the counts around the two synchronizers by Depth, and keep the tracked
-word in its memory slot. Metastability is not modelled, so a synchronizer
-stage takes exactly the value at its input.
+word in its memory slot.
 
-The ingest harness plays the count FIFO of one stream and sends each beat's
-own 64-bit count as its data, so the beat at the head names its count and the
-check compares it with T when the beat is taken. Counts have 16 free bits:
-bits 12:0 and 33:32 are free and one bit fills bits 31:13, so counts differ by
-small and by large amounts and gaps of either size occur. The slot count
-continuity closes by induction. The take check is bounded to 12 cycles from
-reset. The first take can happen in cycle 7 (a cover run found one there), so
-the depth covers the lock and the first takes at playout delays of 0 to 4
-slots, with gaps in the counts. It does not reach a full skid buffer or a beat
-that waited long at the head. The check did not finish cycle 13 in 3 minutes
-with either ``abc bmc3`` or ``smtbmc yices``, and ``abc pdr`` gave no result in
-the 2 minutes it was run.
+Metastability is modelled by the usual abstraction of a flop that resolves
+late. The proof reads ``dv/formal/fifo_async_sync_late.sv`` in place of
+``ebc_sync_bit``. Its first stage takes, at each edge, either the pointer at
+its input or, when a free input of the harness chooses, the pointer that it
+saw at the previous edge, so every crossing takes two or three edges of the
+reading clock. The whole pointer is delayed together, which is exact for a
+Gray pointer that moves once between two edges and stands for a pointer
+that moved more than once by its older value. The harness keeps the count
+each synchronizer saw at its previous edge and follows the same choice, so
+the exact full and empty checks compare each level with the other side's
+count as the synchronizer delivered it. With the choice left out of the
+harness model, the bounded check fails in step 3, which shows that the late
+resolution is reached.
+
+The ingest read harness plays the count FIFO of one stream and sends each
+beat's own 64-bit count as its data, so the beat at the head names its count
+and the check compares it with T when the beat is taken. Counts have 16 free
+bits: bits 12:0 and 33:32 are free and one bit fills bits 31:13, so counts
+differ by small and by large amounts and gaps of either size occur. The
+playout delay is free from 2 to 48, which is the whole range that the
+specification allows. The harness holds ``cfg_i.relock`` low, so the flush
+after a relock is not proved, and it assumes that the write-side drop toggle
+changes in no three core cycles in a row, which the 7:4 clock ratio
+guarantees. The skid buffer (8 entries), the low-bit head comparison and the
+pipeline are at their build size. Only the data FIFO level is narrower, and
+the read side uses it only for the flush.
+
+The take check closes by induction (``smtbmc bitwuzla``, one step) because the
+harness records the T that each beat was compared with at stage C and carries
+it beside the beat through stage D, the skid buffer and the head. Every live
+beat's range flag and sign must match its count less that T, its low bits must
+match its count, and its age (T now less that T) is bounded by its place in
+the queue. A head stays at most 66 slots (64 in the window and up to two
+cycles behind write-side drops), so a beat gains at most 68 slots of age for
+each place ahead of it and is at most 678 slots old at the head, well inside
+the 2,048 on either side in which the low-bit comparison is exact. The count
+of beats popped less the count of beats that left the head must equal the
+beats held in stages A to D, the skid buffer and the head. In the simulation
+form of that property a relock restarts the count from the beats that it
+leaves in stages A to C. Because the proof holds in every reachable state, it
+covers a full skid buffer and a head that waits its whole window. With
+``yices`` the same induction did not finish in 5 minutes.
+
+``make formal-ingest_read_cover`` shows that these states are reached from
+reset. Its cover check of 100 steps (``-D INGEST_READ_COVER``, 122 s of
+processor time) finds a take in step 8, a full skid buffer behind a waiting
+head in step 14, and a full skid buffer behind a head that has waited 48
+slots, the largest playout delay, in step 93. It fails if a cover is not
+reached.
+
+The write-side harness instantiates ``ebc_ingest_write`` at its build size
+with the reset synchronizer of ``ebc_ingest`` in front of it, and drives both
+resets, ``ram_ready_i`` and the bus freely. It keeps its own model of the
+packet and held-beat rules from the bus alone, and plays both FIFOs as the
+write side sees them: the read side may free any number of the words that
+were written, which covers every synchronizer delay. The ready signal is
+assumed to fall only with the core reset, as the core drives it. The
+induction is strengthened by tying the framing, held and discard flags, the
+next and expected counts, the staged beat, the write position and the reset
+and ready synchronizer stages to the harness model. Because the proof is an
+induction at the build size, it holds for every FIFO level and every count.
+``make formal-ingest_write_cover`` runs the harness at 4 data and 4 count
+entries (``-D INGEST_WRITE_COVER``), so that the full FIFOs are near, and
+reaches a write-side drop, a held packet, a start written without an entry,
+TREADY low for a full FIFO and an entry in mid-packet within 11 steps.
+
+The simulation forms of the ingest properties are in
+``dv/formal/ingest_check.sv``, which binds one checker into ``ebc_ingest``
+and one into ``ebc_ingest_read``. The ingest unit testbench compiles it, so
+every case of ``make test-ingest`` runs them. The write-side checker counts
+the ready edges only while ``ram_ready_i`` stays high, and it ignores the
+first ingest edge, before which a flop whose reset has been low since time 0
+still holds its random initial value. The times of the ingest and FIFO rows
+were measured by their own make targets, run two at a time at a load average
+of about 25.
 
 The commit engine proof is a bounded check of 12 cycles from reset (``abc
 bmc3``). Within it a first command is committed in cycle 1 and decided in
@@ -968,11 +1052,14 @@ check without a result.
 Proofs not done
 ~~~~~~~~~~~~~~~
 
-* The ingest take check, the commit engine and the packetizer region are
-  bounded, with the limits given above.
+* The commit engine and the packetizer region are bounded, with the limits
+  given above.
 * The beats read from the packetizer region are proved only for the first
   packets after reset, and they have no assertion in the RTL.
-* The write side of the ingest FIFO (``ebc_ingest_write``) has no proof.
+* The ingest read side is proved without relock, so the flush of the beats
+  visible at a relock is covered only by ``make test-ingest``.
+* The two sides of the ingest are proved apart, each against its own model of
+  the crossing FIFOs, and ``ebc_ingest`` as a whole has no proof.
 
 Deliberate test bugs for the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1001,7 +1088,11 @@ counterexample, so a failed induction step is never taken as a kill.
    * - ``ingest_read``
      - A head is due one slot before its count
      - 12
-     - Caught in step 7 by the take of a live head in its slot
+     - Caught in step 7 by the take in the slot of its own count
+   * - ``ingest_write``
+     - Every later beat of a packet counts on from its own TUSER
+     - 12
+     - Caught in step 8 by the tie of the next count to the bus model
    * - ``commit``
      - The arm guard (1,024) and the cancel margin (256) swapped
      - 12
@@ -1026,6 +1117,16 @@ counterexample, so a failed induction step is never taken as a kill.
      - A finished beat is written one place lower, over its header's place
      - 19
      - Caught in step 16 by a beat read of the chosen packet
+
+Two more deliberate test bugs were applied by hand to copies of the tree and
+run as bounded checks from reset, outside ``make formal-faults``. TREADY
+registered without ``ram_ready`` (``tready_q <= room``) fails
+``ingest_write`` in step 4 on TREADY before the third ready edge. A pop
+allowed when the skid buffer and the stages hold eight beats already
+(``credits_used <= SkidDepth``) fails ``ingest_read`` in step 11 on the
+bound of the beats in flight. With the tie of the next count removed from
+the harness, the row of ``ingest_write`` above still fails in step 8, on the
+count entry and on the rebuilt count.
 
 Deliberate test bugs
 --------------------

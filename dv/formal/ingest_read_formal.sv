@@ -226,6 +226,13 @@ module ingest_read_formal #(
         assert (32'(dut.take) + 32'(dut.stale_drop) + 32'(dut.window_drop) == 1);
       end
 
+      // Reach a take and a full skid buffer behind a waiting head
+`ifdef INGEST_READ_COVER
+      cover (dut.take);
+      cover (dut.skid_level == 4'(SkidDepth) && head_waits && dut.lead != '0);
+      cover (dut.skid_level == 4'(SkidDepth) && head_waits && stay_q == 7'(PlayoutMax));
+`endif
+
       // Tie the popped beats to the harness counts
       assert (dut.flush_q == '0);
       assert (!dut.a_valid_q || dut.a_live_q);

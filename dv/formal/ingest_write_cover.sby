@@ -1,0 +1,18 @@
+[options]
+mode cover
+depth 16
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D INGEST_WRITE_COVER -I . ebc_pkg.sv ebc_sync_bit.sv ebc_sync_reset.sv ebc_ingest_write.sv ingest_write_formal.sv --top ingest_write_formal -G DataDepth=4 -G EntryDepth=4
+prep -top ingest_write_formal
+
+[files]
+rtl/include/ebc_assert.svh
+rtl/pkg/ebc_pkg.sv
+rtl/common/ebc_sync_bit.sv
+rtl/common/ebc_sync_reset.sv
+rtl/ingest/ebc_ingest_write.sv
+dv/formal/ingest_write_formal.sv
