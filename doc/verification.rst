@@ -1124,7 +1124,9 @@ registered without ``ram_ready`` (``tready_q <= room``) fails
 ``ingest_write`` in step 4 on TREADY before the third ready edge. A pop
 allowed when the skid buffer and the stages hold eight beats already
 (``credits_used <= SkidDepth``) fails ``ingest_read`` in step 11 on the
-bound of the beats in flight. With the tie of the next count removed from
+bound of the beats in flight. With that bound removed from the harness, the
+bounded check (``smtbmc bitwuzla``) reached step 14 in 900 s of processor time
+without a result, so the loss itself is caught only through the bound. With the tie of the next count removed from
 the harness, the row of ``ingest_write`` above still fails in step 8, on the
 count entry and on the rebuilt count.
 
