@@ -804,10 +804,10 @@ target with that proof has not been timed.
      - ``fifo_order_a``, ``fifo_no_overflow_a``, ``fifo_no_underflow_a``,
        ``fifo_full_exact_a``, ``fifo_empty_exact_a``
    * - Each locked slot's count is the previous one plus one
-     - ``ebc_ingest_read``, one stream, playout delay 2 to 48, no relock
-       (``ingest_time``)
+     - ``ebc_ingest_read``, one stream, playout delay 2 to 48, relock in
+       any cycle (``ingest_time``)
      - Induction, 3
-     - 4 s
+     - 2 s (1 s of processor time)
      - ``time_step_a``, ``slot_count_step_a``
    * - A beat is taken only in the slot of its own count, and a live beat at
        the head in that slot is taken, so a slot without its beat is filled.
@@ -815,7 +815,7 @@ target with that proof has not been timed.
        exactly one of a take, a stale drop and an out-of-window drop
      - ``ebc_ingest_read``, as above (``ingest_read``)
      - Induction, 1
-     - 109 s (96 s of processor time)
+     - 106 s (102 s of processor time)
      - ``take_own_slot_a``, ``ingest_take_due_a``, ``ingest_held_a``,
        ``ingest_leave_once_a``
    * - Every accepted beat is written to the data FIFO once with its data,
@@ -913,12 +913,13 @@ and the check compares it with T when the beat is taken. Counts have 16 free
 bits: bits 12:0 and 33:32 are free and one bit fills bits 31:13, so counts
 differ by small and by large amounts and gaps of either size occur. The
 playout delay is free from 2 to 48, which is the whole range that the
-specification allows. The harness holds ``cfg_i.relock`` low, so the flush
-after a relock is not proved, and it assumes that the write-side drop toggle
+specification allows. ``cfg_i.relock`` is free, so a relock can come in any
+cycle, locked or not. The harness assumes that the write-side drop toggle
 changes in no three core cycles in a row, which the 7:4 clock ratio
 guarantees. The skid buffer (8 entries), the low-bit head comparison and the
-pipeline are at their build size. Only the data FIFO level is narrower, and
-the read side uses it only for the flush.
+pipeline are at their build size. Only the data FIFO level is narrower (4
+bits). The read side uses it only to count the beats that a relock flushes,
+and a flushed beat is dead, so the level bounds only how many beats go dead.
 
 The take check closes by induction (``smtbmc bitwuzla``, one step) because the
 harness records the T that each beat was compared with at stage C and carries
@@ -930,18 +931,17 @@ cycles behind write-side drops), so a beat gains at most 68 slots of age for
 each place ahead of it and is at most 678 slots old at the head, well inside
 the 2,048 on either side in which the low-bit comparison is exact. The count
 of beats popped less the count of beats that left the head must equal the
-beats held in stages A to D, the skid buffer and the head. In the simulation
-form of that property a relock restarts the count from the beats that it
-leaves in stages A to C. Because the proof holds in every reachable state, it
+beats held in stages A to D, the skid buffer and the head, and a relock
+restarts that count from the beats that it leaves in stages A to C. Because the proof holds in every reachable state, it
 covers a full skid buffer and a head that waits its whole window. With
 ``yices`` the same induction did not finish in 5 minutes.
 
 ``make formal-ingest_read_cover`` shows that these states are reached from
-reset. Its cover check of 100 steps (``-D INGEST_READ_COVER``, 122 s of
-processor time) finds a take in step 8, a full skid buffer behind a waiting
-head in step 14, and a full skid buffer behind a head that has waited 48
-slots, the largest playout delay, in step 93. It fails if a cover is not
-reached.
+reset. Its cover check of 100 steps (``-D INGEST_READ_COVER``, 145 s of
+processor time) finds a take in step 8, a take after a relock of a locked time
+base in step 12, a full skid buffer behind a waiting head in step 14, and a
+full skid buffer behind a head that has waited 48 slots, the largest playout
+delay, in step 93. It fails if a cover is not reached.
 
 The write-side harness instantiates ``ebc_ingest_write`` at its build size
 with the reset synchronizer of ``ebc_ingest`` in front of it, and drives both
@@ -1056,8 +1056,6 @@ Proofs not done
   given above.
 * The beats read from the packetizer region are proved only for the first
   packets after reset, and they have no assertion in the RTL.
-* The ingest read side is proved without relock, so the flush of the beats
-  visible at a relock is covered only by ``make test-ingest``.
 * The two sides of the ingest are proved apart, each against its own model of
   the crossing FIFOs, and ``ebc_ingest`` as a whole has no proof.
 

@@ -13,6 +13,7 @@ module ingest_read_formal #(
     input logic [PtrWidth-1:0] entry_tag,
     input logic [        15:0] entry_count_free,
     input logic                entry_start,
+    input logic                relock,
     input logic                overflow_toggle,
     input logic                drop_toggle
 );
@@ -69,8 +70,9 @@ module ingest_read_formal #(
   count_t               head_age;
 
   // Beats popped and beats that left the head
-  logic           [7:0] popped_q;
-  logic           [7:0] left_q;
+  logic           [7:0] in_flight_q;
+  logic                 relock_q;
+  logic                 relocked_q;
   logic           [7:0] held;
   skid_entry_t          skid_entry;
 
@@ -103,7 +105,7 @@ module ingest_read_formal #(
   endfunction
 
   assign entry_count = spread(entry_count_free);
-  assign cfg = '{relock: 1'b0, playout: playout, lol_limit: 16'd4};
+  assign cfg = '{relock: relock, playout: playout, lol_limit: 16'd4};
 
   ebc_ingest_read #(
       .NumStreams(1),
@@ -159,20 +161,30 @@ module ingest_read_formal #(
       slot_count_q <= '0;
       slot_seen_q <= 1'b0;
       toggle_history_q <= '0;
-      popped_q <= '0;
-      left_q <= '0;
+      in_flight_q <= '0;
+      relock_q <= 1'b0;
+      relocked_q <= 1'b0;
     end else begin
       if (time_base.slot && time_base.locked) begin
         slot_count_q <= time_base.count;
         slot_seen_q  <= 1'b1;
+      end else if (!time_base.locked) begin
+        slot_seen_q <= 1'b0;
       end
       if (pop) begin
         last_count_q <= beat_count;
         last_known_q <= 1'b1;
       end
       toggle_history_q <= {toggle_history_q[3:0], drop_toggle};
-      popped_q <= popped_q + 8'(pop);
-      left_q <= left_q + 8'(dut.head_leaves);
+      relock_q <= relock;
+      relocked_q <= relocked_q || (relock && dut.locked_q);
+
+      // Keep the beats that a relock leaves in stages A to C
+      if (relock) begin
+        in_flight_q <= 8'(pop) + 8'(dut.a_valid_q) + 8'(dut.b_valid_q) + 8'(dut.c_valid_q);
+      end else begin
+        in_flight_q <= in_flight_q + 8'(pop) - 8'(dut.head_leaves);
+      end
     end
   end
 
@@ -221,7 +233,7 @@ module ingest_read_formal #(
       end
 
       // Check every popped beat leaves the head once, and a live one with one pulse
-      assert (8'(popped_q - left_q) == held);
+      assert (in_flight_q == held);
       if (dut.head_leaves && head_live) begin
         assert (32'(dut.take) + 32'(dut.stale_drop) + 32'(dut.window_drop) == 1);
       end
@@ -231,11 +243,10 @@ module ingest_read_formal #(
       cover (dut.take);
       cover (dut.skid_level == 4'(SkidDepth) && head_waits && dut.lead != '0);
       cover (dut.skid_level == 4'(SkidDepth) && head_waits && stay_q == 7'(PlayoutMax));
+      cover (dut.take && relocked_q);
 `endif
 
       // Tie the popped beats to the harness counts
-      assert (dut.flush_q == '0);
-      assert (!dut.a_valid_q || dut.a_live_q);
       assert (!dut.a_valid_q || last_known_q);
       if (dut.a_valid_q) begin
         assert (dut.a_data_q == last_count_q);
@@ -320,10 +331,13 @@ module ingest_read_formal #(
 `endif
 
       // Tie the output and the last locked slot to the time base
-      assert (!time_base.locked || (dut.locked_q && dut.time_q ==
-                                    time_base.count + CountWidth'(time_base.slot)));
-      assert (!slot_seen_q || (time_base.locked && dut.time_q == slot_count_q + 1'b1 +
-                               CountWidth'(time_base.slot)));
+      if (time_base.locked) begin
+        assert (dut.locked_q == !relock_q);
+        assert (dut.time_q == time_base.count + CountWidth'(time_base.slot && !relock_q));
+        if (slot_seen_q) begin
+          assert (dut.time_q == slot_count_q + 1'b1 + CountWidth'(time_base.slot && !relock_q));
+        end
+      end
 
       // Check each locked slot's count is the previous one plus one
       if (time_base.slot && time_base.locked && slot_seen_q) begin
