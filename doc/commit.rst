@@ -1,15 +1,21 @@
 Control block and commit engine
 ===============================
 
-``ebc_control`` is the APB4 slave of the node. It decodes the register map,
-keeps the global registers, the sticky status and the counters, and contains
-four sub-blocks:
+``ebc_control`` is the APB4 slave of the node. It sequences every transfer,
+decodes the register map, holds the table window registers and selects the
+read data. It contains these sub-blocks:
 
 .. list-table::
    :header-rows: 1
 
    * - Module
      - Contents
+   * - ``ebc_control_regs``
+     - The global registers and their write checks, the sticky status, the
+       interrupt and the double-bit error capture
+   * - ``ebc_control_table``
+     - The table window checks (table, streams, index and the write rules of
+       each bank), and the table port below it
    * - ``ebc_commit``
      - Arm check pipeline, and per target the arm state, the count C and the
        active bank

@@ -11,6 +11,8 @@ CONTROL_RTL := rtl/pkg/ebc_pkg.sv \
   rtl/control/ebc_commit.sv \
   rtl/control/ebc_stream_bank.sv \
   rtl/control/ebc_beam_bank.sv \
+  rtl/control/ebc_control_regs.sv \
+  rtl/control/ebc_control_table.sv \
   rtl/control/ebc_control.sv
 CONTROL_TB := dv/unit/control/tb_control.sv
 CONTROL_DIR := $(BUILD)/control
