@@ -821,8 +821,8 @@ target with that proof has not been timed.
        when T has reached C, and is copied only after it landed and T has
        reached C + 8 Nmax
      - ``ebc_commit``, 2 streams, 10 beams, Nmax 256 (``commit``)
-     - Bounded, 12
-     - 52 s
+     - Bounded, 22
+     - 78 s (65 s of processor time) by ``make formal-commit``
      - ``commit_reason_a``, ``commit_count_a``, ``commit_lock_a``,
        ``commit_unlock_a``, ``commit_land_a``, ``commit_release_a``
    * - A data slot is given only when free and freed only by its owner, once.
@@ -885,14 +885,82 @@ that waited long at the head. The check did not finish cycle 13 in 3 minutes
 with either ``abc bmc3`` or ``smtbmc yices``, and ``abc pdr`` gave no result in
 the 2 minutes it was run.
 
-The commit engine proof is a bounded check of 12 cycles from reset (``abc
-bmc3``). Within it a first command is committed in cycle 1 and decided in
-cycle 5, and a second is committed in cycle 6, decided in cycle 10 and has
-its result checked in cycle 11. The first arm can land and be copied in
-between, because T is a free input. Every reason needs at most one earlier arm,
-so the depth reaches every reason, a cancel of a pending and of a draining arm,
-and the lock around the copy cycle. States that need three or more commands,
-such as two arms pending while a third is checked, are not reached.
+The commit engine proof is a bounded check of 22 cycles from reset (``smtbmc
+yices``). The harness commits a command in every cycle that the engine takes
+one, so commands are committed in cycles 1, 6, 11 and 16 and decided in cycles
+5, 10, 15 and 20, and the result of the fourth is checked in cycle 21. T is a
+free input, so a landing or a copy can fall in any cycle between them. The
+depth therefore reaches up to three arms pending or draining while a fourth
+command is checked. A cover run of the same harness to the same depth
+(``dv/formal/commit_cover.sby``) reaches these states, each in the cycle given.
+It is not part of ``make formal``, and you run it with ``sby -f -d
+build/formal/commit_cover dv/formal/commit_cover.sby``, which took about 40 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Cycle
+   * - A third arm checked while two arms are pending
+     - 15
+   * - A cancel accepted while two arms are pending
+     - 15
+   * - A duplicate of the newer of two pending arms
+     - 15
+   * - A third command decided after a landing and a copy
+     - 15
+   * - A fourth command checked while two arms are pending, after a copy
+     - 20
+
+This depth is enough for these reasons. The engine keeps no list of arms. Each
+rule is one term per target, the terms of all targets are combined in parallel,
+and each term compares the command under check with that target's own state
+(armed, landed and C). Two pending arms with different counts are the smallest
+case in which the arm that decides a rule is not the only one, and the depth
+reaches that case for every reason with a third and a fourth command. Outside
+a check the state changes only by landings, copies and relocks, which follow T
+and not the command stream, so idle cycles between commands give no state that
+these traces do not. A relock is taken only while no check runs, so here it
+falls in a commit cycle, and the command of that cycle is checked against the
+cleared state as if the relock had come first. The depth does not reach five
+or more commands or a target armed a third time.
+
+Induction did not close for this engine in the time it was given. These runs
+were made on a machine with a load average of about 26, and none of them gave
+a result:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Stopped after (wall-clock)
+   * - ``smtbmc yices`` induction of depth 6, the harness as it was with one
+       command at a time
+     - 15 minutes, in its last induction step
+   * - ``abc pdr`` on the same harness
+     - 15 minutes, 33 of its assertions proved
+   * - ``smtbmc yices`` induction of depth 5 with invariants added over the
+       check stages, the time base pipeline and the compares, the pending
+       table (landed and soon only on armed targets, armed only on targets of
+       the build) and every count kept in the spread form below
+     - 10 minutes, in its last induction step
+   * - The same invariants, the induction step of depth 2 alone, with the
+       cycles right after reset assumed away
+     - 8 minutes
+
+Those invariants are not kept in the harness.
+
+To show that the deeper check finds what the shallower one missed, the
+duplicate rule of a copy of ``ebc_commit.sv`` was changed to look only at the
+lowest-numbered pending target::
+
+  end else if ((three_q.match & armed_q & ~landed_q & ~((armed_q & ~landed_q) - 1'b1)) != '0) begin
+
+This harness failed on that copy in cycle 16, at the result of the third
+command, which duplicated the newer of two pending arms. The previous harness
+(one command at a time, 12 cycles) passed on the same copy, because with one
+pending arm its lowest target always carries the arm's count. This check was
+run by hand with ``sby`` and is not a row of ``dv/formal/faults.tsv``.
 
 The harness spreads 16 free bits over each count in the same way as the
 ingest harness. Counts then fall on both sides of the 8,192 boundary of a beam

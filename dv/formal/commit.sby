@@ -1,9 +1,9 @@
 [options]
 mode bmc
-depth 12
+depth 22
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -I . ebc_pkg.sv ebc_commit.sv commit_formal.sv --top commit_formal

@@ -71,6 +71,11 @@ module commit_formal #(
   logic            [NumTargets-1:0] accepted_targets_q;
   count_t                           time_delay_q     [3];
   logic            [NumTargets-1:0] reached_q;
+  logic            [NumTargets-1:0] pending;
+  logic                             two_pending;
+  logic            [NumTargets-1:0] newest_q;
+  logic            [           1:0] decided_q;
+  logic                             copied_q;
 
   // Spread 16 free bits over a count: bits 12:0 and 33:32 are free and one
   // bit fills 31:13. Counts then sit on both sides of the 2^13 beam boundary
@@ -118,14 +123,16 @@ module commit_formal #(
   );
 
   // Follow the control block's rules: one check at a time, a relock only when
-  // allowed, and bank lengths in range that hold during a check
+  // allowed, and bank lengths in range that hold during a check. A command is
+  // committed in every cycle that the engine takes one, so that the bounded
+  // depth holds as many commands as it can.
   always_comb begin
     if (started_q) begin
       for (int s = 0; s < int'(NumStreams); s++) begin
         assume (log2n_active[s] >= log2n_t'(Log2NMin) && log2n_active[s] <= log2n_t'(MaxLog2N));
         assume (log2n_shadow[s] >= log2n_t'(Log2NMin) && log2n_shadow[s] <= log2n_t'(MaxLog2N));
       end
-      assume (!cmd_valid || !busy);
+      assume (cmd_valid == !busy);
       assume (!relock || (!busy && relock_ok));
       assume (!busy || (log2n_active == log2n_active_q && log2n_shadow == log2n_shadow_q));
     end
@@ -223,6 +230,9 @@ module commit_formal #(
       model_armed_q <= '0;
       model_lock_q <= '0;
       armed_before_q <= '0;
+      newest_q <= '0;
+      decided_q <= '0;
+      copied_q <= 1'b0;
       draining_before_q <= '0;
       at_before_q <= '0;
       accepted_targets_q <= '0;
@@ -238,6 +248,15 @@ module commit_formal #(
         model_lock_q <= '0;
       end
       armed_before_q <= armed & ~release_pulse;
+      if (decide && !cmd_cancel_q && expected_reason == 4'd0) begin
+        newest_q <= cmd_targets_q;
+      end
+      if (decide && decided_q != 2'd3) begin
+        decided_q <= decided_q + 1'b1;
+      end
+      if (release_pulse != '0) begin
+        copied_q <= 1'b1;
+      end
       draining_before_q <= draining;
       at_before_q <= at;
       accepted_targets_q <= decide && !cmd_cancel_q && expected_reason == 4'd0 ? cmd_targets_q : '0;
@@ -308,6 +327,31 @@ module commit_formal #(
                   wide_t'(time_delay_q[2]) >= wide_t'(at[t]) + DrainSamples);
         end
       end
+    end
+  end
+
+  // Find two pending arms, told apart by their counts
+  always_comb begin
+    pending = armed & ~draining;
+    two_pending = 1'b0;
+    for (int t = 0; t < int'(NumTargets); t++) begin
+      for (int u = 0; u < int'(NumTargets); u++) begin
+        if (pending[t] && pending[u] && at[t] != at[u]) begin
+          two_pending = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Reach the states that need three commands
+  always_comb begin
+    if (started_q) begin
+      cover (decide && !cmd_cancel_q && two_pending);
+      cover (decide && cmd_cancel_q && expected_reason == 4'd0 && two_pending);
+      cover (decide && expected_reason == 4'd5 && (match & newest_q & ~draining) != '0 &&
+             (pending & ~newest_q) != '0);
+      cover (decide && decided_q == 2'd2 && copied_q);
+      cover (decide && decided_q == 2'd3 && copied_q && two_pending);
     end
   end
 
