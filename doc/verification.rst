@@ -968,7 +968,8 @@ arm and of the carry between the two 32-bit compare halves, and C + 8 Nmax
 (2,048 with Nmax of 256) stays within the free low bits. The harness follows
 the control block's rules as assumptions: one check at a time, a relock only
 while no check runs and ``relock_ok_o`` is set, and bank lengths in the
-build's range that hold while a check runs. The reason is checked against the
+build's range that hold while a check runs. Beyond those rules it starts a
+check in every cycle that none runs. The reason is checked against the
 harness's own model of the arm state, which is checked in turn against
 ``armed_o`` every cycle.
 
