@@ -160,11 +160,12 @@ class ebc_ref_commit;
     return null;
   endfunction
 
-  // A relock is refused while a stream runs, an arm drains, or a pending arm changes an enable
-  function bit relock_refused();
+  // A relock is refused while a stream runs, while an arm changes an enable, and while an arm
+  // has C at or before T + 256, which covers every draining arm
+  function bit relock_refused(longint unsigned now);
     for (int s = 0; s < num_streams; s++) if (running(s)) return 1'b1;
     foreach (arms[i]) begin
-      if (arms[i].draining) return 1'b1;
+      if (arms[i].draining || arms[i].count <= now + CancelMargin) return 1'b1;
       for (int s = 0; s < 4; s++)
       if (arms[i].streams[s] && shadow_cfg(s).enable != active_cfg(s).enable) return 1'b1;
     end

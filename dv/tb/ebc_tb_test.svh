@@ -52,6 +52,13 @@ class ebc_tb_test;
                      max_log2n
                      ));
     foreach (envs[i]) envs[i].start_processes();
+    foreach (envs[i]) begin
+      automatic int index = i;
+      envs[index].coverage.commit = envs[index].cp.commit;
+      fork
+        watch_locks(envs[index]);
+      join_none
+    end
     fork
       body();
       begin
@@ -66,6 +73,22 @@ class ebc_tb_test;
     end else begin
       $display("%0d errors", ebc_tb_log::errors);
       $display("TEST %s FAIL", name);
+    end
+  endtask
+
+  // Count each change when the time base passes its landing, and the playout of every lock
+  task watch_locks(ebc_tb_env env);
+    bit was_locked;
+    was_locked = 1'b0;
+    forever begin
+      @(posedge env.nif.clk_core);
+      if (env.tracker.locked && !was_locked) env.coverage.sample_playout(env.tracker.playout);
+      was_locked = env.tracker.locked;
+
+      // The estimate can lead T by 12 samples, so wait 16 past the landing
+      if (env.tracker.locked && env.coverage.landings.size() > 0 &&
+          env.tracker.time_base_estimate() >= 16)
+        env.coverage.step_landings(env.tracker.time_base_estimate() - 16);
     end
   endtask
 
@@ -87,6 +110,7 @@ class ebc_tb_test;
       "top_arm_duplicate": test_arm_duplicate();
       "top_arm_reset": test_arm_reset();
       "top_arm_copy": test_arm_copy();
+      "top_relock": test_relock();
       "top_interp_cross": test_interp_cross();
       "top_table_refused": test_table_refused();
       "top_random_a", "top_random_b", "top_random_c": test_random();
@@ -536,6 +560,7 @@ class ebc_tb_test;
     if (num_streams > 2) expect_injected(env.model.clamp_count[2], "delay ramp");
     if (num_streams > 3) expect_injected(env.model.jump_count[3], "segment jump");
     expect_injected(env.total_missing(), "output stall");
+    if (lost_lock > 0) env.coverage.sample_loss_of_lock(lost_lock);
     ebc_tb_log::info($sformatf(
                      "predicted %0d fills, %0d stale, %0d out of window, %0d loss of lock, %0d requantizer saturations",
                      env.tracker.fills_below(
@@ -1086,6 +1111,7 @@ class ebc_tb_test;
   task relock_cancels(ebc_tb_env env);
     ebc_pkg::stream_cfg_t cfg;
     longint unsigned at;
+    longint unsigned now;
     bit [31:0] value;
     bit [31:0] unused;
     bit error;
@@ -1098,7 +1124,8 @@ class ebc_tb_test;
     env.cp.next_landing(8192, at);
     env.cp.arm(4'b0001, '0, at + 8192, reason);
     expect_reason(reason, ebc_ref_commit::ReasonOk, "arm of a stopped stream");
-    if (env.cp.commit.relock_refused()) begin
+    env.cp.read_time(now);
+    if (env.cp.commit.relock_refused(now)) begin
       ebc_tb_log::error("the model refuses the relock, the case cannot run");
       return;
     end
@@ -1117,6 +1144,282 @@ class ebc_tb_test;
     if (!value[EBC_STATUS_ARM_REJECT_SHIFT])
       ebc_tb_log::error("STATUS.arm_reject is clear after a relock that cancelled an arm");
     ebc_tb_log::info("relock cancelled the pending arm");
+  endtask
+
+  // Write RELOCK and check PSLVERR against the commit mirror at T before and after the write.
+  // An accepted relock leaves T without meaning, so it is predicted from the first read alone.
+  task write_relock(ebc_tb_env env, string what, output bit accepted);
+    longint unsigned time_before;
+    longint unsigned time_after;
+    bit refused;
+    bit [31:0] unused;
+    bit error;
+    env.cp.read_time(time_before);
+    env.cp.settle(time_before);
+    refused = env.cp.commit.relock_refused(time_before);
+    env.cp.transfer(1'b1, RegRelock, 32'h1, 4'hF, unused, error);
+    accepted = !error;
+    if (error) begin
+      env.cp.read_time(time_after);
+      env.cp.settle(time_after);
+      if (env.cp.commit.relock_refused(time_after) != refused)
+        ebc_tb_log::error($sformatf("relock %s: outcome depends on the commit cycle", what));
+    end
+    if (error != refused)
+      ebc_tb_log::error($sformatf(
+                        "relock %s %s", what, refused ? "was accepted, it must be refused" :
+                                                        "returned PSLVERR"));
+    else ebc_tb_log::info($sformatf("relock %s %s", what, error ? "refused" : "accepted"));
+  endtask
+
+  // A refused relock changes nothing: no STATUS.arm_reject, the lock and the arms stay
+  task expect_relock_refused(ebc_tb_env env, string what);
+    bit [31:0] pending_before;
+    bit [31:0] value;
+    bit accepted;
+    env.cp.write(RegStatus, EBC_STATUS_ARM_REJECT_MASK);
+    env.cp.read(RegArmPending, pending_before);
+    write_relock(env, what, accepted);
+    if (accepted) return;
+    env.cp.read(RegStatus, value);
+    if (value[EBC_STATUS_ARM_REJECT_SHIFT])
+      ebc_tb_log::error($sformatf("STATUS.arm_reject is set after a refused relock %s", what));
+    env.cp.read(RegLock, value);
+    if (!value[EBC_LOCK_LOCKED_SHIFT])
+      ebc_tb_log::error($sformatf("LOCK reads 0x%08h after a refused relock %s", value, what));
+    env.cp.read(RegArmPending, value);
+    if (value != pending_before)
+      ebc_tb_log::error($sformatf(
+                        "ARM_PENDING reads 0x%08h after a refused relock %s, 0x%08h before",
+                        value,
+                        what,
+                        pending_before
+                        ));
+  endtask
+
+  // Relocks refused while a stream runs, while a start is pending and while an arm is within
+  // 256 samples of its count, then a relock with the streams stopped that cancels three stream
+  // arms and a beam arm and moves the playout from 32 to 10 samples, and a restart by new arms
+  task test_relock();
+    localparam int unsigned NewPlayout = 10;
+    localparam int unsigned RelockBeam = 4;
+    ebc_tb_env env;
+    longint unsigned start;
+    longint unsigned at;
+    longint unsigned last_before;
+    longint unsigned settle_limit;
+    longint unsigned cancelled[$];
+    ebc_pkg::stream_cfg_t cfg;
+    ebc_pkg::cplx8_t zeros[4];
+    bit [31:0] value;
+    bit [31:0] want;
+    bit [3:0] pending_streams;
+    bit accepted;
+    int unsigned reason;
+    int unsigned removed;
+    env = envs[0];
+    foreach (zeros[i]) zeros[i] = '0;
+    bring_up_all();
+    env.start_all(ebc_pkg::FmtC8, 16'h1700, start);
+
+    // Stream 1 changes to 4+4 at an armed count, and a relock meanwhile is refused
+    at = '0;
+    if (num_streams > 1) begin
+      env.cp.wait_released(1);
+      cfg = env.cp.commit.shadow_cfg(1);
+      cfg.out_fmt = ebc_pkg::FmtC4;
+      cfg.epoch = 16'h1781;
+      env.cp.next_landing(8192, at);
+      at += 8192;
+      env.cp.change_stream(1, cfg, at, reason);
+      expect_reason(reason, ebc_ref_commit::ReasonOk, "format arm of stream 1");
+    end
+    expect_relock_refused(env, "while the streams run");
+    env.wait_count((at > start ? at : start) + 4 * nmax());
+
+    // Stop every stream and wait until the stops have drained
+    env.finish(chunks(6), 8);
+    for (int s = 0; s < num_streams; s++) env.cp.wait_released(s);
+
+    // A pending start of the last stream refuses the relock, and is then cancelled
+    cfg = env.cp.commit.shadow_cfg(num_streams - 1);
+    cfg.enable = 1'b1;
+    cfg.model_load = 1'b1;
+    cfg.epoch = 16'h1792;
+    env.cp.write_stream(num_streams - 1, cfg);
+    env.cp.next_landing(8192, at);
+    at += 8192;
+    env.cp.arm(4'(1 << (num_streams - 1)), '0, at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "start arm");
+    expect_relock_refused(env, "with a start pending");
+    env.cp.cancel(at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "cancel of the start");
+
+    // An arm of a stopped stream 128 samples before its count refuses the relock
+    cfg = env.cp.commit.shadow_cfg(0);
+    cfg.enable = 1'b0;
+    cfg.epoch = 16'h17A0;
+    env.cp.write_stream(0, cfg);
+    env.cp.next_landing(8192, at);
+    env.cp.arm(4'b0001, '0, at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "arm of stopped stream 0");
+    env.wait_count(at - 128);
+    expect_relock_refused(env, "128 samples before an arm");
+    env.cp.wait_released(0);
+
+    // No refused relock is counted
+    predict_counters(env, 0, 0, 0);
+    compare_counters(env, 1'b0, "after the refused relocks");
+
+    // Arms that keep every stream stopped: an epoch of stream 0, a length and format of the
+    // other streams together, and beam 4
+    pending_streams = '0;
+    cfg = env.cp.commit.shadow_cfg(0);
+    cfg.enable = 1'b0;
+    cfg.epoch = 16'h17B0;
+    env.cp.write_stream(0, cfg);
+    env.cp.next_landing(8192, at);
+    at += 8192;
+    env.cp.arm(4'b0001, '0, at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "epoch arm of stopped stream 0");
+    cancelled.push_back(at);
+    pending_streams[0] = 1'b1;
+    if (num_streams > 1) begin
+      for (int s = 1; s < num_streams; s++) begin
+        cfg = env.cp.commit.shadow_cfg(s);
+        cfg.enable = 1'b0;
+        cfg.log2n = ebc_pkg::log2n_t'(s % 2 == 1 ? 9 : 8);
+        cfg.out_fmt = ebc_pkg::FmtC4;
+        cfg.epoch = 16'h17B0 + 16'(s);
+        env.cp.write_stream(s, cfg);
+        pending_streams[s] = 1'b1;
+      end
+      env.cp.arm(pending_streams & 4'b1110, '0, at + 8192, reason);
+      expect_reason(reason, ebc_ref_commit::ReasonOk, "length arm of the stopped streams");
+      cancelled.push_back(at + 8192);
+    end
+    env.cp.arm('0, 10'(1 << RelockBeam), at + 2 * 8192, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "beam arm");
+    cancelled.push_back(at + 2 * 8192);
+    env.cp.read(RegArmPending, value);
+    want = 32'(pending_streams) | (32'h1 << (16 + RelockBeam));
+    if (value != want)
+      ebc_tb_log::error($sformatf("ARM_PENDING reads 0x%08h before the relock, expected 0x%08h",
+                                  value, want));
+
+    // Clear the ingest counters and ARM_REJECT, because the tracker starts over at the relock
+    env.cp.write(RegCntFilled, 32'h0);
+    env.cp.write(RegCntStale, 32'h0);
+    env.cp.write(RegCntOutOfWindow, 32'h0);
+    env.cp.write(RegCntArmReject, 32'h0);
+    for (int s = 0; s < num_streams; s++)
+      for (int k = 0; k < 3; k++)
+        env.cp.write(RegStreamIngestBase + StreamIngestStride * 16'(s) + 16'(4 * k), 32'h0);
+    env.cp.arms_refused = 0;
+    env.cp.write(RegStatus, EBC_STATUS_ARM_REJECT_MASK);
+
+    // The new playout takes effect at the next lock
+    env.cp.write(RegIngestCfg, (32'(ebc_pkg::LossOfLockDefault) << 16) | 32'(NewPlayout));
+
+    // Relock in the middle of a gateway packet, so that the next packet is the first live start
+    while (env.gateway.lowest_future() % 64 < 12 || env.gateway.lowest_future() % 64 > 24)
+      @(posedge env.nif.clk_core);
+    last_before = env.model.last_count;
+    write_relock(env, "with the streams stopped and four arms pending", accepted);
+    if (!accepted) return;
+    env.tracker.playout = NewPlayout;
+    env.tracker.restart(env.model, $time);
+    for (int s = 0; s < num_streams; s++) begin
+      env.scoreboard.latency_min[s] = '1;
+      env.scoreboard.latency_max[s] = 0;
+      env.scoreboard.latency_samples[s] = 0;
+    end
+
+    // Every pending arm is gone, and the time base is unlocked until the next packet
+    env.cp.read(RegArmResult, value);
+    env.coverage.sample_arm(int'(value[3:0]), value[4]);
+    if (value[3:0] != 4'(ebc_ref_commit::ReasonRelock) || !value[4])
+      ebc_tb_log::error($sformatf("ARM_RESULT reads 0x%08h after the relock, expected 0x%08h",
+                                  value, 32'h10 | ebc_ref_commit::ReasonRelock));
+    env.cp.read(RegLock, value);
+    if (value[EBC_LOCK_LOCKED_SHIFT])
+      ebc_tb_log::error($sformatf("LOCK reads 0x%08h right after the relock", value));
+    removed = env.cp.commit.relock();
+    if (removed != cancelled.size())
+      ebc_tb_log::error($sformatf("the mirror held %0d arms, the test made %0d", removed,
+                                  cancelled.size()));
+    env.cp.arms_refused++;
+    for (int s = 0; s < num_streams; s++) env.cp.cfg[s] = env.cp.commit.active_cfg(s);
+    env.cp.read(RegArmPending, value);
+    if (value != 0) ebc_tb_log::error($sformatf("ARM_PENDING reads 0x%08h after the relock", value));
+    env.cp.read(RegArmDraining, value);
+    if (value != 0)
+      ebc_tb_log::error($sformatf("ARM_DRAINING reads 0x%08h after the relock", value));
+    env.cp.read(RegStatus, value);
+    if (!value[EBC_STATUS_ARM_REJECT_SHIFT])
+      ebc_tb_log::error("STATUS.arm_reject is clear after a relock that cancelled arms");
+    env.cp.read(RegActiveBanks, value);
+    for (int s = 0; s < num_streams; s++)
+      if (value[s] != env.cp.commit.active[s])
+        ebc_tb_log::error($sformatf("ACTIVE_BANKS bit %0d is %b after the relock", s, value[s]));
+    if (value[16+RelockBeam] != env.cp.commit.beam_active[RelockBeam])
+      ebc_tb_log::error("the beam arm switched the beam bank despite the relock");
+    for (int s = 0; s < num_streams; s++) begin
+      env.cp.read(RegStreamBase + StreamStride * 16'(s) + StreamStatus, value);
+      if ((value & 32'h37) != 0)
+        ebc_tb_log::error($sformatf("stream %0d STREAM_STATUS reads 0x%08h after the relock", s,
+                                    value));
+      env.cp.check_shadow(s, "after the relock");
+    end
+
+    // The next packet locks with the new playout. Fill the counts that the node skipped into
+    // the model before the tracker pushes the first count of the new lock.
+    settle_limit = 0;
+    while (!env.tracker.locked && settle_limit < 20000) begin
+      @(posedge env.nif.clk_core);
+      settle_limit++;
+    end
+    if (!env.tracker.locked) begin
+      ebc_tb_log::error("no gateway packet for the lock after the relock");
+      return;
+    end
+    if (env.tracker.lock_count <= env.model.last_count) begin
+      ebc_tb_log::error($sformatf("the new lock at %0d is not after the last count %0d",
+                                  env.tracker.lock_count, env.model.last_count));
+      return;
+    end
+    ebc_tb_log::info($sformatf("relock skips counts %0d to %0d, last pushed %0d before the relock",
+                               env.model.last_count + 1, env.tracker.lock_count - 1, last_before));
+    for (longint unsigned c = env.model.last_count + 1; c < env.tracker.lock_count; c++)
+      env.model.push(c, 1'b0, zeros);
+    env.cp.poll(RegLock, 32'h1, 32'h1, 2000, "lock after the relock");
+    env.check_time();
+
+    // Every arm is gone, so a cancel of each finds none
+    foreach (cancelled[i]) begin
+      env.cp.cancel(cancelled[i], reason);
+      expect_reason(reason, ebc_ref_commit::ReasonNoArm, "cancel of an arm the relock removed");
+    end
+
+    // Restart once the window and the filter history hold no count from before the relock
+    env.wait_count(env.tracker.lock_count + 8 * nmax() + 512);
+    env.start_all(ebc_pkg::FmtC8, 16'h17C0, start);
+    env.wait_count(start + 10 * nmax());
+    env.finish(chunks(14), 8);
+
+    // The stream ingest counters count the runs since the relock only
+    predict_counters(env, 0, 0, 0);
+    for (int s = 0; s < num_streams; s++) begin
+      longint unsigned fills;
+      fills = 0;
+      foreach (env.cp.runs[s][i])
+        fills += env.tracker.fills_below(env.cp.runs[s][i].stop) -
+            env.tracker.fills_below(env.cp.runs[s][i].start);
+      predicted[RegStreamIngestBase+StreamIngestStride*16'(s)] = fills;
+    end
+    ebc_tb_log::info($sformatf("predicted %0d fills since the relock and %0d refused",
+                               env.tracker.fills_below('1), env.cp.arms_refused));
+    compare_counters(env, 1'b0, "after the restart");
   endtask
 
   // Two arms at one count, and two arms on one stream

@@ -16,6 +16,10 @@ class ebc_tb_rand_wide_stream extends ebc_tb_rand_stream;
   bit cross_up;
   int unsigned draws = 0;
 
+  // Crossing draws take the largest first difference when set
+  bit cross_at_largest = 1'b0;
+  bit largest;
+
   // Solvers of this simulator take a dist as a hard choice of one bucket, which then
   // conflicts with the other constraints, so the crossing is chosen here instead
   function void pre_randomize();
@@ -23,6 +27,7 @@ class ebc_tb_rand_wide_stream extends ebc_tb_rand_stream;
     cross_up = draws % 4 == 0;
     rate_limit = cross_soon ? cross_rate_limit : steady_rate_limit;
     near_integer = cross_soon;
+    largest = cross_soon && cross_at_largest;
     draws++;
   endfunction
 
@@ -30,6 +35,7 @@ class ebc_tb_rand_wide_stream extends ebc_tb_rand_stream;
     (cross_soon && cross_up) -> (delay_rate >= cross_rate && delay_frac >= 1024 - cross_margin);
     (cross_soon && !cross_up) -> (delay_rate <= -cross_rate && delay_frac < cross_margin);
   }
+  constraint c_largest {largest -> (delay_rate == rate_limit || delay_rate == -rate_limit);}
 
   function new();
     first_phase = 0;
@@ -159,11 +165,14 @@ class ebc_tb_test_random;
   int unsigned max_log2n;
   int unsigned steps = 9;
   bit wide = 1'b0;
+  int wide_stream = -1;
   bit stopped = 1'b0;
   int unsigned playout;
+  int unsigned absorbed;
   ebc_tb_rand_node_action::action_e kinds[$];
 
   ebc_tb_rand_wide_stream stream_rand;
+  ebc_tb_rand_wide_stream wide_rand;
   ebc_tb_rand_backpressure backpressure;
   ebc_tb_rand_node_action step;
 
@@ -202,6 +211,8 @@ class ebc_tb_test_random;
     longint unsigned start;
     void'($value$plusargs("STEPS=%d", steps));
     void'($value$plusargs("WIDE=%d", wide));
+    void'($value$plusargs("WIDE_STREAM=%d", wide_stream));
+    if (wide || wide_stream >= int'(num_streams)) wide_stream = -1;
     process::self().srandom(int'(seed));
     stream_rand = new();
     stream_rand.max_log2n = max_log2n;
@@ -210,15 +221,30 @@ class ebc_tb_test_random;
     step.num_streams = num_streams;
     env.scoreboard.allow_drops = 1'b1;
 
-    // Playouts below 12 leave no room for the tracker's guard of 8 samples on either side
-    playout = 12 + int'(mix64(seed ^ 64'h700) % 37);
-    step.max_latency = playout > 13 ? playout - 12 : 1;
+    // Create the wide generator last, so that the other generators keep their seeds
+    if (wide_stream >= 0) begin
+      wide_rand = new();
+      wide_rand.max_log2n = max_log2n;
+      wide_rand.cross_at_largest = 1'b1;
+    end
+
+    // Draw the playout from 8 to 48. The interface specification allows 2 to 48, but it bounds
+    // the time from a beat's transfer to the head of the FIFO only for the lock packet, and every
+    // later beat crosses through the data FIFO's synchronizers, so the tracker decides a beat
+    // only when it is at least 8 samples inside the playout. Below 8 every beat is undecided.
+    playout = 8 + int'(mix64(seed ^ 64'h700) % 41);
+
+    // A latency step that the playout absorbs keeps that margin of 8, and 2 more samples, by
+    // which the gateway can trail its schedule after a small step back
+    absorbed = playout > 10 ? playout - 10 : 0;
+    step.max_latency = absorbed > 0 ? absorbed : 1;
     ebc_tb_log::info($sformatf(
                      "%s: %0d steps, playout %0d, %s delays",
                      name,
                      steps,
                      playout,
-                     wide ? "wide" : "banded"
+                     wide ? "wide" : (wide_stream >= 0 ? $sformatf("banded, stream %0d wide",
+                                                                  wide_stream) : "banded")
                      ));
 
     // Load every resampler phase for wide delays, which takes about 680,000 cycles, or else
@@ -237,6 +263,14 @@ class ebc_tb_test_random;
       stream_rand.cross_margin = 8;
       stream_rand.cross_rate = 250;
       stream_rand.cross_rate_limit = 400;
+
+      // One stream alone takes the whole table, about a quarter of the cost of a broadcast,
+      // and draws delays over every phase with crossings at the largest first difference
+      if (wide_stream >= 0) begin
+        env.own_phases = 4'(1 << wide_stream);
+        env.own_first_phase[wide_stream] = 0;
+        env.own_last_phase[wide_stream] = ebc_pkg::ResamplerPhases - 1;
+      end
     end
     if (max_log2n > 10) begin
       env.first_tap = 7;
@@ -335,12 +369,19 @@ class ebc_tb_test_random;
   task start_all(output longint unsigned start);
     int unsigned streams[$];
     for (int s = 0; s < num_streams; s++) begin
-      if (!drawn(stream_rand.randomize(), "stream settings")) return;
-      env.cp.write_stream(s, stream_rand.wide_cfg());
+      ebc_tb_rand_wide_stream settings;
+      settings = rand_for(s);
+      if (!drawn(settings.randomize(), "stream settings")) return;
+      env.cp.write_stream(s, settings.wide_cfg());
       streams.push_back(s);
     end
     env.cp.start_streams(streams, start);
   endtask
+
+  // The wide stream draws from its own generator
+  function ebc_tb_rand_wide_stream rand_for(int unsigned stream);
+    return wide_rand != null && int'(stream) == wide_stream ? wide_rand : stream_rand;
+  endfunction
 
   // Streams that run with no arm that changes their enable
   function bit [3:0] running_mask();
@@ -428,22 +469,24 @@ class ebc_tb_test_random;
   task change(bit segment);
     ebc_pkg::stream_cfg_t cfg;
     ebc_pkg::stream_cfg_t old_cfg;
+    ebc_tb_rand_wide_stream settings;
     longint unsigned at;
     longint unsigned grid;
     int unsigned reason;
     env.cp.wait_released(step.stream);
     old_cfg = env.cp.cfg[step.stream];
-    if (!drawn(stream_rand.randomize(), "stream settings")) return;
+    settings = rand_for(step.stream);
+    if (!drawn(settings.randomize(), "stream settings")) return;
     if (segment) begin
       cfg = old_cfg;
-      cfg.delay_diff = stream_rand.wide_cfg().delay_diff;
-      cfg.phase_diff = stream_rand.wide_cfg().phase_diff;
-      cfg.epoch = stream_rand.epoch;
+      cfg.delay_diff = settings.wide_cfg().delay_diff;
+      cfg.phase_diff = settings.wide_cfg().phase_diff;
+      cfg.epoch = settings.epoch;
       cfg.model_load = 1'b1;
     end else begin
-      cfg = stream_rand.wide_cfg();
+      cfg = settings.wide_cfg();
       cfg.enable = old_cfg.enable;
-      cfg.model_load = stream_rand.dither;
+      cfg.model_load = settings.dither;
     end
     grid = env.cp.landing_grid(old_cfg.log2n, cfg.log2n);
     env.cp.next_landing(grid, at);
@@ -513,11 +556,13 @@ class ebc_tb_test_random;
   // An arm that is cancelled in time, then a cancel that finds no arm
   task cancel_in_time();
     ebc_pkg::stream_cfg_t cfg;
+    ebc_tb_rand_wide_stream settings;
     longint unsigned at;
     int unsigned reason;
     env.cp.wait_released(step.stream);
-    if (!drawn(stream_rand.randomize(), "stream settings")) return;
-    cfg = stream_rand.wide_cfg();
+    settings = rand_for(step.stream);
+    if (!drawn(settings.randomize(), "stream settings")) return;
+    cfg = settings.wide_cfg();
     cfg.enable = env.cp.cfg[step.stream].enable;
     env.cp.write_stream(step.stream, cfg);
     env.cp.next_landing(8192, at);
@@ -552,16 +597,18 @@ class ebc_tb_test_random;
   task stop_start();
     longint unsigned stop;
     longint unsigned start;
+    ebc_tb_rand_wide_stream settings;
+    settings = rand_for(step.stream);
     if (!env.cp.cfg[step.stream].enable) begin
-      if (!drawn(stream_rand.randomize(), "stream settings")) return;
-      env.cp.start_stream(step.stream, stream_rand.wide_cfg(), start);
+      if (!drawn(settings.randomize(), "stream settings")) return;
+      env.cp.start_stream(step.stream, settings.wide_cfg(), start);
       return;
     end
     env.cp.stop_stream(step.stream, stop);
     if (stop == '1) return;
     env.wait_count(stop + ebc_pkg::ChunkSamples * (1 + step.lead_frames));
-    if (!drawn(stream_rand.randomize(), "stream settings")) return;
-    env.cp.start_stream(step.stream, stream_rand.wide_cfg(), start);
+    if (!drawn(settings.randomize(), "stream settings")) return;
+    env.cp.start_stream(step.stream, settings.wide_cfg(), start);
   endtask
 
   // Leave out counts from inside a chunk, sometimes past the loss-of-lock limit
@@ -579,6 +626,11 @@ class ebc_tb_test_random;
   // A latency step that the playout absorbs, or one that makes beats stale for a while
   task latency_step(bit stale);
     int unsigned latency;
+    if (!stale && absorbed == 0) begin
+      ebc_tb_log::info($sformatf("playout %0d leaves no room for a latency step it absorbs",
+                                 playout));
+      return;
+    end
     latency = stale ? playout + 20 : step.latency;
     env.coverage.sample_impairment(1);
     ebc_tb_log::info($sformatf("gateway latency steps to %0d samples", latency));
@@ -695,6 +747,7 @@ class ebc_tb_test_random;
   task compare_all_counters();
     longint unsigned lost_lock;
     lost_lock = env.tracker.long_fill_runs(ebc_pkg::LossOfLockDefault);
+    if (lost_lock > 0) env.coverage.sample_loss_of_lock(lost_lock);
     test.predict_counters(env, 0, 0, lost_lock);
     for (int s = 0; s < num_streams; s++) begin
       bit [15:0] base;

@@ -109,6 +109,13 @@ class ebc_tb_log;
   endfunction
 endclass
 
+// A settings change that counts once its arm has landed
+class ebc_tb_landing;
+  ebc_pkg::stream_cfg_t old_cfg;
+  ebc_pkg::stream_cfg_t new_cfg;
+  ebc_ref_arm arm;
+endclass
+
 // Cover points of the test plan, read back from the coverage data file
 class ebc_tb_coverage;
   int unsigned reason;
@@ -124,6 +131,14 @@ class ebc_tb_coverage;
   int unsigned refused_table;
   bit crossing_up;
   int unsigned corner;
+  int unsigned model_change;
+  int unsigned playout;
+  int unsigned lost_lock;
+
+  // Arms accepted by the node, so that a change is counted only when its arm lands. A cancel,
+  // a relock or a core reset before the landing takes the arm out of this mirror.
+  ebc_ref_commit commit;
+  ebc_tb_landing landings[$];
 
   covergroup arm_cg;
     result: coverpoint reason {bins code[] = {[0 : 10]};}
@@ -135,6 +150,25 @@ class ebc_tb_coverage;
     to_length: coverpoint new_log2n {bins length[] = {[8 : 13]};}
     lengths: cross from_length, to_length;
     enable: coverpoint enables {bins start = {2'b01}; bins stop = {2'b10}; bins change = {2'b11};}
+    segment: coverpoint model_change {bins continued = {1}; bins loaded = {2};}
+  endgroup
+
+  // Playout delay of every lock. Delays of 2 to 7 have no bin, because the tracker needs
+  // 8 samples between a beat and the playout to decide it.
+  covergroup ingest_cg;
+    playout_delay: coverpoint playout {
+      bins smallest = {8};
+      bins low = {[9 : 15]};
+      bins middle = {[16 : 31]};
+      bins default_value = {32};
+      bins high = {[33 : 47]};
+      bins largest = {48};
+    }
+  endgroup
+
+  // Loss of lock from runs of filled slots past the limit, as the counter compare predicts it
+  covergroup lock_cg;
+    loss_of_lock: coverpoint lost_lock {bins counted = {[1 : 1000000]};}
   endgroup
 
   covergroup packet_cg;
@@ -179,6 +213,8 @@ class ebc_tb_coverage;
     table_cg = new();
     crossing_cg = new();
     corner_cg = new();
+    ingest_cg = new();
+    lock_cg = new();
   endfunction
 
   function void sample_arm(int unsigned code, bit is_cancel);
@@ -187,11 +223,51 @@ class ebc_tb_coverage;
     arm_cg.sample();
   endfunction
 
+  // Hold an accepted change until its arm lands
   function void sample_change(ebc_pkg::stream_cfg_t old_cfg, ebc_pkg::stream_cfg_t new_cfg);
-    old_log2n = old_cfg.log2n;
-    new_log2n = new_cfg.log2n;
-    enables   = {old_cfg.enable, new_cfg.enable};
-    change_cg.sample();
+    ebc_tb_landing landing;
+    if (commit == null || commit.arms.size() == 0) begin
+      ebc_tb_log::error("change coverage: the accepted arm is not in the commit mirror");
+      return;
+    end
+    landing = new();
+    landing.old_cfg = old_cfg;
+    landing.new_cfg = new_cfg;
+    landing.arm = commit.arms[$];
+    landings.push_back(landing);
+  endfunction
+
+  // Count the changes whose count the time base has passed, and drop those whose arm is gone
+  function void step_landings(longint unsigned time_base);
+    ebc_tb_landing waiting[$];
+    foreach (landings[i]) begin
+      bit held;
+      held = 1'b0;
+      foreach (commit.arms[j]) if (commit.arms[j] == landings[i].arm) held = 1'b1;
+      if (!held) continue;
+      if (time_base < landings[i].arm.count) begin
+        waiting.push_back(landings[i]);
+        continue;
+      end
+      old_log2n = landings[i].old_cfg.log2n;
+      new_log2n = landings[i].new_cfg.log2n;
+      enables = {landings[i].old_cfg.enable, landings[i].new_cfg.enable};
+      model_change = 0;
+      if (landings[i].old_cfg.enable && landings[i].new_cfg.enable)
+        model_change = landings[i].new_cfg.model_load ? 2 : 1;
+      change_cg.sample();
+    end
+    landings = waiting;
+  endfunction
+
+  function void sample_playout(int unsigned value);
+    playout = value;
+    ingest_cg.sample();
+  endfunction
+
+  function void sample_loss_of_lock(longint unsigned runs);
+    lost_lock = runs > 1000000 ? 1000000 : int'(runs);
+    lock_cg.sample();
   endfunction
 
   function void sample_packet(ebc_ref_packet packet);
