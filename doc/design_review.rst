@@ -138,9 +138,13 @@ Plan review
        refill frames are flagged by design.
      - serious
      - The 200,000 samples are counted from the first valid frame.
-     - ``test-throughput`` (outside CI): the run feeds the refill frames first
-       and counts 204,800 samples per stream from the first valid frame of
-       every stream on every node.
+     - ``make test-throughput`` (``tb-long-throughput``, outside CI): the run
+       feeds the refill frames first and counts 204,800 samples per stream
+       from the first valid frame of every stream on every node. Its last
+       recorded run passed, with no flagged antenna or beam packet, no fault
+       counted and every packet equal to the model, on the RTL before the
+       packetizer's beam path sent skip units as headers alone and before the
+       receive queue grew to 16 data slots. No later run is recorded.
    * - 12
      - With 48-bit differences at a 64-sample step the phase error after a
        10 s segment reaches 0.17 turn.

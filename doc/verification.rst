@@ -120,7 +120,11 @@ Test targets
        valid new-mode frame within nine frames), every length with changes
        between the extremes in both directions, arms in the past, at a
        duplicate count and across a reset of each domain, table writes refused
-       while a stream runs, and three random tests on fixed seeds. Three
+       while a stream runs, relocks refused while a stream runs and accepted
+       with every stream stopped and arms pending, which it cancels, and
+       random tests on fixed seeds. One of them loads the whole resampler
+       table into one stream and moves its delay over every phase at up to
+       the largest first difference. Three
        spectrometer tests compare every dump packet with the model: minimum
        and longer integrations at three lengths, integrations cut by a length
        change in both directions and by a settings change, and the shortest
@@ -468,8 +472,7 @@ coverage data, not from the test.
      - ``top_arm_duplicate``
    * - ``arm_cg.result``, reason 10 (``RELOCK``)
      - 1
-     - None at the top level. Relock is tested in ``test-ingest`` and
-       ``test-control``.
+     - ``top_relock``
    * - ``arm_cg.kind``, arm and cancel
      - 2
      - ``top_arm_past``
@@ -480,6 +483,11 @@ coverage data, not from the test.
    * - ``change_cg.enable``, start, stop and change
      - 3
      - ``top_fmt4`` for start and stop, ``top_reconfig`` for change
+   * - ``change_cg.segment``, a change of a running stream that keeps the
+       delay and phase model running, and one that loads a new segment
+     - 2
+     - ``top_reconfig`` for the first, ``top_counters`` (the segment arm of
+       stream 3) for the second
    * - ``packet_cg.length`` and ``format_length``
      - 6 and 12
      - ``top_lengths`` for every length in 8+8, ``top_random_d`` and ``_e``
@@ -518,6 +526,36 @@ coverage data, not from the test.
      - ``top_random_d``, whose first backpressure step stalls for at least
        20,000 cycles. It samples the point when the chunks missing at the
        sink grow during the step.
+   * - ``ingest_cg.playout_delay``, 8 (the smallest that the tracker can
+       decide)
+     - 1
+     - ``top_random_f``
+   * - ``ingest_cg.playout_delay``, 9 to 15
+     - 1
+     - ``top_relock``, which relocks with 10
+   * - ``ingest_cg.playout_delay``, 16 to 31
+     - 1
+     - ``top_random_c`` (16)
+   * - ``ingest_cg.playout_delay``, 32 (the reset value)
+     - 1
+     - ``top_basic``
+   * - ``ingest_cg.playout_delay``, 33 to 47
+     - 1
+     - ``top_random_a`` (47)
+   * - ``ingest_cg.playout_delay``, 48 (the largest)
+     - 1
+     - ``top_random_b``
+   * - ``lock_cg.loss_of_lock``, a loss of lock from a run of filled slots
+     - 1
+     - ``top_counters`` (a gap of 300 counts)
+
+The change points are sampled when the testbench's estimate of the time base
+passes the landing count by 16 samples, with the arm still in the control
+processor model's mirror. An arm that a cancel, a relock or a core reset
+removes before that is not counted. The playout point is sampled at every lock
+that the tracker predicts. Playout delays of 2 to 7 have no bin, because the
+tracker decides a beat only 8 samples or more inside the playout
+(``dv/tb/README.rst``, Random tests).
 
 Ring cover points
 -----------------
