@@ -478,8 +478,9 @@ coverage data, not from the test.
      - ``top_arm_past``
    * - ``change_cg.from_length``, ``to_length`` and their cross
      - 6, 6 and 36
-     - ``top_lengths`` and ``top_random_d`` and ``_e``. The CI seeds hit a
-       part of the 36 pairs, and the long forms more.
+     - ``top_lengths``, ``top_lengths_b`` and ``top_random_d`` and ``_e``.
+       The CI seeds of the random tests hit a part of the 36 pairs, and the
+       long forms more.
    * - ``change_cg.enable``, start, stop and change
      - 3
      - ``top_fmt4`` for start and stop, ``top_reconfig`` for change

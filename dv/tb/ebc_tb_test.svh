@@ -105,7 +105,7 @@ class ebc_tb_test;
       "top_first_access": test_first_access();
       "top_stale_beat": test_stale_beat();
       "top_reconfig": test_reconfig();
-      "top_lengths": test_lengths();
+      "top_lengths", "top_lengths_b": test_lengths();
       "top_arm_past": test_arm_past();
       "top_arm_duplicate": test_arm_duplicate();
       "top_arm_reset": test_arm_reset();
@@ -983,6 +983,12 @@ class ebc_tb_test;
     env = envs[0];
     first_length = '{8, 13, 9, 11};
     second_length = '{13, 8, 12, 10};
+
+    // Changes upward by one length, which the CI seeds of the random tests do not all reach
+    if (name == "top_lengths_b") begin
+      first_length  = '{11, 12, 8, 9};
+      second_length = '{12, 13, 10, 8};
+    end
     bring_up_all();
     for (int s = 0; s < num_streams; s++) begin
       ebc_pkg::stream_cfg_t cfg;
@@ -1008,7 +1014,7 @@ class ebc_tb_test;
       env.cp.change_stream(s, cfg, at, reason);
       expect_reason(reason, ebc_ref_commit::ReasonOk, $sformatf("length arm of stream %0d", s));
     end
-    if (env.long_form && max_log2n == 13) walk_lengths(env, at);
+    if (env.long_form && max_log2n == 13 && name == "top_lengths") walk_lengths(env, at);
     env.wait_count(at + 3 * 8192);
     env.finish(4, 8);
   endtask
@@ -1803,9 +1809,21 @@ class ebc_tb_test;
     env.cp.wait_released(step.stream);
     env.cp.next_landing(landing_grid(env.cp.cfg[step.stream].log2n, cfg.log2n), at);
     at += step.lead_frames * landing_grid(env.cp.cfg[step.stream].log2n, cfg.log2n);
+    at = free_count(env, at, landing_grid(env.cp.cfg[step.stream].log2n, cfg.log2n));
     env.cp.change_stream(step.stream, cfg, at, reason);
     expect_reason(reason, ebc_ref_commit::ReasonOk, "random change");
   endtask
+
+  // Step a landing past the counts of other pending arms, which the lead frames can reach
+  function longint unsigned free_count(ebc_tb_env env, longint unsigned at, longint unsigned grid);
+    bit held;
+    do begin
+      held = 1'b0;
+      foreach (env.cp.commit.arms[i]) if (env.cp.commit.arms[i].count == at) held = 1'b1;
+      if (held) at += grid;
+    end while (held);
+    return at;
+  endfunction
 
   // An arm in the past or off the grid of a stream, refused and changing nothing
   task random_bad_arm(ebc_tb_env env, ebc_tb_rand_action step, bit misaligned);

@@ -19,6 +19,7 @@ class ebc_tb_rand_wide_stream extends ebc_tb_rand_stream;
   // Crossing draws take the largest first difference when set
   bit cross_at_largest = 1'b0;
   bit largest;
+  bit log_draws = 1'b0;
 
   // Solvers of this simulator take a dist as a hard choice of one bucket, which then
   // conflicts with the other constraints, so the crossing is chosen here instead
@@ -36,6 +37,17 @@ class ebc_tb_rand_wide_stream extends ebc_tb_rand_stream;
     (cross_soon && !cross_up) -> (delay_rate <= -cross_rate && delay_frac < cross_margin);
   }
   constraint c_largest {largest -> (delay_rate == rate_limit || delay_rate == -rate_limit);}
+
+  function void post_randomize();
+    if (log_draws)
+      ebc_tb_log::info($sformatf(
+                       "wide draw %0d: delay %0d + %0d/1024 samples at %0d x 2^-24 per step",
+                       draws,
+                       delay_whole,
+                       delay_frac,
+                       delay_rate
+                       ));
+  endfunction
 
   function new();
     first_phase = 0;
@@ -226,6 +238,7 @@ class ebc_tb_test_random;
       wide_rand = new();
       wide_rand.max_log2n = max_log2n;
       wide_rand.cross_at_largest = 1'b1;
+      wide_rand.log_draws = 1'b1;
     end
 
     // Draw the playout from 8 to 48. The interface specification allows 2 to 48, but it bounds
@@ -490,7 +503,7 @@ class ebc_tb_test_random;
     end
     grid = env.cp.landing_grid(old_cfg.log2n, cfg.log2n);
     env.cp.next_landing(grid, at);
-    at += step.lead_frames * grid;
+    at = test.free_count(env, at + step.lead_frames * grid, grid);
     env.cp.change_stream(step.stream, cfg, at, reason);
     expect_reason(reason, ebc_ref_commit::ReasonOk, segment ? "segment load" : "settings change");
   endtask
