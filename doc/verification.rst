@@ -122,8 +122,8 @@ Test targets
        duplicate count and across a reset of each domain, table writes refused
        while a stream runs, relocks refused while a stream runs and accepted
        with every stream stopped and arms pending, which it cancels, and
-       random tests on fixed seeds. One of them loads the whole resampler
-       table into one stream and moves its delay over every phase at up to
+       random tests on fixed seeds. Two of them load the whole resampler
+       table into one stream and move its delay over every phase at up to
        the largest first difference. Three
        spectrometer tests compare every dump packet with the model: minimum
        and longer integrations at three lengths, integrations cut by a length
@@ -533,7 +533,7 @@ coverage data, not from the test.
      - ``top_random_f``
    * - ``ingest_cg.playout_delay``, 9 to 15
      - 1
-     - ``top_relock``, which relocks with 10
+     - ``top_random_g`` (14), and ``top_relock``, which relocks with 10
    * - ``ingest_cg.playout_delay``, 16 to 31
      - 1
      - ``top_random_c`` (16)

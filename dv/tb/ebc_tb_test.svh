@@ -114,7 +114,7 @@ class ebc_tb_test;
       "top_interp_cross": test_interp_cross();
       "top_table_refused": test_table_refused();
       "top_random_a", "top_random_b", "top_random_c": test_random();
-      "top_random_d", "top_random_e", "top_random_f":
+      "top_random_d", "top_random_e", "top_random_f", "top_random_g":
       ebc_tb_test_random::run_random(this, name, seed, envs, num_streams, max_log2n);
       "ring_basic", "ring_skew_ded_crc", "ring_late", "ring_stopped_member", "ring_link_outage", "ring_nonmember", "ring_five_beams_256", "ring_membership",
           "ring_length_membership", "ring_middle_reset", "ring_six_beams_256",
