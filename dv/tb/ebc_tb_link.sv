@@ -24,6 +24,24 @@ interface ebc_tb_link_if (
   logic         cut_pending;
   int unsigned  cut_flit;
 
+  // Packets of named units, each held back until a release or dropped: beam,
+  // stream and timestamp of the header. A release puts every held packet on the
+  // line at the first packet boundary of the sender.
+  logic         hold_armed[8];
+  logic         hold_drop[8];
+  int unsigned  hold_beam[8];
+  int unsigned  hold_stream[8];
+  longint unsigned hold_unit[8];
+  logic         hold_release;
+  int unsigned  held_packets;
+
+  // Packets of the link's own, a copy of inject_flits every inject_gap cycles
+  // at packet boundaries of the sender
+  int unsigned  inject_left;
+  int unsigned  inject_gap;
+  int unsigned  inject_length;
+  logic [511:0] inject_flits[33];
+
   // Flit taken at the last edge and its fate
   logic         trace_valid;
   logic         trace_sop;
@@ -32,6 +50,9 @@ interface ebc_tb_link_if (
   int unsigned  trace_bit;
   logic         trace_rewritten;
   logic [511:0] trace_header;
+  logic         trace_held;
+  logic         trace_released;
+  logic         trace_injected;
 
   // Flit leaving toward the receiver
   logic         out_valid;
@@ -74,6 +95,15 @@ module ebc_tb_link #(
   int unsigned     state;
   logic            cutting;
   int unsigned     cut_at;
+
+  // Held packets, the sender's flits still to come in its packet, and the wait
+  // before the next injected packet
+  flit_t           held[$];
+  logic            holding;
+  logic            hold_keep;
+  int unsigned     hold_left;
+  int unsigned     sender_left;
+  int unsigned     inject_wait;
 
   // Packet on the line, and the last unit of each flow that crossed whole and unchanged
   int unsigned     packet_flow;
@@ -129,6 +159,27 @@ module ebc_tb_link #(
     ctl.rewrite_add = 0;
     ctl.cut_pending = 1'b0;
     ctl.cut_flit = 1;
+    for (int i = 0; i < 8; i++) begin
+      ctl.hold_armed[i] = 1'b0;
+      ctl.hold_drop[i] = 1'b0;
+      ctl.hold_beam[i] = 0;
+      ctl.hold_stream[i] = 0;
+      ctl.hold_unit[i] = 0;
+    end
+    ctl.hold_release = 1'b0;
+    ctl.held_packets = 0;
+    ctl.inject_left = 0;
+    ctl.inject_gap = 1;
+    ctl.inject_length = 1;
+    foreach (ctl.inject_flits[i]) ctl.inject_flits[i] = '0;
+    ctl.trace_held = 1'b0;
+    ctl.trace_released = 1'b0;
+    ctl.trace_injected = 1'b0;
+    holding = 1'b0;
+    hold_keep = 1'b0;
+    hold_left = 0;
+    sender_left = 0;
+    inject_wait = 0;
     ctl.trace_rewritten = 1'b0;
     ctl.trace_header = '0;
     cutting = 1'b0;
@@ -154,6 +205,9 @@ module ebc_tb_link #(
     logic [1:0]      fate;
     int unsigned     flipped;
     logic            rewrote;
+    logic            released;
+    logic            injected;
+    logic            kept;
     flit_t           entry;
 
     valid = valid_i === 1'b1;
@@ -162,7 +216,51 @@ module ebc_tb_link #(
     fate = FatePass;
     flipped = 0;
     rewrote = 1'b0;
+    released = 1'b0;
+    injected = 1'b0;
+    kept = 1'b0;
     cycle++;
+
+    // Put held or injected packets on the line between two packets of the sender
+    if (sender_left == 0) begin
+      if (ctl.hold_release && held.size() > 0) begin
+        while (held.size() > 0) begin
+          entry = held.pop_front();
+          entry.due = cycle + ctl.latency > last_due ? cycle + ctl.latency : last_due + 1;
+          last_due = entry.due;
+          line.push_back(entry);
+        end
+        ctl.hold_release = 1'b0;
+        released = 1'b1;
+      end else if (ctl.inject_left > 0 && inject_wait == 0) begin
+        for (int f = 0; f < ctl.inject_length; f++) begin
+          entry.sop = f == 0;
+          entry.data = ctl.inject_flits[f];
+          entry.due = cycle + ctl.latency > last_due ? cycle + ctl.latency : last_due + 1;
+          last_due = entry.due;
+          line.push_back(entry);
+        end
+        ctl.inject_left--;
+        inject_wait = ctl.inject_gap;
+        injected = 1'b1;
+      end
+    end
+    if (inject_wait > 0) inject_wait--;
+    if (valid && sop) sender_left = data[7:0] == 8'd1 ? 0 : ebc_pkg::RingPacketFlits - 1;
+    else if (valid && sender_left > 0) sender_left--;
+
+    // Take a named packet off the line at its header
+    if (valid && sop) begin
+      for (int i = 0; i < 8; i++) begin
+        if (!holding && ctl.hold_armed[i] && int'(data[15:8]) == int'(ctl.hold_beam[i]) &&
+            int'(data[23:16]) == int'(ctl.hold_stream[i]) && data[87:24] == ctl.hold_unit[i]) begin
+          holding = 1'b1;
+          hold_keep = !ctl.hold_drop[i];
+          hold_left = data[7:0] == 8'd1 ? 1 : ebc_pkg::RingPacketFlits;
+          ctl.hold_armed[i] = 1'b0;
+        end
+      end
+    end
 
     // Choose the fate of a packet at its header
     if (valid && sop) begin
@@ -197,7 +295,18 @@ module ebc_tb_link #(
 
     // An outage loses every flit until the first header after it ends
     if (ctl.outage) resync = 1'b1;
-    if (valid && resync) begin
+    if (valid && holding) begin
+      fate = FateDrop;
+      kept = hold_keep;
+      if (hold_keep) begin
+        entry.sop = sop;
+        entry.data = data;
+        entry.due = 0;
+        held.push_back(entry);
+      end
+      hold_left--;
+      if (hold_left == 0) holding = 1'b0;
+    end else if (valid && resync) begin
       fate = FateOutage;
     end else if (valid && (dropping || (cutting && flit_index > cut_at))) begin
       fate = FateDrop;
@@ -220,6 +329,11 @@ module ebc_tb_link #(
     ctl.trace_bit <= flipped;
     ctl.trace_rewritten <= rewrote;
     if (rewrote) ctl.trace_header <= data;
+    ctl.trace_held <= kept;
+    ctl.trace_released <= released;
+    ctl.trace_injected <= injected;
+    ctl.held_packets = 0;
+    foreach (held[i]) if (held[i].sop) ctl.held_packets++;
 
     // Fill idle cycles with junk flits, which are not traced
     if (!valid && (step(state) % 100) < ctl.junk_percent) begin

@@ -29,6 +29,29 @@ localparam bit [15:0] LinkTxFlits = 16'h20;
 localparam bit [15:0] LinkCycles = 16'h24;
 localparam bit [15:0] LinkBeamOutDrop = 16'h28;
 
+// Time base of one node by core cycle. The slot phase counts from 0 in the
+// first cycle after the core reset leaves its two-stage synchronizer, and T
+// advances at the end of the cycles of phases 0, 2, 4 and 6 (ingest
+// specification), so one exact reading of T fixes every later cycle.
+class ebc_tb_exact_time;
+  longint unsigned origin;
+  longint unsigned anchor;
+  bit valid = 1'b0;
+
+  static function longint unsigned slots_before(longint unsigned cycle);
+    return cycle / 7 * 4 + (cycle % 7 + 1) / 2;
+  endfunction
+
+  function longint unsigned cycle_of(longint unsigned start);
+    return (start - origin) / 16;
+  endfunction
+
+  // T in the core cycle that starts at a rising edge
+  function longint unsigned count_at(longint unsigned start);
+    return anchor + slots_before(cycle_of(start));
+  endfunction
+endclass
+
 // One packet on one link, from the sender's first flit to the receiver
 class ebc_tb_flight;
   bit [511:0] flits[$];
@@ -41,6 +64,12 @@ class ebc_tb_flight;
   bit arrived = 1'b0;
   bit handled = 1'b0;
   bit rewritten = 1'b0;
+  bit held = 1'b0;
+  bit extra = 1'b0;
+  bit tx_error = 1'b0;
+  ebc_tb_flight source;
+  longint unsigned position;
+  longint unsigned last_time;
   bit [511:0] header_out;
   longint unsigned closed_cycle;
   longint unsigned arrival_count;
@@ -76,6 +105,25 @@ class ebc_tb_link_agent;
   longint unsigned window_cycles = 0;
   bit window_on = 1'b0;
   bit trace = 1'b0;
+
+  // Packets the link held back, and packets the link put on the line itself
+  ebc_tb_flight held_flights[$];
+  int unsigned released = 0;
+  int unsigned injected = 0;
+
+  // Exact time base of the receiver, when a test has read it. The agent sees a
+  // flit in the step after the cycle in which it is at the receiver's input,
+  // and the arrival count is T two cycles after that cycle.
+  ebc_tb_exact_time exact;
+  longint unsigned arrival_offset = 16;
+  ebc_tb_flight exact_arrivals[$];
+
+  // While set, a sent packet that differs from the model may carry flits read
+  // with a double-bit error from the transmit queue, and must go out with a bad CRC
+  bit tx_errors = 1'b0;
+  int unsigned tx_error_packets = 0;
+  int unsigned tx_error_flits = 0;
+  longint unsigned tx_error_last = 0;
 
   // Packets sent by their hop count and kind, and claimed units checked
   int unsigned sent_forwarded = 0;
@@ -113,6 +161,8 @@ class ebc_tb_link_agent;
       end
       open = new();
       header = vif.trace_data;
+      open.position = flits_seen - 1;
+      open.held = vif.trace_held === 1'b1;
       open.rewritten = vif.trace_rewritten === 1'b1;
       open.header_out = vif.trace_header;
       if (open.rewritten) rewrites++;
@@ -144,7 +194,8 @@ class ebc_tb_link_agent;
   local function void close(ebc_tb_flight flight);
     flight.closed = 1'b1;
     flight.closed_cycle = cycle;
-    if (flight.delivered == 0) lost++;
+    if (flight.held) held_flights.push_back(flight);
+    else if (flight.delivered == 0) lost++;
     else if (flight.delivered < flight.length) cut++;
     else if (flight.flipped) corrupted++;
     if (flight.delivered == flight.emerged && flight.delivered > 0) arrive(flight);
@@ -152,7 +203,13 @@ class ebc_tb_link_agent;
 
   local function void arrive(ebc_tb_flight flight);
     flight.arrived = 1'b1;
-    flight.arrival_count = envs[receiver].tracker.time_base_estimate();
+    flight.last_time = $time;
+    if (exact != null && exact.valid) begin
+      flight.arrival_count = exact.count_at($time + arrival_offset);
+      exact_arrivals.push_back(flight);
+    end else begin
+      flight.arrival_count = envs[receiver].tracker.time_base_estimate();
+    end
     arrivals++;
   endfunction
 
@@ -213,6 +270,10 @@ class ebc_tb_link_agent;
                                  name, flight.closed_cycle, header.beam, header.stream,
                                  header.timestamp, header.kind, header.contributors, want.action));
     flight.checked = 1'b1;
+    if (tx_errors && !want.compare(flight.flits, why) && tx_error_packet(flight, want)) begin
+      check_parts(header, want);
+      return;
+    end
     if (!want.compare(flight.flits, why)) begin
       mismatched++;
       ebc_tb_log::error($sformatf("%s: beam %0d stream %0d unit %0d differs: %s", name, header.beam,
@@ -224,6 +285,36 @@ class ebc_tb_link_agent;
       actions[want.action]++;
     end
     check_parts(header, want);
+  endfunction
+
+  // A packet with flits read with a double-bit error keeps its header fields, and
+  // its CRC must be bad. The flits that differ from the model are counted.
+  local function bit tx_error_packet(ebc_tb_flight flight, ebc_ref_ring_packet want);
+    bit [31:0] state;
+    int unsigned differ;
+    if (flight.flits.size() != want.flits.size() || flight.flits[0][159:0] != want.flits[0][159:0])
+      return 1'b0;
+    state = ebc_ref_ring_math::crc_bits(32'hFFFF_FFFF, flight.flits[0], 480);
+    for (int f = 1; f < flight.flits.size(); f++)
+      state = ebc_ref_ring_math::crc_bits(state, flight.flits[f], 512);
+    differ = 0;
+    for (int f = 0; f < flight.flits.size(); f++) begin
+      bit same;
+      same = f == 0 ? flight.flits[f][479:0] == want.flits[f][479:0] : flight.flits[f] == want.flits[f];
+      if (same) continue;
+      differ++;
+      tx_error_last = flight.position + f;
+    end
+    tx_error_packets++;
+    tx_error_flits += differ;
+    flight.tx_error = 1'b1;
+    ebc_tb_log::info($sformatf("%s: beam %0d stream %0d unit %0d sent with %0d flits that differ from the model, CRC 0x%08h against 0x%08h over the flits",
+                               name, want.beam, want.stream, want.timestamp, differ,
+                               flight.flits[0][511:480], ~state));
+    if (~state == flight.flits[0][511:480])
+      ebc_tb_log::error($sformatf("%s: beam %0d stream %0d unit %0d left with a good CRC after a transmit-queue error",
+                                  name, want.beam, want.stream, want.timestamp));
+    return 1'b1;
   endfunction
 
   // A claimed unit follows the one before it and sums exactly the members it claims
@@ -288,13 +379,20 @@ class ebc_tb_link_agent;
     foreach (flights[i]) begin
       ebc_tb_flight flight;
       flight = flights[i];
-      if (flight.closed && !flight.checked) check_sent(flight);
+      if (flight.closed && !flight.checked) begin
+        if (flight.source == null) begin
+          check_sent(flight);
+        end else if (flight.source.checked) begin
+          flight.checked = 1'b1;
+          flight.model = flight.source.model;
+        end
+      end
       if (!flight.arrived || !flight.checked || flight.handled) continue;
       flight.handled = 1'b1;
       if (flight.model == null) continue;
       ring.nodes[receiver].receive(dir, flight.rewritten ? as_delivered(flight) : flight.model,
-                                   flight.delivered == flight.length && !flight.flipped,
-                                   flight.arrival_count);
+                                   flight.delivered == flight.length && !flight.flipped &&
+                                   !flight.tx_error, flight.arrival_count);
     end
     while (flights.size() > 0 && flights[0].closed && flights[0].checked &&
            (flights[0].handled || flights[0].delivered == 0))
@@ -323,9 +421,76 @@ class ebc_tb_link_agent;
     return packet;
   endfunction
 
+  // Packets that the link put on the line between the sender's packets, in line order
+  local function void take_extra();
+    ebc_tb_flight flight;
+    if (vif.trace_released === 1'b1) begin
+      while (held_flights.size() > 0) begin
+        ebc_tb_flight held;
+        held = held_flights.pop_front();
+        flight = new();
+        flight.flits = held.flits;
+        flight.length = held.length;
+        flight.delivered = held.length;
+        flight.closed = 1'b1;
+        flight.closed_cycle = cycle;
+        flight.extra = 1'b1;
+        flight.source = held;
+        flights.push_back(flight);
+        released++;
+      end
+    end
+    if (vif.trace_injected === 1'b1) begin
+      flight = new();
+      for (int f = 0; f < vif.inject_length; f++) flight.flits.push_back(vif.inject_flits[f]);
+      flight.length = vif.inject_length;
+      flight.delivered = vif.inject_length;
+      flight.closed = 1'b1;
+      flight.closed_cycle = cycle;
+      flight.checked = 1'b1;
+      flight.extra = 1'b1;
+      flight.model = packet_of(flight.flits);
+      flight.model.action = "injected on the link";
+      flights.push_back(flight);
+      injected++;
+    end
+  endfunction
+
+  // Ring packet of the flits of a packet
+  static function ebc_ref_ring_packet packet_of(bit [511:0] flits[$]);
+    ebc_ref_ring_packet packet;
+    ebc_pkg::ring_hdr_t header;
+    header = flits[0];
+    packet = new();
+    packet.kind = header.kind;
+    packet.beam = header.beam;
+    packet.stream = header.stream;
+    packet.timestamp = header.timestamp;
+    packet.log2n = header.log2n;
+    packet.chunk = header.chunk;
+    packet.beam_epoch = header.beam_epoch;
+    packet.stream_epoch = header.stream_epoch;
+    packet.contributors = header.contributors;
+    packet.flags = header.flags;
+    packet.hops = header.hops;
+    for (int c = 0; c < ebc_pkg::ChunkChannels; c++) begin
+      packet.re[c] = 0;
+      packet.im[c] = 0;
+    end
+    for (int f = 1; f < flits.size(); f++) begin
+      for (int i = 0; i < ebc_pkg::BeamLanes; i++) begin
+        packet.re[14*(f-1)+i] = int'($signed(flits[f][36*i+:18]));
+        packet.im[14*(f-1)+i] = int'($signed(flits[f][36*i+18+:18]));
+      end
+    end
+    packet.flits = flits;
+    return packet;
+  endfunction
+
   function void step();
     cycle++;
     if (window_on) window_cycles++;
+    take_extra();
     take_sent();
     take_delivered();
     hand_over();
@@ -402,7 +567,7 @@ class ebc_tb_ring;
       foreach (envs[n]) begin
         if (ring.nodes[n].in_reset || !envs[n].tracker.locked) continue;
         if (!ring.nodes[n].locked) ring.nodes[n].lock(envs[n].tracker.lock_count);
-        ring.nodes[n].advance(envs[n].tracker.time_base_estimate());
+        ring.nodes[n].advance(now(n));
       end
       foreach (agents[i]) agents[i].step();
     end
@@ -599,8 +764,11 @@ class ebc_tb_ring;
     ebc_tb_log::info($sformatf("node%0d: skew-buffer injection off by %0d", node, off_time));
   endtask
 
-  // Time-base count of a node
+  // Time-base count of a node, exact where a test has read its time base
+  ebc_tb_exact_time exact[4];
+
   function longint unsigned now(int unsigned node);
+    if (exact[node] != null && exact[node].valid) return exact[node].count_at($time);
     return envs[node].tracker.time_base_estimate();
   endfunction
 
