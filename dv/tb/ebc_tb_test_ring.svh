@@ -484,6 +484,12 @@ class ebc_tb_test_ring;
     bring_up();
     for (int b = 0; b < 5; b++) add_beam(b, "HMMT", 0, b % 2, 150 + 100 * b);
     for (int b = 5; b < 10; b++) add_beam(b, "TMMH", 1, b % 2, 150 + 100 * (b - 5));
+
+    // Node 1 waits 1,400 samples past each launch. A packet arrives about 100
+    // samples after its launch, so two lost units of its flow are still
+    // outstanding when the first packet after the outage arrives, and the
+    // catch-up generates one and skips the other.
+    deadline_base = 1400;
     make_plan(16'h1C00);
     start();
     wait_units(8);
@@ -502,7 +508,9 @@ class ebc_tb_test_ring;
       ebc_tb_log::info($sformatf("node%0d: %0d tag misses predicted, %0d skips sent east", n, misses,
                                  ring.ring.nodes[n].skips_sent[0]));
     end
-    if (ring.ring.nodes[1].skips_sent[0] == 0) ebc_tb_log::error("node 1 sent no skip packet after the outage");
+    if (ring.ring.nodes[1].skips_sent[0] != 20)
+      ebc_tb_log::error($sformatf("node 1 sent %0d skip packets after the outage in the model, expected one for each of the 20 east flows",
+                                  ring.ring.nodes[1].skips_sent[0]));
   endtask
 
   task test_nonmember();
@@ -1495,6 +1503,7 @@ class ebc_tb_test_ring;
   int unsigned zero_rows = 0;
   int unsigned tail_sigma = 40;
   bit [12:0] tail_scale = 13'h1555;
+  int unsigned tail_gain = 16;
   bit watching = 1'b0;
   int unsigned stray_flits = 0;
 
@@ -1528,6 +1537,22 @@ class ebc_tb_test_ring;
     foreach (envs[n])
       for (int s = 0; s < 4; s++) envs[n].signal.sigma[s] = real'(tail_sigma);
     fft_schedule = int'(tail_scale);
+
+    // Raise every gain 16 times (+RING_GAIN sets another factor). At unity
+    // gain the kept channels requantize to a few LSB, and the four weighted
+    // contributions stay below one LSB of the tail's 8+8 output in whole rows.
+    void'($value$plusargs("RING_GAIN=%d", tail_gain));
+    fork
+      begin
+        foreach (envs[n]) begin
+          automatic int node = n;
+          fork
+            load_scaled_gains(node, tail_gain);
+          join_none
+        end
+        wait fork;
+      end
+    join
     start();
     fork
       count_cycles();
@@ -1617,6 +1642,26 @@ class ebc_tb_test_ring;
       end
     end
     finish(0);
+  endtask
+
+  // Load gain bank 0 of every stream again, scaled, before the streams start
+  task load_scaled_gains(int unsigned node, int unsigned scale);
+    ebc_tb_cp cp;
+    ebc_tb_prng gains;
+    cp = envs[node].cp;
+    gains = new(mix64(seed ^ 64'h6761_696E ^ longint'(node)));
+    cp.write(RegTblSel, 32'(ebc_pkg::TblGain) | (32'((1 << num_streams) - 1) << 4));
+    cp.write(RegTblIndex, 0);
+    for (int unsigned c = 0; c < gain_words; c++) begin
+      int re;
+      int im;
+      re = int'(scale) * (192 + int'(gains.below(129)));
+      im = int'(scale) * (int'(gains.below(97)) - 48);
+      cp.write(RegTblData, {16'(im), 16'(re)});
+      for (int s = 0; s < num_streams; s++) cp.model.set_gain(s, 0, c, re, im);
+    end
+    ebc_tb_log::info($sformatf("node%0d: %0d gains of bank 0 loaded at %0d times the usual level", node,
+                               gain_words, scale));
   endtask
 
   // Wait for the last flit of one packet at the far end of a link
