@@ -296,12 +296,13 @@ the copy in the shadow bank.
        last lost row (bank from the count of data jobs since the reset, and
        row). Every other beam and antenna packet, and every ring counter, is
        compared with the model. Every node loads the gains of all kept
-       channels, the input noise is raised to 40 LSB and the FFT runs with the
-       schedule ``13'h1555``. The test fails when a row of a held unit is zero
-       in the model, because a lost row there would look kept, and with this
-       data every row is zero (see ``dv/known_failures.txt``). ``+RING_SIGMA=<n>`` and
-       ``+RING_SCALE=<hex>`` set the noise and the schedule for a run that
-       looks for other values.
+       channels at 16 times the usual level (re 3,072 to 5,120), the input
+       noise is raised to 40 LSB and the FFT runs with the schedule
+       ``13'h1555``. At unity gain every row of the held units was zero in
+       the model. The test fails when a row of a held unit is zero in the
+       model, because a lost row there would look kept. ``+RING_SIGMA=<n>``,
+       ``+RING_SCALE=<hex>`` and ``+RING_GAIN=<n>`` set the noise, the
+       schedule and the gain factor for a run that looks for other values.
    * - ``ring_random_a`` to ``ring_random_c``
      - Constrained-random runs on seeds 51 to 53. Each seed draws ten beams,
        five per direction, each with a random head, one to three hops to its
@@ -430,6 +431,43 @@ the copy in the shadow bank.
        direction, the generated and skip counters of that direction must
        equal the packets on its output link. The test has no long form,
        because its bursts already reach every link.
+   * - ``ring_late_across_arm``
+     - A beam arm takes node 2 out of beam 0. Node 1's packet of the last unit
+       before C is held on link 1E until node 2 has released the old bank, and
+       node 2 must drop it as late, because lateness is decided from the unit
+       and T before any bank is read.
+   * - ``ring_arrival_instant``
+     - Node 1 loses three units of a flow that it ends with a long deadline,
+       and the next packet of that flow is held on link 0E together with the
+       packet of another flow. Both are released so that the second packet's
+       last flit arrives while node 1 catches up on the first, once with an
+       arrival count one below its unit's deadline (combined) and once at the
+       deadline (generated, and the packet dropped as late). The test reads T
+       of node 1 at every slot phase, so the arrival counts are exact and the
+       model runs without a margin at node 1.
+   * - ``ring_hold_dropped``
+     - Six units of one flow are lost on link 0E, and node 1 waits only 400
+       samples past the launch, so each falls due before the next packet of
+       its flow could arrive. Skip packets of that flow with the hop count at
+       the hop limit arrive at node 1 every 3 cycles (``+HOLD_GAP`` sets
+       another gap), from 200 samples before the first deadline until 300
+       samples past the bound of the last. Every one is dropped at the hop
+       limit, and each lost unit must leave node 1 within 1,715 samples of its
+       deadline, plus 65 samples for the row path and one packet ahead in the
+       transmit queue.
+   * - ``ring_outage_longest_deadline``
+     - Three beams end at node 1 with the largest deadline of the build
+       (3,916 samples), and link 0E is down for 8,750 cycles, so every flow
+       comes back with one generated unit and about six skips. No row may be
+       blanked or counted as a tag miss, as the model predicts.
+   * - ``ring_tx_ded``
+     - Double-bit errors are injected into group 9 of node 0, which only heads
+       beam 0 and receives nothing, from 20 cycles after stream 2's packet of a
+       unit leaves until 300 cycles later, so that only the transmit-queue
+       writes of stream 3's packet are hit. That packet must leave with a bad
+       CRC, node 1 must drop it as a CRC failure and catch up, CNT_DED of group
+       9 at node 0 must equal the flits that differ from the model on the
+       link, and ECC_CAPTURE must name the transmit queue and the last of them.
    * - ``throughput``
      - The throughput target at 8,192 points in the ``ring13`` build, outside
        CI (``make test-throughput``).
