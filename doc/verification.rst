@@ -441,10 +441,13 @@ the copy in the shadow bank.
        and the next packet of that flow is held on link 0E together with the
        packet of another flow. Both are released so that the second packet's
        last flit arrives while node 1 catches up on the first, once with an
-       arrival count one below its unit's deadline (combined) and once at the
-       deadline (generated, and the packet dropped as late). The test reads T
-       of node 1 at every slot phase, so the arrival counts are exact and the
-       model runs without a margin at node 1.
+       arrival count one below its unit's deadline (combined) and once one
+       above it (generated at the deadline, and the packet dropped as late).
+       The test reads T of node 1 at every slot phase, so the arrival counts
+       are exact and the model runs without a margin at node 1. Each arrival
+       is placed in a cycle whose neighbour on the far side of the deadline has
+       the same T, so that an arrival count taken one cycle off still gives
+       the same outcome.
    * - ``ring_hold_dropped``
      - Six units of one flow are lost on link 0E, and node 1 waits only 400
        samples past the launch, so each falls due before the next packet of

@@ -27,11 +27,11 @@ interface ebc_tb_link_if (
   // Packets of named units, each held back until a release or dropped: beam,
   // stream and timestamp of the header. A release puts every held packet on the
   // line at the first packet boundary of the sender.
-  logic         hold_armed[8];
-  logic         hold_drop[8];
-  int unsigned  hold_beam[8];
-  int unsigned  hold_stream[8];
-  longint unsigned hold_unit[8];
+  logic         hold_armed[16];
+  logic         hold_drop[16];
+  int unsigned  hold_beam[16];
+  int unsigned  hold_stream[16];
+  longint unsigned hold_unit[16];
   logic         hold_release;
   int unsigned  held_packets;
 
@@ -159,7 +159,7 @@ module ebc_tb_link #(
     ctl.rewrite_add = 0;
     ctl.cut_pending = 1'b0;
     ctl.cut_flit = 1;
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < 16; i++) begin
       ctl.hold_armed[i] = 1'b0;
       ctl.hold_drop[i] = 1'b0;
       ctl.hold_beam[i] = 0;
@@ -251,7 +251,7 @@ module ebc_tb_link #(
 
     // Take a named packet off the line at its header
     if (valid && sop) begin
-      for (int i = 0; i < 8; i++) begin
+      for (int i = 0; i < 16; i++) begin
         if (!holding && ctl.hold_armed[i] && int'(data[15:8]) == int'(ctl.hold_beam[i]) &&
             int'(data[23:16]) == int'(ctl.hold_stream[i]) && data[87:24] == ctl.hold_unit[i]) begin
           holding = 1'b1;

@@ -45,7 +45,7 @@ class ebc_tb_test_ring_rules extends ebc_tb_test_ring;
   // Hold back or drop the packet of one unit of a flow on a link
   function void hold_packet(virtual ebc_tb_link_if link, int unsigned beam, int unsigned stream,
                             longint unsigned unit, bit drop);
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < 16; i++) begin
       if (link.hold_armed[i]) continue;
       link.hold_beam[i] = beam;
       link.hold_stream[i] = stream;
@@ -239,17 +239,19 @@ class ebc_tb_test_ring_rules extends ebc_tb_test_ring;
     plan[3][1].deadline = 3200;
     start();
     wait_units(6);
-    arrival_case(1);
+    arrival_case(1'b1);
     wait_all(ring.now(0) + 4 * 512);
-    arrival_case(0);
+    arrival_case(1'b0);
     wait_all(ring.now(0) + span(4096, 16384));
     finish(0);
   endtask
 
   // Lose units q - 1,536 to q - 512 of beam 0 stream 0 and hold unit q of it and of
-  // beam 1 stream 1 on link 0E. Release both so that the second arrives at the
-  // deadline of its unit less a count, while node 1 catches up on the first.
-  task arrival_case(int unsigned early);
+  // beam 1 stream 1 on link 0E. Release both so that the second arrives one count
+  // before or after the deadline of its unit, while node 1 catches up on the
+  // first. Units q + 512 and q + 1,024 of both flows are lost as well, because
+  // they would otherwise arrive before the release and take unit q.
+  task arrival_case(bit early);
     virtual ebc_tb_link_if link;
     ebc_tb_link_agent agent;
     longint unsigned q;
@@ -271,12 +273,17 @@ class ebc_tb_test_ring_rules extends ebc_tb_test_ring;
     for (int k = 3; k >= 1; k--) hold_packet(link, 0, 0, q - 512 * k, 1'b1);
     hold_packet(link, 0, 0, q, 1'b0);
     hold_packet(link, 1, 1, q, 1'b0);
-    target = ring.ring.nodes[1].ready(q) + plan[1][1].deadline - early;
+    for (int k = 1; k <= 2; k++) begin
+      hold_packet(link, 0, 0, q + 512 * k, 1'b1);
+      hold_packet(link, 1, 1, q + 512 * k, 1'b1);
+    end
+    target = ring.ring.nodes[1].ready(q) + plan[1][1].deadline;
+    target = early ? target - 1 : target + 1;
     late_before = ring.ring.nodes[1].drops[0][ebc_pkg::DropLate];
     skips_before = ring.ring.nodes[1].skips_sent[0];
     generated_before = ring.ring.nodes[1].generated[0];
     ebc_tb_log::info($sformatf("node1: unit %0d of beam 1 stream 1 is to arrive at %0d, its deadline %0d",
-                               q, target, target + early));
+                               q, target, ring.ring.nodes[1].ready(q) + plan[1][1].deadline));
 
     // Wait for both held packets
     for (int cycle = 0; link.held_packets < 2; cycle++) begin
@@ -287,13 +294,16 @@ class ebc_tb_test_ring_rules extends ebc_tb_test_ring;
       @(posedge envs[0].nif.clk_core);
     end
 
-    // Find a cycle of T equal to the target, with the same T in the cycle after it,
-    // and release so that the last flit is at node 1's input two cycles before it
+    // Find a cycle of T equal to the target, with the same T in the cycle after it
+    // (one count early) or before it (one count late), so that an arrival one
+    // cycle off still falls on the same side of the deadline. Release so that
+    // the last flit is at node 1's input two cycles before that cycle.
     @(posedge envs[0].nif.clk_core);
     start_time = $time;
     seen = 1'b0;
-    for (longint unsigned t = start_time; t < start_time + 20000 * CorePeriod; t += CorePeriod) begin
-      if (clock.count_at(t) == target && clock.count_at(t + CorePeriod) == target) begin
+    for (longint unsigned t = start_time + CorePeriod; t < start_time + 20000 * CorePeriod; t += CorePeriod) begin
+      if (clock.count_at(t) == target &&
+          clock.count_at(early ? t + CorePeriod : t - CorePeriod) == target) begin
         release_time = t - 2 * CorePeriod - CorePeriod * (longint'(link.latency) + 2 * ebc_pkg::RingPacketFlits - 1);
         seen = 1'b1;
         break;
@@ -354,17 +364,17 @@ class ebc_tb_test_ring_rules extends ebc_tb_test_ring;
     end
     if (!seen) ebc_tb_log::error($sformatf("link 0E: the model never took unit %0d of beam 1 stream 1", q));
     agent.exact_arrivals.delete();
-    wait_all(ring.ring.nodes[1].ready(q) + plan[1][0].deadline + 1024);
     if (ring.ring.nodes[1].skips_sent[0] != skips_before + 2)
       ebc_tb_log::error($sformatf("node1: the model sent %0d skip units in the catch-up of beam 0 stream 0, expected 2",
                                   ring.ring.nodes[1].skips_sent[0] - skips_before));
-    if (ring.ring.nodes[1].drops[0][ebc_pkg::DropLate] != late_before + (early == 0 ? 1 : 0))
+    if (ring.ring.nodes[1].drops[0][ebc_pkg::DropLate] != late_before + (early ? 0 : 1))
       ebc_tb_log::error($sformatf("node1: the model counts %0d late drops for unit %0d, expected %0d",
                                   ring.ring.nodes[1].drops[0][ebc_pkg::DropLate] - late_before, q,
-                                  early == 0 ? 1 : 0));
+                                  early ? 0 : 1));
     ebc_tb_log::info($sformatf("node1: the model generated %0d units and skipped %0d around unit %0d",
                                ring.ring.nodes[1].generated[0] - generated_before,
                                ring.ring.nodes[1].skips_sent[0] - skips_before, q));
+    wait_all(ring.ring.nodes[1].ready(q) + plan[1][0].deadline + 1024);
   endtask
 
   // Skip packets of one flow at the hop limit arrive at node 1 every few cycles
