@@ -50,6 +50,29 @@ module ebc_ring_rows #(
   typedef logic [PtrWidth:0] ptr_t;
   typedef logic [BankWidth-1:0] bank_t;
 
+  // Queued decision without the header's CRC word and 320 reserved bits,
+  // which are zero in every job. The header sits in the low bits of a job.
+  localparam int unsigned HeaderBits = $bits(ring_hdr_t);
+  localparam int unsigned HeaderKeptBits = HeaderBits - 32 - 320;
+  localparam int unsigned JobBits = $bits(ring_job_t);
+  localparam int unsigned JobKeptBits = JobBits - HeaderBits + HeaderKeptBits;
+
+  typedef logic [JobKeptBits-1:0] job_kept_t;
+
+  function automatic job_kept_t keep_job(ring_job_t job);
+    logic [JobBits-1:0] bits;
+    bits = job;
+    return {bits[JobBits-1:HeaderBits], bits[HeaderKeptBits-1:0]};
+  endfunction
+
+  function automatic ring_job_t full_job(job_kept_t kept);
+    logic [JobBits-1:0] bits;
+    bits = '0;
+    bits[JobBits-1:HeaderBits] = kept[JobKeptBits-1:HeaderKeptBits];
+    bits[HeaderKeptBits-1:0] = kept[HeaderKeptBits-1:0];
+    return ring_job_t'(bits);
+  endfunction
+
   // One row on its way to the beam lanes
   typedef struct packed {
     logic                     valid;
@@ -76,7 +99,7 @@ module ebc_ring_rows #(
     logic [StreamIdWidth-1:0] stream;
   } sum_meta_t;
 
-  ring_job_t                      jobs_q         [ JobDepth];
+  job_kept_t                      jobs_q         [ JobDepth];
   bank_t                          job_bank_q     [ JobDepth];
   ptr_t                           wr_q;
   ptr_t                           issue_q;
@@ -141,13 +164,13 @@ module ebc_ring_rows #(
   // Queue the decisions
   always_ff @(posedge clk_i) begin
     if (job_valid_i) begin
-      jobs_q[wr_q[PtrWidth-1:0]] <= job_i;
+      jobs_q[wr_q[PtrWidth-1:0]] <= keep_job(job_i);
     end
   end
 
   assign job_space_o = SpaceWidth'(JobDepth) - SpaceWidth'(wr_q - out_q);
-  assign issue_job = jobs_q[issue_q[PtrWidth-1:0]];
-  assign out_job = jobs_q[out_q[PtrWidth-1:0]];
+  assign issue_job = full_job(jobs_q[issue_q[PtrWidth-1:0]]);
+  assign out_job = full_job(jobs_q[out_q[PtrWidth-1:0]]);
 
   // Start the rows of the next decision once its bank is free
   assign pass_header = !issuing_q && issue_q != wr_q && !issue_job.rows;
@@ -467,6 +490,8 @@ module ebc_ring_rows #(
 
   `EBC_ASSERT_INIT(depth_power_of_two_a, JobDepth == (1 << PtrWidth))
   `EBC_ASSERT_NEVER(job_overflow_a, job_valid_i && job_space_o == '0, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(job_bits_lost_a, job_valid_i && full_job(keep_job(job_i)) != job_i, clk_i,
+                    rst_ni)
   `EBC_ASSERT_NEVER(lanes_misaligned_a, sum_valid != sum_meta_q[BeamLaneLatency].valid, clk_i,
                     rst_ni)
   `EBC_ASSERT_NEVER(upstream_row_missing_a, meta_q[4].valid && meta_q[4].up_rows && !rx_rd_valid_i,
