@@ -98,6 +98,15 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Raise the memory limit for the ring and the top that holds it. The header
+# entries of each receive queue (up to 128 of 213 bits) stay in flops,
+# because the engine reads the entry at the pick pointer in the cycle after
+# it moves the pointer, and a rewind sends the pointer back to the oldest
+# entry, so a RAM read could not start early enough.
+ifneq ($(filter $(EBC_UNIT),ring top),)
+  export SYNTH_MEMORY_MAX_BITS = 32768
+endif
+
 # Map adders generically, not to the platform's full-adder cells
 export ADDER_MAP_FILE =
 

@@ -33,6 +33,7 @@ module ebc_ring #(
 
 
   localparam int unsigned JobDepth = 8;
+  localparam int unsigned RxDepth = rx_queue_depth(MaxLog2N, SkewRows);
   localparam int unsigned SpaceWidth = $clog2(JobDepth + 1);
   localparam int unsigned EngineRams = QueueRams * NumLinks;
   localparam int unsigned PendingWidth = 8;
@@ -100,6 +101,8 @@ module ebc_ring #(
     unit_t                       head_unit_next;
     entry_t                      head_entry;
     entry_t                      oldest_entry;
+    arrival_t                    hold_arrival;
+    count_t                      hold_time;
     logic                        pick;
     logic                        rewind;
     logic                        pop;
@@ -119,7 +122,10 @@ module ebc_ring #(
     ring_flit_t                  tx_write;
     logic                        tx_ram_error;
 
-    ebc_ring_rx u_rx (
+    ebc_ring_rx #(
+        .Slots  (RxDepth),
+        .Entries(RxDepth)
+    ) u_rx (
         .clk_i              (clk_i),
         .rst_ni             (rst_ni),
         .inject_i           (inject_i),
@@ -138,6 +144,8 @@ module ebc_ring #(
         .head_unit_next_o   (head_unit_next),
         .head_entry_o       (head_entry),
         .oldest_entry_o     (oldest_entry),
+        .hold_arrival_i     (hold_arrival),
+        .hold_time_o        (hold_time),
         .pick_i             (pick),
         .rewind_i           (rewind),
         .pop_i              (pop),
@@ -178,6 +186,8 @@ module ebc_ring #(
         .head_unit_next_i(head_unit_next),
         .head_entry_i    (head_entry),
         .oldest_entry_i  (oldest_entry),
+        .hold_arrival_o  (hold_arrival),
+        .hold_time_i     (hold_time),
         .pick_o          (pick),
         .rewind_o        (rewind),
         .pop_o           (pop),

@@ -22,6 +22,8 @@ module ebc_ring_engine #(
     input  ebc_ring_pkg::unit_t                                  head_unit_next_i,
     input  ebc_ring_pkg::entry_t                                 head_entry_i,
     input  ebc_ring_pkg::entry_t                                 oldest_entry_i,
+    output ebc_ring_pkg::arrival_t                               hold_arrival_o,
+    input  ebc_pkg::count_t                                      hold_time_i,
     output logic                                                 pick_o,
     output logic                                                 rewind_o,
     output logic                                                 pop_o,
@@ -58,7 +60,6 @@ module ebc_ring_engine #(
   localparam int unsigned HighUnitBits = UnitWidth - LowUnitBits;
   localparam int unsigned Half = CountWidth / 2;
   localparam int unsigned WaitWidth = $clog2(RxHeaderEntries + 1);
-  localparam int unsigned HighCountBits = CountWidth - ArrivalBits;
 
   typedef logic [BeamIdWidth-1:0] beam_id_t;
   typedef logic [StreamWidth-1:0] stream_index_t;
@@ -157,8 +158,6 @@ module ebc_ring_engine #(
   beam_id_t                          arrive_beam;
   stream_index_t                     arrive_stream;
   logic                              arrive_first;
-  count_t                            count_q;
-  logic          [HighCountBits-1:0] count_high_less_q;
   arrival_t                          scan_arrival;
   count_t                            hold_time;
   count_t                            unit_time_q;
@@ -306,22 +305,10 @@ module ebc_ring_engine #(
     end
   end
 
-  // Restore the upper bits of the held arrival count from T one cycle back
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q <= '0;
-      count_high_less_q <= '0;
-    end else begin
-      count_q <= time_i.count;
-      count_high_less_q <= time_i.count[CountWidth-1:ArrivalBits] - 1'b1;
-    end
-  end
-
+  // Let the receive queue restore the held arrival count from T
   assign scan_arrival = hold_arrival_q[scan_beam_q][scan_stream_q];
-  assign hold_time = {
-    scan_arrival > count_q[ArrivalBits-1:0] ? count_high_less_q : count_q[CountWidth-1:ArrivalBits],
-    scan_arrival
-  };
+  assign hold_arrival_o = scan_arrival;
+  assign hold_time = hold_time_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -4,18 +4,35 @@ package ebc_ring_pkg;
 
   import ebc_pkg::*;
 
-  // Receive header entries. A skip packet takes only an entry, so that a run
-  // of them can arrive at the link rate while the data slots are full.
-  localparam int unsigned RxHeaderEntries = 32;
+  // Largest receive queue of any build, which sets the width of a data slot
+  // and a header entry index
+  localparam int unsigned RxHeaderEntries = 128;
+  localparam int unsigned RxDataSlots = 128;
 
-  // Receive data slots. Packets arriving at the link rate wait here while the
-  // row path works through head launches, which can be ten packets at the
-  // five-beam load, so eight are too few.
-  localparam int unsigned RxDataSlots = 16;
+  // Cycles that a catch-up pass holds the head of the receive queue, flows
+  // of five beams in one direction, and cycles of one unit period
+  localparam int unsigned CatchUpPassCycles = 6;
+  localparam int unsigned CatchUpFlows = 5 * MaxStreams;
+  localparam int unsigned UnitCycles = ChunkSamples * SlotCycles / SlotsPerPeriod;
 
-  // Low bits of the arrival count kept with each received packet. The engine
-  // restores the upper bits from T, which holds while a packet waits less than
-  // 2^16 samples.
+  // Data slots and header entries of the receive queue of a build. After an
+  // outage every flow of five beams in a direction catches up at most
+  // limit / 512 + 2 units at 6 cycles each, while the data packets of the
+  // 20 flows arrive at 20 per unit period and wait behind the catch-ups. The
+  // peak is about 20 + 2.7 units packets, which is rounded up with a margin
+  // of four to a power of two.
+  function automatic int unsigned rx_queue_depth(int unsigned max_log2n, int unsigned skew_rows);
+    int unsigned units;
+    int unsigned packets;
+    units = ring_delay_limit(max_log2n, skew_rows) / ChunkSamples + 2;
+    packets = CatchUpFlows + 4 +
+        (units * CatchUpPassCycles * CatchUpFlows * CatchUpFlows + UnitCycles - 1) / UnitCycles;
+    return 1 << $clog2(packets);
+  endfunction
+
+  // Low bits of the arrival count kept with each received packet. The receive
+  // queue restores the upper bits from T, which holds while a packet waits
+  // less than 2^16 samples.
   localparam int unsigned ArrivalBits = 16;
 
   // RAMs of one engine in RAM group 9. The RAM is given in the upper bits of
