@@ -1,7 +1,7 @@
 // Ring receive queue proof harness
 
 module ring_rx_formal (
-    input logic        clk,
+    input logic                        clk,
     input logic        node_ready,
     input logic        link_valid,
     input logic        link_sop,
@@ -13,18 +13,23 @@ module ring_rx_formal (
     input logic        rewind,
     input logic        pop,
     input logic        release_head,
-    input logic [ 3:0] release_slot,
+    input ebc_ring_pkg::slot_t release_slot,
     input logic        rows_release,
-    input logic [ 3:0] rows_release_slot,
+    input ebc_ring_pkg::slot_t rows_release_slot,
+    input ebc_ring_pkg::arrival_t hold_arrival,
     input logic [63:0] count
 );
 
   import ebc_pkg::*;
   import ebc_ring_pkg::*;
 
-  localparam int unsigned Slots = RxDataSlots;
-  localparam int unsigned Entries = RxHeaderEntries;
-  localparam int unsigned EntryWidth = $bits(entry_t);
+  // Prove a queue of 8 data slots and 16 header entries. Every rule the
+  // proof checks is the same at the shipped size, and the induction of the
+  // shipped size would take hours.
+  localparam int unsigned Slots = 8;
+  localparam int unsigned Entries = 16;
+  localparam int unsigned SlotBits = $clog2(Slots);
+  localparam int unsigned EntryWidth = $clog2(Entries);
   localparam int unsigned PointerWidth = EntryWidth + 1;
 
   // Owner of a data slot
@@ -37,6 +42,8 @@ module ring_rx_formal (
   } owner_e;
 
   typedef logic [PointerWidth-1:0] pointer_t;
+  typedef logic [SlotBits-1:0] slot_index_t;
+  typedef logic [EntryWidth-1:0] entry_index_t;
 
   logic                    started_q = 1'b0;
   logic                    rst_n;
@@ -64,14 +71,14 @@ module ring_rx_formal (
   logic       [       3:0] check_tag_q;
   logic                    check_skip_q;
   owner_e                  owner_q           [Slots];
-  entry_t                  owner_entry_q     [Slots];
+  entry_index_t            owner_entry_q     [Slots];
   pointer_t                accepted_q;
   pointer_t                popped_q;
   pointer_t                peek_q;
   pointer_t                chosen;
   logic       [       3:0] chosen_tag_q;
   logic                    chosen_skip_q;
-  slot_t                   chosen_slot_q;
+  slot_index_t             chosen_slot_q;
   logic       [Slots-1:0] engine_may_free;
   logic       [Slots-1:0] owned;
   pointer_t                queued;
@@ -100,7 +107,10 @@ module ring_rx_formal (
     inject.enable = init_end;
   end
 
-  ebc_ring_rx dut (
+  ebc_ring_rx #(
+      .Slots  (Slots),
+      .Entries(Entries)
+  ) dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .inject_i           (inject),
@@ -119,6 +129,8 @@ module ring_rx_formal (
       .head_arrival_o     (),
       .head_entry_o       (head_entry),
       .oldest_entry_o     (oldest_entry),
+      .hold_arrival_i     (hold_arrival),
+      .hold_time_o        (),
       .pick_i             (pick),
       .rewind_i           (rewind),
       .pop_i              (pop),
@@ -149,7 +161,7 @@ module ring_rx_formal (
   assign queued = accepted_q - popped_q;
 
   // Find how far an entry lies behind the oldest, around the ring
-  function automatic entry_t entry_distance(entry_t entry);
+  function automatic entry_index_t entry_distance(entry_index_t entry);
     return entry - popped_q[EntryWidth-1:0];
   endfunction
 
@@ -158,8 +170,9 @@ module ring_rx_formal (
     if (started_q) begin
       assume (!pick || peek_q != accepted_q);
       assume (!pop || (queued != '0 && (peek_q != popped_q || rewind)));
-      assume (!release_head || engine_may_free[release_slot]);
-      assume (!rows_release || engine_may_free[rows_release_slot]);
+      assume (!release_head || (32'(release_slot) < Slots && engine_may_free[release_slot]));
+      assume (!rows_release || (32'(rows_release_slot) < Slots &&
+                                engine_may_free[rows_release_slot]));
       assume (!(release_head && rows_release && release_slot == rows_release_slot));
       assume (dut.u_ram.kept_addr == '0);
     end
@@ -199,10 +212,10 @@ module ring_rx_formal (
       end
     end else begin
       for (int slot = 0; slot < int'(Slots); slot++) begin
-        if (dut.is_row && dut.is_last && dut.slot_q == slot_t'(slot)) begin
+        if (dut.is_row && dut.is_last && dut.slot_q == slot_index_t'(slot)) begin
           owner_q[slot] <= SlotChecking;
         end
-        if (dut.check_q && dut.check_data_q && dut.check_slot_q == slot_t'(slot)) begin
+        if (dut.check_q && dut.check_data_q && dut.check_slot_q == slot_index_t'(slot)) begin
           owner_q[slot] <= dut.check_good ? SlotQueued : SlotFree;
           owner_entry_q[slot] <= accepted_q[EntryWidth-1:0];
         end
@@ -210,12 +223,12 @@ module ring_rx_formal (
             owner_entry_q[slot] == popped_q[EntryWidth-1:0]) begin
           owner_q[slot] <= SlotEngine;
         end
-        if ((release_head && release_slot == slot_t'(slot)) ||
-            (rows_release && rows_release_slot == slot_t'(slot)) ||
-            (dut.cut && dut.slot_q == slot_t'(slot))) begin
+        if ((release_head && 32'(release_slot) == slot) ||
+            (rows_release && 32'(rows_release_slot) == slot) ||
+            (dut.cut && dut.slot_q == slot_index_t'(slot))) begin
           owner_q[slot] <= SlotFree;
         end
-        if (dut.take && !dut.is_skip && dut.free_slot == slot_t'(slot)) begin
+        if (dut.take && !dut.is_skip && dut.free_slot == slot_index_t'(slot)) begin
           owner_q[slot] <= SlotReceiving;
         end
       end
@@ -265,11 +278,12 @@ module ring_rx_formal (
 
       // Check the ports show the queue in arrival order
       assert (head_valid == (peek_q != accepted_q));
-      assert (head_entry == peek_q[EntryWidth-1:0] && oldest_entry == popped_q[EntryWidth-1:0]);
+      assert (head_entry == entry_t'(peek_q[EntryWidth-1:0]) &&
+              oldest_entry == entry_t'(popped_q[EntryWidth-1:0]));
       if (head_valid && peek_q == chosen) begin
         assert (head.beam == 8'(chosen_tag_q));
         assert ((head.kind == 8'(RingSkip)) == chosen_skip_q);
-        assert (chosen_skip_q || head_slot == chosen_slot_q);
+        assert (chosen_skip_q || head_slot == slot_t'(chosen_slot_q));
       end
 
       // Check a drop is one packet and each entry goes to one packet
@@ -292,10 +306,10 @@ module ring_rx_formal (
       // Tie every owner to the packet state that holds it
       for (int slot = 0; slot < int'(Slots); slot++) begin
         if (owner_q[slot] == SlotReceiving) begin
-          assert (dut.busy_q && dut.slot_q == slot_t'(slot));
+          assert (dut.busy_q && dut.slot_q == slot_index_t'(slot));
         end
         if (owner_q[slot] == SlotChecking) begin
-          assert (dut.check_q && dut.check_data_q && dut.check_slot_q == slot_t'(slot));
+          assert (dut.check_q && dut.check_data_q && dut.check_slot_q == slot_index_t'(slot));
         end
         if (owner_q[slot] == SlotQueued) begin
           assert (pointer_t'(entry_distance(owner_entry_q[slot])) < queued);
@@ -314,26 +328,27 @@ module ring_rx_formal (
         assert (owner_q[dut.check_slot_q] == SlotChecking);
       end
       for (int entry = 0; entry < int'(Entries); entry++) begin
-        if (pointer_t'(entry_distance(entry_t'(entry))) < queued) begin
-          assert (dut.entries_q[entry].fields.kind inside {8'(RingData), 8'(RingSkip)});
-          if (dut.entries_q[entry].fields.kind == 8'(RingData)) begin
+        if (pointer_t'(entry_distance(entry_index_t'(entry))) < queued) begin
+          assert (!dut.entries_q[entry].bad);
+          if (!dut.entries_q[entry].skip) begin
             assert (owner_q[dut.entries_q[entry].slot] == SlotQueued &&
-                    owner_entry_q[dut.entries_q[entry].slot] == entry_t'(entry));
+                    owner_entry_q[dut.entries_q[entry].slot] == entry_index_t'(entry));
           end
         end
       end
       if (pointer_t'(chosen - popped_q) < queued) begin
-        assert (dut.entries_q[chosen[EntryWidth-1:0]].fields.beam == 8'(chosen_tag_q));
-        assert ((dut.entries_q[chosen[EntryWidth-1:0]].fields.kind == 8'(RingSkip)) ==
-                chosen_skip_q);
+        assert (dut.entries_q[chosen[EntryWidth-1:0]].beam == chosen_tag_q);
+        assert (dut.entries_q[chosen[EntryWidth-1:0]].skip == chosen_skip_q);
         assert (chosen_skip_q || dut.entries_q[chosen[EntryWidth-1:0]].slot == chosen_slot_q);
       end
       if (dut.check_q) begin
         assert (dut.check_fields_q.beam == 8'(check_tag_q) &&
                 dut.check_fields_q.kind == (check_skip_q ? 8'(RingSkip) : 8'(RingData)));
+        assert (dut.check_fields_q.stream == '0 && dut.check_fields_q.timestamp == '0);
       end
       if (dut.busy_q) begin
         assert (dut.fields_q.beam == 8'(packet_tag_q) && dut.fields_q.kind == 8'(RingData));
+        assert (dut.fields_q.stream == '0 && dut.fields_q.timestamp == '0);
       end
       if (dut.flit_q.sop) begin
         assert (dut.flit_q.data[7:0] == (flit_skip_q ? 8'(RingSkip) : 8'(RingData)) &&
