@@ -167,7 +167,7 @@ module ebc_ring_rx #(
   logic        [        Slots-1:0] avail;
   logic                            free_any;
   logic        [       Groups-1:0] group_any;
-  logic        [    GroupBits-1:0] group_index       [Groups];
+  logic        [    GroupBits-1:0] group_index       [ Groups];
   slot_index_t                     free_slot;
   fill_t                           fill_q;
   logic                            entry_room;
@@ -327,7 +327,7 @@ module ebc_ring_rx #(
   end
 
   assign check_good = check_q && ~check_crc_q == check_expect_q;
-  assign check_bad  = check_q && !check_good;
+  assign check_bad = check_q && !check_good;
 
   // Reserve a slot at the header and free it on a drop or a release
   assign release_slot = slot_index_t'(release_slot_i);
@@ -481,8 +481,9 @@ module ebc_ring_rx #(
   assign ecc_o = ram_err;
   assign init_done_o = ram_ready;
 
-  `EBC_ASSERT_INIT(sizes_a, Slots == (1 << SlotBits) && Entries == (1 << EntryBits) &&
-                   Slots <= RxDataSlots && Entries <= RxHeaderEntries)
+  `EBC_ASSERT_INIT(
+      sizes_a,
+      Slots == (1 << SlotBits) && Entries == (1 << EntryBits) && Slots <= RxDataSlots && Entries <= RxHeaderEntries)
   `EBC_ASSERT_NEVER(pop_empty_a, pop_i && rd_q == wr_q, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(
       arrival_age_a,
@@ -493,16 +494,15 @@ module ebc_ring_rx #(
   `EBC_ASSERT_NEVER(fill_overflow_a, 32'(fill_q) > Entries, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(queue_overflow_a, check_good && (wr_q - rd_q) == pointer_t'(Entries), clk_i,
                     rst_ni)
-  `EBC_ASSERT_NEVER(slot_range_a,
-                    (release_i && 32'(release_slot_i) >= Slots) ||
-                    (rows_release_i && 32'(rows_release_slot_i) >= Slots) ||
-                    (rd_en_i && 32'(rd_slot_i) >= Slots), clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(
+      slot_range_a,
+      (release_i && 32'(release_slot_i) >= Slots) || (rows_release_i && 32'(rows_release_slot_i) >= Slots) || (rd_en_i && 32'(rd_slot_i) >= Slots),
+      clk_i, rst_ni)
   `EBC_ASSERT_NEVER(release_free_a, release_i && !used_q[release_slot], clk_i, rst_ni)
   `EBC_ASSERT_NEVER(rows_release_free_a, rows_release_i && !used_q[rows_release_slot], clk_i,
                     rst_ni)
   `EBC_ASSERT_NEVER(release_twice_a,
-                    release_i && rows_release_i && release_slot == rows_release_slot, clk_i,
-                    rst_ni)
+                    release_i && rows_release_i && release_slot == rows_release_slot, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(read_too_early_a, rd_en_i && !ram_ready, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(pop_known_a, pop_i, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(pick_known_a, {pick_i, rewind_i}, clk_i, rst_ni)
