@@ -904,8 +904,11 @@ build's range that hold while a check runs. The reason is checked against the
 harness's own model of the arm state, which is checked in turn against
 ``armed_o`` every cycle.
 
-The receive queue is proved at its build size, because its sizes come from
-package constants. The RAM wrapper is replaced by the abstract RAM, and only
+The receive queue is proved at 8 data slots and 16 header entries, which the
+harness passes to ``ebc_ring_rx`` as parameters. Every rule that it checks is
+the same at the sizes of the builds (64 or 128 of each), and the induction at
+the former size of 16 and 32 already took 290 to 400 s of processor time. The
+RAM wrapper is replaced by the abstract RAM, and only
 the kind, an 8-bit tag and the CRC word of a header are free, so the CRC check
 can pass or fail while the payload rows are zero. The harness plays the engine:
 it picks only a waiting entry, rewinds, pops only the oldest entry after it was
@@ -916,8 +919,10 @@ The induction (``smtbmc bitwuzla``, one step) is strengthened by tying every
 queued data entry to the owner of its slot, keeping the entries of queued slots
 distinct, tying the entry count to the packets held, and tying the header in
 progress and in the check stage to the harness's tag. Deeper induction with
-``smtbmc yices`` did not finish in 5 minutes. The proof passed in 288 s when it
-was run alone and in 474 s with ``make
+``smtbmc yices`` did not finish in 5 minutes. At 8 slots and 16 entries
+``make formal-ring_rx`` passed in 48 s with 21 s of processor time, at a load
+average of about 25. At the former size of 16 slots and 32 entries the proof
+passed in 288 s when it was run alone and in 474 s with ``make
 formal-ring_rx`` beside another proof, but in ``make -j2 formal`` it ran past
 540 s. At a load average of 19 ``make formal-ring_rx`` passed after 1,564 s
 with 397 s of processor time, and ``packetizer_region_data`` passed after
@@ -928,7 +933,8 @@ processor time. The harness
 reads the header entries inside the module, so it must follow them if they move
 behind a RAM wrapper.
 
-The transmit queue is proved at its build size for the same reason (512-bit
+The transmit queue is proved at its build size, because its sizes come from
+package constants (512-bit
 flits, 33-flit packets, a RAM of 128 flits). Its RAM wrapper is replaced by an
 abstract RAM (``ram_1r1w_abstract.sv``) with the same read timing, which keeps
 the word of one free address and whose clear after reset may end in any
