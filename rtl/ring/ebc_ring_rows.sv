@@ -61,7 +61,9 @@ module ebc_ring_rows #(
 
   function automatic job_kept_t keep_job(ring_job_t job);
     logic [JobBits-1:0] bits;
+    logic               unused_bits;
     bits = job;
+    unused_bits = ^bits[HeaderBits-1:HeaderKeptBits];
     return {bits[JobBits-1:HeaderBits], bits[HeaderKeptBits-1:0]};
   endfunction
 

@@ -98,6 +98,8 @@ module ebc_ring_rx #(
   function automatic entry_data_t entry_of(ring_hdr_t fields, slot_index_t slot, unit_t unit_next,
                                            arrival_t arrival);
     entry_data_t entry;
+    logic        unused_bits;
+    unused_bits = ^{fields.crc, fields.reserved};
     entry.bad = fields.kind > 8'(RingSkip) || fields.beam[7:BeamBits] != '0 ||
         fields.stream[7:StreamBits] != '0 || fields.timestamp[UnitShift-1:0] != '0;
     entry.skip = fields.kind == 8'(RingSkip);
@@ -122,6 +124,8 @@ module ebc_ring_rx #(
   // it holds a data slot.
   function automatic ring_hdr_t fields_of(entry_data_t entry);
     ring_hdr_t fields;
+    logic      unused_bits;
+    unused_bits = ^{entry.slot, entry.unit_next, entry.arrival};
     fields = '0;
     fields.kind = entry.skip ? 8'(RingSkip) : 8'(RingData);
     fields.beam = entry.bad ? 8'hFF : 8'(entry.beam);
@@ -532,8 +536,9 @@ module ebc_ring_rx #(
     entry_data_t want;
     ahead = int'(EntryBits'(peek_q - rd_q));
     order_match = 1'b0;
+    seen = head_entry;
+    want = '0;
     if (ahead < accepted_q.size()) begin
-      seen = head_entry;
       want = accepted_q[ahead];
       seen.unit_next = '0;
       seen.arrival = '0;
