@@ -651,6 +651,10 @@ period, back to back at the link rate. No packet may be dropped. The case
 used at most 27 data slots and 26 header entries of the 64, below the
 estimate of 45 packets, which takes the longest catch-up for every flow.
 
+In the CI form of ``ring_outage_five_beams`` (link 0E down for 8,750 cycles)
+node 1 dropped no packet as receive queue full, and all 960 packets on link
+1E matched the model (``make tb-run-ring_outage_five_beams``).
+
 A deeper queue also lets a catch-up wait longer for its turn. In the default
 build at the largest deadline, the first unit of the last catch-up can be
 generated about 3,600 cycles (2,060 samples) after its packet arrived, which
