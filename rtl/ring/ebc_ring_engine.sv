@@ -23,6 +23,8 @@ module ebc_ring_engine #(
     input  ebc_ring_pkg::unit_t                                  head_unit_next_i,
     input  ebc_ring_pkg::entry_t                                 head_entry_i,
     input  ebc_ring_pkg::entry_t                                 oldest_entry_i,
+    output ebc_ring_pkg::arrival_t                               hold_arrival_o,
+    input  ebc_pkg::count_t                                      hold_time_i,
     output logic                                                 pick_o,
     output logic                                                 rewind_o,
     output logic                                                 pop_o,
@@ -59,7 +61,6 @@ module ebc_ring_engine #(
   localparam int unsigned HighUnitBits = UnitWidth - LowUnitBits;
   localparam int unsigned Half = CountWidth / 2;
   localparam int unsigned WaitWidth = $clog2(RxHeaderEntries + 1);
-  localparam int unsigned HighCountBits = CountWidth - ArrivalBits;
 
   typedef logic [BeamIdWidth-1:0] beam_id_t;
   typedef logic [StreamWidth-1:0] stream_index_t;
@@ -81,84 +82,82 @@ module ebc_ring_engine #(
   } cand_t;
 
   // Flow table and lock
-  unit_t                             next_q            [NumBeams][NumStreams];
-  logic                              tracking_q;
-  logic                              arm_q;
-  logic          [              2:0] init_q;
-  logic          [    LowUnitBits:0] init_low_q;
-  logic          [ HighUnitBits-1:0] init_high_q;
-  logic                              init_negative_q;
-  logic                              init_start;
-  logic                              pipe_empty;
+  unit_t                            next_q          [NumBeams][NumStreams];
+  logic                             tracking_q;
+  logic                             arm_q;
+  logic          [             2:0] init_q;
+  logic          [   LowUnitBits:0] init_low_q;
+  logic          [HighUnitBits-1:0] init_high_q;
+  logic                             init_negative_q;
+  logic                             init_start;
+  logic                             pipe_empty;
 
   // Candidate pipeline
-  logic          [         Stages:1] valid_q;
-  cand_t                             s1_q;
-  cand_t                             s2_q;
-  cand_t                             s3_q;
-  cand_t                             s4_q;
-  cand_t                             s5_q;
-  cand_t         [         Stages:1] held;
-  count_t                            time_q;
-  unit_t                             s5_inc_q;
-  unit_cfg_t                         s5_cfg_q;
-  logic                              s5_ready_p_q;
-  logic                              s5_late_q;
-  logic                              s5_same_q;
-  logic                              s5_time_late_q;
-  logic                              s5_due_q;
-  logic                              s5_match_q;
-  logic                              s5_table_same_q;
-  logic                              s5_after_same_q;
-  logic                              s5_behind_q;
-  logic                              commit_q;
-  logic                              s5_stale;
+  logic          [        Stages:1] valid_q;
+  cand_t                            s1_q;
+  cand_t                            s2_q;
+  cand_t                            s3_q;
+  cand_t                            s4_q;
+  cand_t                            s5_q;
+  cand_t         [        Stages:1] held;
+  count_t                           time_q;
+  unit_t                            s5_inc_q;
+  unit_cfg_t                        s5_cfg_q;
+  logic                             s5_ready_p_q;
+  logic                             s5_late_q;
+  logic                             s5_same_q;
+  logic                             s5_time_late_q;
+  logic                             s5_due_q;
+  logic                             s5_match_q;
+  logic                             s5_table_same_q;
+  logic                             s5_after_same_q;
+  logic                             s5_behind_q;
+  logic                             commit_q;
+  logic                             s5_stale;
 
   // Insertion
-  logic          [    WaitWidth-1:0] waiting_q         [NumBeams][NumStreams];
-  arrival_t                          hold_arrival_q    [NumBeams][NumStreams];
-  logic                              arrive_bad;
-  beam_id_t                          arrive_beam;
-  stream_index_t                     arrive_stream;
-  logic                              arrive_first;
-  count_t                            count_q;
-  logic          [HighCountBits-1:0] count_high_less_q;
-  arrival_t                          scan_arrival;
-  count_t                            hold_time;
-  count_t                            unit_time_q;
-  logic                              s5_hold_due_q;
-  logic                              caught_q;
-  logic                              catching_q;
-  beam_id_t                          scan_beam_q;
-  stream_index_t                     scan_stream_q;
-  logic                              head_bad;
-  beam_id_t                          head_beam;
-  stream_index_t                     head_stream;
-  logic                              head_busy;
-  logic                              head_follows;
-  unit_t                             head_next;
-  logic                              scan_busy;
-  logic                              squash;
-  logic                              space_ok;
-  logic                              scan_want;
-  logic                              scan_turn_q;
-  logic          [   SpaceWidth-1:0] inflight;
-  logic                              pick_rx;
-  logic                              pick_scan;
-  logic                              scan_step;
-  cand_t                             pick;
+  logic          [   WaitWidth-1:0] waiting_q       [NumBeams][NumStreams];
+  arrival_t                         hold_arrival_q  [NumBeams][NumStreams];
+  logic                             arrive_bad;
+  beam_id_t                         arrive_beam;
+  stream_index_t                    arrive_stream;
+  logic                             arrive_first;
+  arrival_t                         scan_arrival;
+  count_t                           hold_time;
+  count_t                           unit_time_q;
+  logic                             s5_hold_due_q;
+  logic                             caught_q;
+  logic                             catching_q;
+  beam_id_t                         scan_beam_q;
+  stream_index_t                    scan_stream_q;
+  logic                             head_bad;
+  beam_id_t                         head_beam;
+  stream_index_t                    head_stream;
+  logic                             head_busy;
+  logic                             head_follows;
+  unit_t                            head_next;
+  logic                             scan_busy;
+  logic                             squash;
+  logic                             space_ok;
+  logic                             scan_want;
+  logic                             scan_turn_q;
+  logic          [  SpaceWidth-1:0] inflight;
+  logic                             pick_rx;
+  logic                             pick_scan;
+  logic                             scan_step;
+  cand_t                            pick;
 
   // Unit checks
-  logic                              cmp_valid;
+  logic                             cmp_valid;
 
   // Decision
-  logic                              unused_fields;
-  logic                              commit;
-  logic                              replay;
-  logic                              due_pass;
-  logic                              catch_pass;
-  logic                              catch_generate;
-  ring_hdr_t                         local_fields;
+  logic                             unused_fields;
+  logic                             commit;
+  logic                             replay;
+  logic                             due_pass;
+  logic                             catch_pass;
+  logic                             catch_generate;
+  ring_hdr_t                        local_fields;
 
   // Track the lock and restart the flows
   assign pipe_empty = valid_q == '0;
@@ -253,22 +252,10 @@ module ebc_ring_engine #(
     end
   end
 
-  // Restore the upper bits of the held arrival count from T one cycle back
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q <= '0;
-      count_high_less_q <= '0;
-    end else begin
-      count_q <= time_i.count;
-      count_high_less_q <= time_i.count[CountWidth-1:ArrivalBits] - 1'b1;
-    end
-  end
-
+  // Let the receive queue restore the held arrival count from T
   assign scan_arrival = hold_arrival_q[scan_beam_q][scan_stream_q];
-  assign hold_time = {
-    scan_arrival > count_q[ArrivalBits-1:0] ? count_high_less_q : count_q[CountWidth-1:ArrivalBits],
-    scan_arrival
-  };
+  assign hold_arrival_o = scan_arrival;
+  assign hold_time = hold_time_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
