@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Flow results table."""
 
+import os
 import re
 import sys
 from pathlib import Path
@@ -80,6 +81,23 @@ def run_figures(unit_dir):
     return wall.group(1), int(peak.group(1)) / 1e6
 
 
+def macro_areas(records, path):
+    """Liberty area of each macro type in a report."""
+    platform = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow")) / "platforms/asap7"
+    areas = {}
+    for kind, groups in records:
+        if kind != "macro" or groups[0] in areas:
+            continue
+        liberty = platform / "lib/NLDM" / f"{groups[0]}.lib"
+        if not liberty.is_file():
+            fail(f"{path}: no Liberty file {liberty} for macro {groups[0]}")
+        match = re.search(r"\barea\s*:\s*([0-9.]+)", liberty.read_text())
+        if not match:
+            fail(f"{liberty}: no area")
+        areas[groups[0]] = float(match.group(1))
+    return areas
+
+
 def instances(build, unit):
     if unit in STREAM_UNITS:
         return BUILD_STREAMS[build]
@@ -90,39 +108,77 @@ def instances(build, unit):
 
 def synth_table(build_dir, units):
     build = build_dir.name
-    print(f"Synthesis of the {build} build, worst setup slack at the slow corner (ps)")
-    print(f"{'unit':14} {'inst':>4} {'cells':>9} {'macros':>6} {'core':>8} {'ingest':>8} "
-          f"{'failing':>7} {'through':>7} {'wall':>8} {'peak GB':>7}")
-    total_cells = 0
-    total_macros = 0
+    print(f"Synthesis of the {build} build, worst setup slack at the slow corner (ps), "
+          f"areas in um^2")
+    print(f"{'unit':14} {'inst':>4} {'cells':>9} {'macros':>6} {'cell area':>10} "
+          f"{'macro area':>10} {'core':>8} {'ingest':>8} {'failing':>7} {'through':>7} "
+          f"{'wall':>8} {'peak GB':>7}")
+    totals = {"cells": 0, "macros": 0, "cell_area": 0.0, "macro_area": 0.0}
     failing_units = []
+    missing = []
     for unit in units:
         unit_dir = build_dir / unit
         path = unit_dir / "report.txt"
         print(f"flow_table: reading {path}", file=sys.stderr)
+        if not path.is_file():
+            print(f"{unit:14} no report {path}")
+            missing.append(unit)
+            continue
         records = parse(path, SYNTH_LINES)
         name, _, report_build = only(records, "title", path)
         if name != unit or report_build != build:
             fail(f"{path}: report of unit {name} of the {report_build} build")
         cells = int(only(records, "cells", path)[0])
+        area = float(only(records, "area", path)[0])
         macros = int(only(records, "macros", path)[0])
         failing = int(only(records, "failing", path)[0])
         through = int(only(records, "through", path)[0])
-        slack = dict(groups for kind, groups in records if kind == "slack")
+        slack = {}
+        for kind, groups in records:
+            if kind == "slack":
+                if groups[0] in slack:
+                    fail(f"{path}: two slack lines of clock {groups[0]}")
+                slack[groups[0]] = groups[1]
         if "core" not in slack:
             fail(f"{path}: no slack of the core clock")
         if unit == "ingest" and "ingest" not in slack:
             fail(f"{path}: no slack of the ingest clock")
+
+        # Split the area between standard cells and macros
+        areas = macro_areas(records, path)
+        listed = [(groups[0], int(groups[2])) for kind, groups in records if kind == "macro"]
+        if sum(count for _, count in listed) != macros:
+            fail(f"{path}: the macro list does not add up to {macros}")
+        macro_area = sum(areas[macro] * count for macro, count in listed)
+        cell_area = area - macro_area
+
         wall, peak = run_figures(unit_dir)
         count = instances(build, unit)
-        if failing > 0:
+        if failing > 0 or slack["core"].startswith("-") or slack.get("ingest", "").startswith("-"):
             failing_units.append(unit)
-        total_cells += count * cells
-        total_macros += count * macros
-        print(f"{unit:14} {count:4} {cells:9} {macros:6} {float(slack['core']):8.1f} "
-              f"{slack.get('ingest', '-'):>8} {failing:7} {through:7} {wall:>8} {peak:7.1f}")
-    print(f"{'node':14} {'':4} {total_cells:9} {total_macros:6}")
-    return failing_units
+        totals["cells"] += count * cells
+        totals["macros"] += count * macros
+        totals["cell_area"] += count * cell_area
+        totals["macro_area"] += count * macro_area
+        print(f"{unit:14} {count:4} {cells:9} {macros:6} {cell_area:10.0f} {macro_area:10.0f} "
+              f"{float(slack['core']):8.1f} {slack.get('ingest', '-'):>8} {failing:7} "
+              f"{through:7} {wall:>8} {peak:7.1f}")
+
+    # Total the units of a build, each times its instances
+    if len(units) > 1:
+        bound = "at least " if missing else ""
+        print(f"{'units':14} {'':4} {totals['cells']:9} {totals['macros']:6} "
+              f"{totals['cell_area']:10.0f} {totals['macro_area']:10.0f}")
+        print(f"flow_table: the {build} build has {bound}{totals['cells']} cells "
+              f"({totals['macros']} macros), {bound}{totals['cell_area']:.0f} um^2 of standard "
+              f"cells and {bound}{totals['macro_area']:.0f} um^2 of macros")
+        print("flow_table: the total leaves out the top's own logic (reset synchronizers, "
+              "response and event merges outside ebc_ecc_merge), which is synthesized only "
+              "with the whole top (make synth-top)")
+        if missing:
+            print(f"flow_table: the total is a lower bound, because {' '.join(missing)} "
+                  "has no finished synthesis")
+    return failing_units + missing
 
 
 def pnr_table(build_dir, partitions):
@@ -142,12 +198,19 @@ def pnr_table(build_dir, partitions):
         macros = int(only(records, "macros", path)[0])
         _, unrouted = only(records, "nets", path)
         drc = int(only(records, "drc", path)[0])
-        corners = {groups[0]: groups[1:] for kind, groups in records if kind == "corner"}
+        corners = {}
+        for kind, groups in records:
+            if kind == "corner":
+                if groups[0] in corners:
+                    fail(f"{path}: two results of corner {groups[0]}")
+                corners[groups[0]] = groups[1:]
         for corner in ("WC", "BC"):
             if corner not in corners:
                 fail(f"{path}: no results of corner {corner}")
-        slacks = [float(value) for corner in ("WC", "BC") for value in corners[corner]]
-        if int(unrouted) > 0 or drc > 0 or min(slacks) < 0:
+
+        # Count a slack printed as -0.0 as negative, because it was below zero before rounding
+        slacks = [value for corner in ("WC", "BC") for value in corners[corner]]
+        if int(unrouted) > 0 or drc > 0 or any(value.startswith("-") for value in slacks):
             failing_partitions.append(partition)
         print(f"{partition:14} {cells:7} {macros:6} {unrouted:>8} {drc:5} "
               f"{corners['WC'][0]:>8} {corners['WC'][1]:>8} "
@@ -164,7 +227,7 @@ def main():
     else:
         failing = pnr_table(build_dir, sys.argv[3:])
     if failing:
-        print(f"flow_table: timing or routing fails in {' '.join(failing)}")
+        print(f"flow_table: FAIL in {' '.join(failing)} (failing timing or routing, or no report)")
         sys.exit(1)
 
 

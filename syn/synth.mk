@@ -27,7 +27,7 @@ synth: $(addprefix synth-,$(SYNTH_UNITS))
 	@$(MAKE) --no-print-directory synth-table SYNTH_BUILD=$(SYNTH_BUILD)
 
 synth-table:
-	@$(PYTHON) syn/flow_table.py synth $(SYNTH_ROOT)/$(SYNTH_BUILD) $(SYNTH_UNITS) \
+	@FLOW_HOME=$(FLOW_HOME) $(PYTHON) syn/flow_table.py synth $(SYNTH_ROOT)/$(SYNTH_BUILD) $(SYNTH_UNITS) \
 	  && echo "TEST synth_$(SYNTH_BUILD) PASS" \
 	  || { echo "TEST synth_$(SYNTH_BUILD) FAIL"; exit 1; }
 
@@ -55,7 +55,9 @@ $(addprefix synth-sta-,$(SYNTH_UNITS_default) top): synth-sta-%:
 	  RUN_SCRIPT=$$dir/tree/syn/sta.tcl RUN_LOG_NAME_STEM=sta > $$dir/sta.log 2>&1 \
 	  || { tail -30 $$dir/sta.log; echo "TEST synth_$(SYNTH_BUILD)_$* FAIL"; exit 1; }; \
 	cat $$dir/report.txt; \
-	echo "TEST synth_$(SYNTH_BUILD)_$* PASS"
+	FLOW_HOME=$(FLOW_HOME) $(PYTHON) syn/flow_table.py synth $(SYNTH_ROOT)/$(SYNTH_BUILD) $* \
+	  && echo "TEST synth_$(SYNTH_BUILD)_$* PASS" \
+	  || { echo "TEST synth_$(SYNTH_BUILD)_$* FAIL"; exit 1; }
 
 # Place and route one partition of the reduced build at a time
 PNR_BUILD ?= reduced
@@ -87,5 +89,7 @@ $(addprefix pnr-,$(SYNTH_UNITS_default) skew): pnr-%:
 	  RUN_SCRIPT=$$dir/tree/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=pnr_sta > $$dir/sta.log 2>&1 \
 	  || { tail -30 $$dir/sta.log; echo "TEST pnr_$(PNR_BUILD)_$* FAIL"; exit 1; }; \
 	cat $$dir/pnr_report.txt; \
-	echo "TEST pnr_$(PNR_BUILD)_$* PASS"
+	$(PYTHON) syn/flow_table.py pnr $(abspath $(BUILD))/pnr/$(PNR_BUILD) $* \
+	  && echo "TEST pnr_$(PNR_BUILD)_$* PASS" \
+	  || { echo "TEST pnr_$(PNR_BUILD)_$* FAIL"; exit 1; }
 include syn/netlist.mk
