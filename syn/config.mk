@@ -60,6 +60,68 @@ EBC_PARAMS_ring := NumStreams=$(EBC_NumStreams) MaxLog2N=$(EBC_MaxLog2N) SkewRow
 EBC_MODULE_skew := ebc_skew_buffer
 EBC_PARAMS_skew := $(EBC_PARAMS_ring)
 
+# Partitions of the units past about 40,000 cells, one per submodule. A
+# submodule instanced more than once with the same parameters is one partition.
+EBC_PARTITIONS := resampler_mac resampler_window resampler_coef pfb_mac pfb_cfg \
+  packetizer_region packetizer_beams packetizer_spectrum packetizer_stage \
+  $(foreach stage,1 2 3 4 5 6 7 8 9 10 11 12 13,fft_stage$(stage)) \
+  $(foreach stage,1 3 5 7 9 11,fft_twiddle$(stage)) fft_reorder \
+  control_table_port control_counters control_commit control_stream_bank control_beam_bank
+EBC_UNITS += $(EBC_PARTITIONS)
+
+# The multiply-add tree takes type parameters, so a wrapper fixes them
+EBC_MODULE_resampler_mac := ebc_mac_tree_resampler
+EBC_PARAMS_resampler_mac := CoefWidth=16 Shift=6 SideWidth=17
+EBC_FILES_resampler_mac := syn/ebc_mac_tree_resampler.sv
+EBC_MODULE_resampler_window := ebc_resampler_window
+EBC_PARAMS_resampler_window := FeedDepth=8
+EBC_MODULE_resampler_coef := ebc_resampler_coef
+EBC_PARAMS_resampler_coef := Stream=0 CoefWidth=16
+EBC_MODULE_pfb_mac := ebc_mac_tree_pfb
+EBC_PARAMS_pfb_mac := CoefWidth=18 Shift=16 SideWidth=18
+EBC_FILES_pfb_mac := syn/ebc_mac_tree_pfb.sv
+EBC_MODULE_pfb_cfg := ebc_chan_cfg
+EBC_PARAMS_pfb_cfg := PayloadWidth=47
+
+# The packetizer passes widths of its 256-beat output FIFO
+ebc_spectrum_slots_1 := 7
+ebc_spectrum_slots_2 := 8
+ebc_spectrum_slots_4 := 9
+EBC_MODULE_packetizer_region := ebc_packetizer_region
+EBC_PARAMS_packetizer_region := NumStreams=$(EBC_NumStreams) SlotWidth=8 SizeWidth=4 WordBits=16 \
+  HalfWords=1 DescriptorDepth=32
+EBC_MODULE_packetizer_beams := ebc_packetizer_beams
+EBC_PARAMS_packetizer_beams := NumLinks=2 SlotWidth=8 SizeWidth=4
+EBC_MODULE_packetizer_spectrum := ebc_packetizer_spectrum
+EBC_PARAMS_packetizer_spectrum := NumStreams=$(EBC_NumStreams) \
+  SlotWidth=$(ebc_spectrum_slots_$(EBC_NumStreams)) SizeWidth=6
+EBC_MODULE_packetizer_stage := ebc_fifo_sync
+EBC_PARAMS_packetizer_stage := Width=513 Depth=6
+
+# Every FFT stage has its own delay, so each is a partition of its own
+$(foreach stage,1 2 3 4 5 6 7 8 9 10 11 12 13, \
+  $(eval EBC_MODULE_fft_stage$(stage) := ebc_fft_stage) \
+  $(eval EBC_PARAMS_fft_stage$(stage) := Stage=$(stage)))
+$(foreach stage,1 3 5 7 9 11, \
+  $(eval EBC_MODULE_fft_twiddle$(stage) := ebc_fft_twiddle) \
+  $(eval EBC_PARAMS_fft_twiddle$(stage) := Stage=$(stage)))
+EBC_MODULE_fft_reorder := ebc_fft_reorder
+EBC_PARAMS_fft_reorder := MaxLog2N=$(EBC_MaxLog2N)
+
+EBC_MODULE_control_table_port := ebc_table_port
+EBC_PARAMS_control_table_port := NumStreams=$(EBC_NumStreams) BufferDepth=4 TimeoutCycles=64
+EBC_MODULE_control_counters := ebc_counters
+EBC_PARAMS_control_counters := NumStreams=$(EBC_NumStreams) BeamEnable=$(EBC_BeamEnable) \
+  SpectrometerEnable=$(EBC_SpectrometerEnable)
+EBC_MODULE_control_commit := ebc_commit
+EBC_PARAMS_control_commit := NumStreams=$(EBC_NumStreams) MaxLog2N=$(EBC_MaxLog2N) \
+  BeamEnable=$(EBC_BeamEnable)
+EBC_MODULE_control_stream_bank := ebc_stream_bank
+EBC_PARAMS_control_stream_bank := MaxLog2N=$(EBC_MaxLog2N) SpectrometerEnable=$(EBC_SpectrometerEnable)
+EBC_MODULE_control_beam_bank := ebc_beam_bank
+EBC_PARAMS_control_beam_bank := NumStreams=$(EBC_NumStreams) MaxLog2N=$(EBC_MaxLog2N) \
+  SkewRows=$(EBC_SkewRows)
+
 ifeq ($(EBC_MODULE_$(EBC_UNIT)),)
   $(error EBC_UNIT=$(EBC_UNIT) is not one of: $(EBC_UNITS))
 endif
@@ -68,7 +130,7 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(EBC_MODULE_$(EBC_UNIT))
 export DESIGN_NICKNAME = ebc_$(EBC_BUILD)_$(EBC_UNIT)
 
-export VERILOG_FILES = $(addprefix $(EBC_TREE)/,$(filter %.sv,$(EBC_FLIST)))
+export VERILOG_FILES = $(addprefix $(EBC_TREE)/,$(filter %.sv,$(EBC_FLIST)) $(EBC_FILES_$(EBC_UNIT)))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(EBC_TREE)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(EBC_FLIST))))
 export VERILOG_TOP_PARAMS = $(subst =, ,$(EBC_PARAMS_$(EBC_UNIT)))
 export VERILOG_DEFINES = -D EBC_MACROS

@@ -106,7 +106,7 @@ def instances(build, unit):
     return 1
 
 
-def synth_table(build_dir, units):
+def synth_table(build_dir, units, total):
     build = build_dir.name
     print(f"Synthesis of the {build} build, worst setup slack at the slow corner (ps), "
           f"areas in um^2")
@@ -165,7 +165,7 @@ def synth_table(build_dir, units):
               f"{through:7} {wall:>8} {peak:7.1f}")
 
     # Total the units of a build, each times its instances
-    if len(units) > 1:
+    if total:
         bound = "at least " if missing else ""
         print(f"{'units':14} {'':4} {totals['cells']:9} {totals['macros']:6} "
               f"{totals['cell_area']:10.0f} {totals['macro_area']:10.0f}")
@@ -219,11 +219,12 @@ def pnr_table(build_dir, partitions):
 
 
 def main():
-    if len(sys.argv) < 4 or sys.argv[1] not in ("synth", "pnr"):
-        fail("usage: flow_table.py synth|pnr BUILD_DIR UNIT...")
+    if len(sys.argv) < 4 or sys.argv[1] not in ("synth", "parts", "pnr"):
+        fail("usage: flow_table.py synth|parts|pnr BUILD_DIR UNIT...")
     build_dir = Path(sys.argv[2])
-    if sys.argv[1] == "synth":
-        failing = synth_table(build_dir, sys.argv[3:])
+    if sys.argv[1] != "pnr":
+        total = sys.argv[1] == "synth" and len(sys.argv) > 4
+        failing = synth_table(build_dir, sys.argv[3:], total)
     else:
         failing = pnr_table(build_dir, sys.argv[3:])
     if failing:

@@ -14,13 +14,23 @@ SYNTH_UNITS_correlator := packetizer fft pfb control channel resampler ingest ro
   scrub ecc_merge
 SYNTH_UNITS ?= $(SYNTH_UNITS_$(SYNTH_BUILD))
 
+# Partitions by submodule of the units past about 40,000 cells (syn/config.mk)
+synth_partitions = resampler_mac resampler_window resampler_coef pfb_mac pfb_cfg \
+  packetizer_region packetizer_beams packetizer_spectrum packetizer_stage \
+  $(foreach stage,$(1),fft_stage$(stage)) $(foreach stage,$(2),fft_twiddle$(stage)) fft_reorder \
+  control_table_port control_counters control_commit control_stream_bank control_beam_bank
+SYNTH_PARTITIONS_default := $(call synth_partitions,1 2 3 4 5 6 7 8 9 10 11 12 13,1 3 5 7 9 11)
+SYNTH_PARTITIONS_reduced := $(call synth_partitions,4 5 6 7 8 9 10 11 12 13,5 7 9 11)
+SYNTH_PARTITIONS ?= $(SYNTH_PARTITIONS_$(SYNTH_BUILD))
+SYNTH_TARGETS := $(SYNTH_UNITS_default) $(SYNTH_PARTITIONS_default) top
+
 # Run the flow with a clean environment, so that this make's variables stay out of it
 synth_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(1)/tree/syn/config.mk EBC_BUILD=$(2) EBC_UNIT=$(3) \
   WORK_HOME=$(1)/flow NUM_CORES=1 $(SYNTH_FLOW_ARGS)
 
-.PHONY: synth synth-table $(addprefix synth-,$(SYNTH_UNITS_default) top) \
-  $(addprefix synth-sta-,$(SYNTH_UNITS_default) top)
+.PHONY: synth synth-table synth-partitions synth-partition-table $(addprefix synth-,$(SYNTH_TARGETS)) \
+  $(addprefix synth-sta-,$(SYNTH_TARGETS))
 
 # Synthesize every unit of the build, then table them
 synth: $(addprefix synth-,$(SYNTH_UNITS))
@@ -31,8 +41,18 @@ synth-table:
 	  && echo "TEST synth_$(SYNTH_BUILD) PASS" \
 	  || { echo "TEST synth_$(SYNTH_BUILD) FAIL"; exit 1; }
 
-# Synthesize one unit (or the whole top) and time it at the slow corner
-$(addprefix synth-,$(SYNTH_UNITS_default) top): synth-%:
+# Synthesize every partition of the build, then table them
+synth-partitions: $(addprefix synth-,$(SYNTH_PARTITIONS))
+	@$(MAKE) --no-print-directory synth-partition-table SYNTH_BUILD=$(SYNTH_BUILD)
+
+synth-partition-table:
+	@FLOW_HOME=$(FLOW_HOME) $(PYTHON) syn/flow_table.py parts $(SYNTH_ROOT)/$(SYNTH_BUILD) \
+	  $(SYNTH_PARTITIONS) \
+	  && echo "TEST synth_partitions_$(SYNTH_BUILD) PASS" \
+	  || { echo "TEST synth_partitions_$(SYNTH_BUILD) FAIL"; exit 1; }
+
+# Synthesize one unit, partition or the whole top and time it at the slow corner
+$(addprefix synth-,$(SYNTH_TARGETS)): synth-%:
 	@dir=$(SYNTH_ROOT)/$(SYNTH_BUILD)/$*; \
 	echo "synth: copying the $(SYNTH_BUILD) build to $$dir/tree"; \
 	rm -rf $$dir; mkdir -p $$dir/tree; cp -r rtl syn $$dir/tree/; \
@@ -43,7 +63,7 @@ $(addprefix synth-,$(SYNTH_UNITS_default) top): synth-%:
 	@$(MAKE) --no-print-directory synth-sta-$* SYNTH_BUILD=$(SYNTH_BUILD)
 
 # Time a synthesized unit again, with the current constraints and scripts
-$(addprefix synth-sta-,$(SYNTH_UNITS_default) top): synth-sta-%:
+$(addprefix synth-sta-,$(SYNTH_TARGETS)): synth-sta-%:
 	@dir=$(SYNTH_ROOT)/$(SYNTH_BUILD)/$*; \
 	results=$$dir/flow/results/asap7/ebc_$(SYNTH_BUILD)_$*/base; \
 	rm -rf $$dir/tree/syn; cp -r syn $$dir/tree/; \
@@ -64,7 +84,7 @@ PNR_BUILD ?= reduced
 PNR_CORES ?= 2
 PNR_PARTITIONS ?= ingest control model_eval scrub ecc_merge rotator resampler pfb fft channel
 
-.PHONY: pnr pnr-table $(addprefix pnr-,$(SYNTH_UNITS_default) skew)
+.PHONY: pnr pnr-table $(addprefix pnr-,$(SYNTH_UNITS_default) $(SYNTH_PARTITIONS_default) skew)
 
 pnr: $(addprefix pnr-,$(PNR_PARTITIONS))
 	@$(MAKE) --no-print-directory pnr-table PNR_BUILD=$(PNR_BUILD)
@@ -74,7 +94,7 @@ pnr-table:
 	  && echo "TEST pnr_$(PNR_BUILD) PASS" \
 	  || { echo "TEST pnr_$(PNR_BUILD) FAIL"; exit 1; }
 
-$(addprefix pnr-,$(SYNTH_UNITS_default) skew): pnr-%:
+$(addprefix pnr-,$(SYNTH_UNITS_default) $(SYNTH_PARTITIONS_default) skew): pnr-%:
 	@dir=$(abspath $(BUILD))/pnr/$(PNR_BUILD)/$*; \
 	logs=$$dir/flow/logs/asap7/ebc_$(PNR_BUILD)_$*/base; \
 	echo "pnr: copying the $(PNR_BUILD) build to $$dir/tree"; \

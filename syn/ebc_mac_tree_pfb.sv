@@ -1,0 +1,43 @@
+// Polyphase filter multiply-add tree for synthesis
+
+module ebc_mac_tree_pfb #(
+    parameter int unsigned CoefWidth = 18,
+    parameter int unsigned Shift     = 16,
+    parameter int unsigned SideWidth = 18
+) (
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    input  logic                                                   valid_i,
+    input  logic                                                   zero_i,
+    input  ebc_pkg::cplx16_t [ebc_pkg::PfbTaps-1:0]                sample_i,
+    input  logic             [ebc_pkg::PfbTaps-1:0][CoefWidth-1:0] coef_i,
+    input  logic             [       SideWidth-1:0]                side_i,
+    output logic                                                   valid_o,
+    output ebc_pkg::cplx18_t                                       data_o,
+    output logic                                                   saturated_o,
+    output logic             [       SideWidth-1:0]                side_o
+);
+
+  // Fix the sample and result types, which the flow cannot pass as parameters
+  ebc_mac_tree #(
+      .Taps     (ebc_pkg::PfbTaps),
+      .sample_t (ebc_pkg::cplx16_t),
+      .CoefWidth(CoefWidth),
+      .result_t (ebc_pkg::cplx18_t),
+      .Shift    (Shift),
+      .SideWidth(SideWidth)
+  ) u_mac (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (valid_i),
+      .zero_i     (zero_i),
+      .sample_i   (sample_i),
+      .coef_i     (coef_i),
+      .side_i     (side_i),
+      .valid_o    (valid_o),
+      .data_o     (data_o),
+      .saturated_o(saturated_o),
+      .side_o     (side_o)
+  );
+
+endmodule
