@@ -33,6 +33,10 @@ module ebc_fft_twiddle #(
   localparam int unsigned RoundedWidth = SumWidth - TwiddleShift;
   localparam int unsigned OctantSize = 1024;
 
+  // Angles after stage s are multiples of 2^(s-2) on the 8,192-point circle
+  localparam int unsigned StepBits = (Stage > 1) ? Stage - 2 : 0;
+  localparam logic [10:0] StepMask = 11'((1 << StepBits) - 1);
+
   typedef logic signed [FftWidth-1:0] part_t;
   typedef logic signed [ProductWidth-1:0] product_t;
   typedef logic signed [SumWidth-1:0] sum_t;
@@ -157,7 +161,9 @@ module ebc_fft_twiddle #(
     end
   end
 
-  ebc_fft_twiddle_rom u_rom (
+  ebc_fft_twiddle_rom #(
+      .StepBits(StepBits)
+  ) u_rom (
       .index_i(rom_index_q),
       .cos_o  (rom_cos),
       .sin_o  (rom_sin)
@@ -248,5 +254,6 @@ module ebc_fft_twiddle #(
 
   `EBC_ASSERT_INIT(stage_range_a, Stage >= 1 && Stage <= Log2NLimit - 2 && (Stage % 2) == 1)
   `EBC_ASSERT_KNOWN(valid_known_a, valid_i, clk_i, rst_ni)
+  `EBC_ASSERT(rom_step_a, !lane_q[1].valid || (rom_index_q & StepMask) == '0, clk_i, rst_ni)
 
 endmodule
