@@ -10,6 +10,7 @@ module ebc_fft_twiddle_rom #(
 
   localparam int unsigned Entries = 1025;
   localparam int unsigned StepEntries = ((Entries - 1) >> StepBits) + 1;
+  localparam int unsigned StepIndexWidth = 11 - StepBits;
 
   typedef logic [33:0] entry_t;
   typedef entry_t step_table_t[StepEntries];
@@ -1055,9 +1056,15 @@ module ebc_fft_twiddle_rom #(
 
   localparam step_table_t StepTable = step_table();
 
-  logic [10:0] step_index;
+  logic [StepIndexWidth-1:0] step_index;
 
-  assign step_index = index_i >> StepBits;
-  assign {cos_o, sin_o} = step_index < 11'(StepEntries) ? StepTable[step_index] : '0;
+  assign step_index = index_i[10:StepBits];
+  assign {cos_o, sin_o} = 32'(step_index) < StepEntries ? StepTable[step_index] : '0;
+
+  if (StepBits > 0) begin : gen_step
+    logic unused_index;
+
+    assign unused_index = ^index_i[StepBits-1:0];
+  end
 
 endmodule
