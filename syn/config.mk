@@ -63,7 +63,7 @@ EBC_PARAMS_skew := $(EBC_PARAMS_ring)
 # Partitions of the units past about 40,000 cells, one per submodule. A
 # submodule instanced more than once with the same parameters is one partition.
 EBC_PARTITIONS := resampler_mac resampler_window resampler_coef pfb_mac pfb_cfg \
-  packetizer_region packetizer_beams packetizer_spectrum packetizer_stage \
+  packetizer_region packetizer_beams packetizer_beam packetizer_spectrum packetizer_stage \
   $(foreach stage,1 2 3 4 5 6 7 8 9 10 11 12 13,fft_stage$(stage)) \
   $(foreach stage,1 3 5 7 9 11,fft_twiddle$(stage)) fft_reorder \
   control_table_port control_counters control_commit control_stream_bank control_beam_bank
@@ -92,6 +92,8 @@ EBC_PARAMS_packetizer_region := NumStreams=$(EBC_NumStreams) SlotWidth=8 SizeWid
   HalfWords=1 DescriptorDepth=32
 EBC_MODULE_packetizer_beams := ebc_packetizer_beams
 EBC_PARAMS_packetizer_beams := NumLinks=2 SlotWidth=8 SizeWidth=4
+EBC_MODULE_packetizer_beam := ebc_packetizer_beam
+EBC_PARAMS_packetizer_beam := QueueDepth=6 AdmitLevel=3
 EBC_MODULE_packetizer_spectrum := ebc_packetizer_spectrum
 EBC_PARAMS_packetizer_spectrum := NumStreams=$(EBC_NumStreams) \
   SlotWidth=$(ebc_spectrum_slots_$(EBC_NumStreams)) SizeWidth=6

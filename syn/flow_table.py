@@ -110,7 +110,7 @@ def synth_table(build_dir, units, total):
     build = build_dir.name
     print(f"Synthesis of the {build} build, worst setup slack at the slow corner (ps), "
           f"areas in um^2")
-    print(f"{'unit':14} {'inst':>4} {'cells':>9} {'macros':>6} {'cell area':>10} "
+    print(f"{'unit':20} {'inst':>4} {'cells':>9} {'macros':>6} {'cell area':>10} "
           f"{'macro area':>10} {'core':>8} {'ingest':>8} {'failing':>7} {'through':>7} "
           f"{'wall':>8} {'peak GB':>7}")
     totals = {"cells": 0, "macros": 0, "cell_area": 0.0, "macro_area": 0.0}
@@ -121,7 +121,7 @@ def synth_table(build_dir, units, total):
         path = unit_dir / "report.txt"
         print(f"flow_table: reading {path}", file=sys.stderr)
         if not path.is_file():
-            print(f"{unit:14} no report {path}")
+            print(f"{unit:20} no report {path}")
             missing.append(unit)
             continue
         records = parse(path, SYNTH_LINES)
@@ -160,14 +160,14 @@ def synth_table(build_dir, units, total):
         totals["macros"] += count * macros
         totals["cell_area"] += count * cell_area
         totals["macro_area"] += count * macro_area
-        print(f"{unit:14} {count:4} {cells:9} {macros:6} {cell_area:10.0f} {macro_area:10.0f} "
+        print(f"{unit:20} {count:4} {cells:9} {macros:6} {cell_area:10.0f} {macro_area:10.0f} "
               f"{float(slack['core']):8.1f} {slack.get('ingest', '-'):>8} {failing:7} "
               f"{through:7} {wall:>8} {peak:7.1f}")
 
     # Total the units of a build, each times its instances
     if total:
         bound = "at least " if missing else ""
-        print(f"{'units':14} {'':4} {totals['cells']:9} {totals['macros']:6} "
+        print(f"{'units':20} {'':4} {totals['cells']:9} {totals['macros']:6} "
               f"{totals['cell_area']:10.0f} {totals['macro_area']:10.0f}")
         print(f"flow_table: the {build} build has {bound}{totals['cells']} cells "
               f"({totals['macros']} macros), {bound}{totals['cell_area']:.0f} um^2 of standard "

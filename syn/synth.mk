@@ -16,7 +16,7 @@ SYNTH_UNITS ?= $(SYNTH_UNITS_$(SYNTH_BUILD))
 
 # Partitions by submodule of the units past about 40,000 cells (syn/config.mk)
 synth_partitions = resampler_mac resampler_window resampler_coef pfb_mac pfb_cfg \
-  packetizer_region packetizer_beams packetizer_spectrum packetizer_stage \
+  packetizer_region packetizer_beams packetizer_beam packetizer_spectrum packetizer_stage \
   $(foreach stage,$(1),fft_stage$(stage)) $(foreach stage,$(2),fft_twiddle$(stage)) fft_reorder \
   control_table_port control_counters control_commit control_stream_bank control_beam_bank
 SYNTH_PARTITIONS_default := $(call synth_partitions,1 2 3 4 5 6 7 8 9 10 11 12 13,1 3 5 7 9 11)
