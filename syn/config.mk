@@ -177,10 +177,13 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 
 # Size the channel's core by hand, because its gain RAM macro (166.6 um tall)
-# did not fit in a square core at 40 % utilization
+# did not fit in a square core at 40 % utilization. Spread pfb_cfg, because
+# its 1,138 pins did not fit around the core at 40 % (PPL-0024).
 ifeq ($(EBC_UNIT),channel)
   export DIE_AREA ?= 0 0 220 220
   export CORE_AREA ?= 4 4 216 216
+else ifeq ($(EBC_UNIT),pfb_cfg)
+  export CORE_UTILIZATION ?= 15
 else
   export CORE_UTILIZATION ?= 40
 endif
