@@ -176,8 +176,8 @@ def synth_table(build_dir, units, total):
               "response and event merges outside ebc_ecc_merge), which is synthesized only "
               "with the whole top (make synth-top)")
         if missing:
-            print(f"flow_table: the total is a lower bound, because {' '.join(missing)} "
-                  "has no finished synthesis")
+            print("flow_table: the total is a lower bound, because these units have no "
+                  f"finished synthesis: {' '.join(missing)}")
     return failing_units + missing
 
 
