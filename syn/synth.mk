@@ -22,7 +22,7 @@ synth_partitions = resampler_mac resampler_window resampler_coef pfb_mac pfb_cfg
 SYNTH_PARTITIONS_default := $(call synth_partitions,1 2 3 4 5 6 7 8 9 10 11 12 13,1 3 5 7 9 11)
 SYNTH_PARTITIONS_reduced := $(call synth_partitions,4 5 6 7 8 9 10 11 12 13,5 7 9 11)
 SYNTH_PARTITIONS ?= $(SYNTH_PARTITIONS_$(SYNTH_BUILD))
-SYNTH_TARGETS := $(SYNTH_UNITS_default) $(SYNTH_PARTITIONS_default) top
+SYNTH_TARGETS := $(SYNTH_UNITS_default) $(SYNTH_PARTITIONS_default) skew top
 
 # Run the flow with a clean environment, so that this make's variables stay out of it
 synth_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(FLOW_HOME) \
