@@ -307,13 +307,14 @@ module ebc_fft_reorder #(
           data: out_data_q
       };
 
-  // Track the input order for the checks below
+  // Track the input order for the checks below. A relock moves the count only
+  // while every stream is stopped, so the order is checked while enabled.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seen_q <= 1'b0;
       last_tag_q <= '0;
     end else if (valid_i) begin
-      seen_q <= 1'b1;
+      seen_q <= enable_i;
       last_tag_q <= tag_i;
     end
   end
@@ -340,6 +341,7 @@ module ebc_fft_reorder #(
       bank_clash_a,
       write3_q.valid && read3_q.valid && read3_q.read && write3_q.bank == read3_q.bank, clk_i,
       rst_ni)
-  `EBC_ASSERT(tag_step_a, !(valid_i && seen_q) || tag_i == last_tag_q + 1'b1, clk_i, rst_ni)
+  `EBC_ASSERT(tag_step_a, !(valid_i && enable_i && seen_q) || tag_i == last_tag_q + 1'b1, clk_i,
+              rst_ni)
 
 endmodule

@@ -506,13 +506,15 @@ module ebc_pfb #(
     end
   end
 
-  // Track the input order for the checks below
+  // Track the input order for the checks below. A stopped stream restarts its
+  // frames, and a relock moves the count only while every stream is stopped,
+  // so the order is checked between samples of a running stream only.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seen_q <= 1'b0;
       last_index_q <= '0;
     end else if (sel_valid) begin
-      seen_q <= 1'b1;
+      seen_q <= sel_enable;
       last_index_q <= sel_smp.index;
     end
   end
@@ -521,7 +523,8 @@ module ebc_pfb #(
   `EBC_ASSERT_INIT(stream_range_a, Stream < MaxStreams)
   `EBC_ASSERT_KNOWN(in_valid_known_a, in_valid_i, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(tbl_req_known_a, tbl_req_i.req, clk_i, rst_ni)
-  `EBC_ASSERT(index_step_a, !(sel_valid && seen_q) || sel_smp.index == last_index_q + 1'b1, clk_i,
+  `EBC_ASSERT(index_step_a,
+              !(sel_valid && sel_enable && seen_q) || sel_smp.index == last_index_q + 1'b1, clk_i,
               rst_ni)
   `EBC_ASSERT(
       log2n_build_a,
