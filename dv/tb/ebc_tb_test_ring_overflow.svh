@@ -2,7 +2,9 @@
 
 class ebc_tb_test_ring_overflow extends ebc_tb_test_ring;
   localparam int unsigned UnitCycles = 896;
-  localparam int unsigned LinkLatency = 24;
+  localparam int unsigned LostUnits = 8;
+  localparam int unsigned SkipUnits = 3;
+  localparam int unsigned ReleaseMargin = 50;
 
   // Links that took a burst, as 2 x sender + direction
   bit burst_links[8];
@@ -56,24 +58,135 @@ class ebc_tb_test_ring_overflow extends ebc_tb_test_ring;
     check_plan();
   endfunction
 
-  // Lose one unit of every flow on a link, then hold the next two units so that three
-  // units of every flow arrive back to back. Two units back to back, as in the ring
-  // document's Limits section, filled the queue at some receivers only.
+  // Sample the sender's header on a link and keep the newest unit of each flow
+  task sample_link(virtual ebc_tb_link_if vif, ref longint unsigned newest[int unsigned],
+                   ref ebc_pkg::ring_hdr_t headers[int unsigned]);
+    ebc_pkg::ring_hdr_t header;
+    int unsigned flow;
+    @(posedge envs[0].nif.clk_core);
+    #1;
+    if (vif.trace_valid !== 1'b1 || vif.trace_sop !== 1'b1) return;
+    header = vif.trace_data;
+    if (header.kind > 1) return;
+    flow = 256 * int'(header.beam) + int'(header.stream);
+    if (!newest.exists(flow) || header.timestamp > newest[flow]) newest[flow] = header.timestamp;
+    headers[flow] = header;
+  endtask
+
+  // Skip packet of a flow with the settings and hop count of the sender's own packets
+  function ebc_ref_ring_packet follow_skip(ebc_pkg::ring_hdr_t header, longint unsigned unit);
+    ebc_ref_ring_packet packet;
+    packet = new();
+    packet.kind = 1;
+    packet.beam = header.beam;
+    packet.stream = header.stream;
+    packet.timestamp = unit;
+    packet.log2n = header.log2n;
+    packet.chunk = int'((unit % nmax()) / 512);
+    packet.beam_epoch = header.beam_epoch;
+    packet.stream_epoch = header.stream_epoch;
+    packet.contributors = 0;
+    packet.flags = 1 << ebc_pkg::RingFlagSkip;
+    packet.hops = header.hops;
+    for (int c = 0; c < ebc_pkg::ChunkChannels; c++) begin
+      packet.re[c] = 0;
+      packet.im[c] = 0;
+    end
+    packet.seal();
+    return packet;
+  endfunction
+
+  // Lose a long run of units of every flow on a link, so that each flow catches up for
+  // long. Then one held unit of every flow arrives back to back with skip packets of
+  // the next units right behind, one a cycle.
   task burst(int unsigned link);
     virtual ebc_tb_link_if vif;
-    vif = ring.link(link / 2, link % 2);
-    ebc_tb_log::info($sformatf("link %0d%s: one unit period dropped, the next two held",
-                               link / 2, link % 2 == 0 ? "E" : "W"));
+    ebc_tb_link_agent agent;
+    int unsigned sender;
+    int unsigned receiver;
+    string label;
+    longint unsigned newest[int unsigned];
+    ebc_pkg::ring_hdr_t headers[int unsigned];
+    int unsigned flows[$];
+    int unsigned waiting[$];
+    longint unsigned unit;
+    longint unsigned opening;
+    int unsigned injected;
+    int unsigned cycles;
+    bit behind;
+    sender = link / 2;
+    receiver = ring.ring.downstream(sender, link % 2);
+    label = $sformatf("link %0d%s", sender, link % 2 == 0 ? "E" : "W");
+    vif = ring.link(sender, link % 2);
+    agent = ring.agent(sender, link % 2);
+
+    // Pick the held unit, whose packets no flow has sent yet
+    unit = (ring.now(sender) / 512) * 512;
+    while (ring.ring.nodes[receiver].ready(unit) < ring.now(sender) + LostUnits * 512) unit += 512;
+    opening = ring.ring.nodes[receiver].ready(unit + SkipUnits * 512) + ReleaseMargin;
+    ebc_tb_log::info($sformatf("%s: units lost up to %0d, which is held until %0d, then skip packets of the next %0d",
+                               label, unit, opening, SkipUnits));
+
+    // Drop every packet and learn the flows of the link
     vif.drop_percent = 100;
-    repeat (UnitCycles) @(posedge envs[0].nif.clk_core);
+    while (ring.now(sender) + 100 < ring.ring.nodes[receiver].ready(unit))
+      sample_link(vif, newest, headers);
+    foreach (newest[flow]) flows.push_back(flow);
+    flows.sort() with (launches[item / 256]);
+
+    // Hold the unit of every flow, arming a slot again once its packet is taken
+    waiting = flows;
+    while (ring.now(receiver) < opening) begin
+      for (int i = 0; i < 16 && waiting.size() > 0; i++) begin
+        if (vif.hold_armed[i]) continue;
+        vif.hold_beam[i] = waiting[0] / 256;
+        vif.hold_stream[i] = waiting[0] % 256;
+        vif.hold_unit[i] = unit;
+        vif.hold_drop[i] = 1'b0;
+        vif.hold_armed[i] = 1'b1;
+        void'(waiting.pop_front());
+      end
+      sample_link(vif, newest, headers);
+    end
+    for (int i = 0; i < 16; i++) vif.hold_armed[i] = 1'b0;
+    if (vif.held_packets != flows.size())
+      ebc_tb_log::error($sformatf("%s: %0d of %0d flows held at unit %0d", label, vif.held_packets,
+                                  flows.size(), unit));
+
+    // Release the held units and put the skip packets right behind them
+    vif.hold_release = 1'b1;
+    injected = agent.injected;
+    for (int k = 1; k <= SkipUnits; k++) begin
+      foreach (flows[f]) begin
+        ebc_ref_ring_packet skip;
+        skip = follow_skip(headers[flows[f]], unit + 512 * k);
+        vif.inject_flits[0] = skip.flits[0];
+        vif.inject_length = 1;
+        vif.inject_gap = 1;
+        vif.inject_left = 1;
+        injected++;
+        for (cycles = 0; agent.injected != injected && cycles < 2000; cycles++)
+          sample_link(vif, newest, headers);
+        if (agent.injected != injected)
+          ebc_tb_log::error($sformatf("%s: the skip packet of unit %0d was never injected", label,
+                                      unit + 512 * k));
+      end
+    end
+    ebc_tb_log::info($sformatf("%s: %0d held units released at %0d and %0d skip packets injected",
+                               label, flows.size(), ring.now(receiver), SkipUnits * flows.size()));
+
+    // Keep dropping until the sender is past the skipped units, so that none arrives twice
+    for (cycles = 0; cycles < 4 * UnitCycles; cycles++) begin
+      behind = 1'b0;
+      foreach (flows[f]) if (newest[flows[f]] < unit + SkipUnits * 512) behind = 1'b1;
+      if (!behind) break;
+      sample_link(vif, newest, headers);
+    end
+    if (behind) ebc_tb_log::error($sformatf("%s: the sender never passed unit %0d", label,
+                                            unit + SkipUnits * 512));
     vif.drop_percent = 0;
-    vif.latency = LinkLatency + 2 * UnitCycles;
-    repeat (UnitCycles) @(posedge envs[0].nif.clk_core);
-    vif.latency = LinkLatency + UnitCycles;
-    repeat (UnitCycles) @(posedge envs[0].nif.clk_core);
-    vif.latency = LinkLatency;
     burst_links[link] = 1'b1;
-    repeat (6 * UnitCycles) @(posedge envs[0].nif.clk_core);
+    repeat (4 * UnitCycles) @(posedge envs[0].nif.clk_core);
   endtask
 
   // Read the queue full count at the receiver of a link
@@ -122,10 +235,11 @@ class ebc_tb_test_ring_overflow extends ebc_tb_test_ring;
     bring_up();
     log2n = 8;
 
-    // Every member waits long enough that a lost unit is not yet due when the held
-    // unit after it arrives, about 1,536 samples late, so that the catch-up generates it
-    deadline_base = 1800;
-    deadline_step = 600;
+    // Wait close to the delay limit at every member. The held unit arrives about 1,600
+    // samples late, behind the ready count of the last skipped unit, and the lost units
+    // that are not yet due then are caught up.
+    deadline_base = 3000;
+    deadline_step = 150;
     first[0] = prng.below(2);
     first[1] = 3 - prng.below(2);
     second[0] = first[0] + 2;
