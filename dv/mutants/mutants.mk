@@ -4,10 +4,10 @@ PYTHON ?= python3
 BUILD ?= build
 JOBS ?= 2
 
-EQY_MUTANTS ?= M16 M21 M26 M27 M31 M40 M67 M80 M99
+EQY_MUTANTS ?= M16 M21 M26 M27 M31 M40 M67 M80 M99 M130
 
 # Proofs that take a minute at most, run by make mutants
-EQY_CI ?= M16 M21 M26 M27 M31 M40 M67 M80 M99
+EQY_CI ?= M16 M21 M26 M27 M31 M40 M67 M80 M99 M130
 
 # Wall-clock seconds for each proof, past which it counts as not proved
 EQY_TIME_LIMIT ?= 600
