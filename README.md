@@ -197,12 +197,11 @@ does not install:
 | Target | What it runs | Last passed |
 |---|---|---|
 | `make test-throughput` (`tb-long-throughput`) | four nodes at 8,192 points with ten beams, 200,000 samples per stream | on the RTL before the changes named under Measured results |
-| `make tb-long-top_random_d`, `make tb-long-top_random_e` | the tb13 random tests with the whole resampler table, delays over the whole phase range at rates up to the largest (`+WIDE=1 +STEPS=60`) | not recorded |
-| `make tb-long-ring_faults_a`, `make tb-long-ring_faults_b` | the four-node fault tests with `+ROUNDS=4` | not recorded |
+| `make test-long`, `make tb-long-<name>` | every long form of `dv/tests/cases/long_tests.txt`, among them the tb13 random tests with the whole resampler table (`+WIDE=1 +STEPS=60`) and the four-node fault tests with `+ROUNDS=4` | 38 of 44 passed on 22 December 2026, on the RTL before this release's ring, receive queue and relock changes (see Known issues); the ring rule tests' long forms not run |
 | `make test-model-eval-long` | model evaluator over 10 s segments of two geometries and both delay limits | on the RTL of the figure under Measured results |
-| `make model` | the two Murphi models of the ring (Debian package rumur) | not recorded |
-| `make synth`, `make synth-<unit>` | the OpenROAD flow's synthesis of every unit of a build (`SYNTH_BUILD`, default `default`) on ASAP7 from one config and SDC, static timing at the slow corner, and one table of the units | no build has every unit finished, see Measured results |
-| `make pnr`, `make pnr-<unit>` | place and route of the reduced build's partitions, one flow run each, with setup and hold at the slow and fast corners | `scrub`, `ecc_merge`, `ingest`, `model_eval` and `rotator` only |
+| `make model` | the two Murphi models of the ring (Debian package rumur) | on this release's ring rules: `ring_msg` 1,443,941 states in 204 s, `ring_pipe` 3,212,088 states in 96 s |
+| `make synth`, `make synth-<unit>` | the OpenROAD flow's synthesis of every unit of a build (`SYNTH_BUILD`, default `default`) on ASAP7 from one config and SDC, static timing at the slow corner, and one table of the units | every unit of the reduced build synthesized, the ring failing timing, see Measured results |
+| `make pnr`, `make pnr-<unit>` | place and route of the reduced build's partitions, one flow run each, with setup and hold at the slow and fast corners | `scrub`, `ecc_merge`, `ingest`, `model_eval`, `rotator`, `channel` and `spectrometer` only |
 | `make mutants-eqy` | every equivalence proof of surviving deliberate test bugs with all of its controls (`make mutants` runs the proofs with two controls) | see `dv/mutants/survivors.rst` |
 | `make formal-faults` | each proof's harness on a copy with its deliberate test bug (`dv/formal/faults.tsv`), which must fail | not recorded |
 | `make mutants-cases` | every named case of the deliberate test bugs on the unchanged tree, where each must pass | every case of the drawn rows, the top-level tests of the hand-placed rows not run (`dv/mutants/survivors.rst`) |
@@ -224,9 +223,9 @@ does not install:
 | Throughput: four streams at 8,192 points, ten beams, four nodes, 204,800 samples per stream counted from the first valid frame | no blanked or flagged sample, every link under 75 % | no flagged antenna or beam packet, no fault counted, every packet equal to the model; link load 73.63 % to 73.68 % on the two most loaded links, 44.18 % to 58.94 % on the others | `make test-throughput` (outside CI, 3,383 s of simulation) |
 | Ring link load from the link counters, five beams in one direction at 256 points on the four-node harness | under 75 % (the throughput target's figure) | 73.61 % to 73.72 % on the three loaded links | `make test-ring` (`ring_five_beams_256`) |
 | Ring link load, six beams in one direction at 256 points | 88 % in the ring specification (Ring load), no drop | 88.32 % to 88.36 % on the three loaded links, no drop, every packet equal to the model | `make test-ring` (`ring_six_beams_256`) |
-| Slow-corner setup slack by unit after synthesis, default build, cell delays only, each unit port budgeted at 55 % of the period (`syn/README.rst`) | no negative slack at 437.5 MHz (core) and 250 MHz (ingest) | packetizer +203.0 ps (169,203 cells, 72 macros), spectrometer +19.7 ps (60,755, 224), model_eval +138.4 ps (28,523), channel +16.7 ps (14,074, 7), fft +114.8 ps (159,048, 127), control +127.6 ps (127,762), resampler +277.9 ps (72,232, 9), pfb +65.5 ps (60,435, 60), rotator +314.0 ps (16,232), ingest +443.0 ps core and +1,075.3 ps ingest (10,145, 3), ecc_merge +695.8 ps (448), scrub +817.3 ps (140); ring not synthesized | `make synth-<unit>` (outside CI) |
-| The same for the reduced build | as above | spectrometer +372.8 ps (18,737 cells, 14 macros), control +302.9 ps (103,842), rotator +385.9 ps (16,316), fft +420.3 ps (108,344, 15), ingest +333.2 ps core (8,184, 3), ecc_merge +763.0 ps (364), scrub +817.3 ps (132), model_eval +167.5 ps (16,157), channel +313.5 ps (13,747, 1); ring not synthesized | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
-| Layout of the reduced build's partitions, every net routed, no router DRC, setup and hold at the slow (WC) and fast (BC) corners | no violation, no negative slack | `ecc_merge` (403 cells): 0 unrouted, 0 DRC, WC +616.7 / +23.8 ps, BC +821.9 / +19.1 ps; `scrub` (162 cells): 0, 0, WC +817.2 / +12.1 ps, BC +933.5 / +3.5 ps; `ingest` (8,106 cells, 3 macros): 0, 0, WC +260.8 / +8.6 ps, BC +671.8 / +8.7 ps; `model_eval` (16,784 cells): 0, 0, WC +90.0 / +2.6 ps, BC +596.7 / +7.0 ps; `rotator` (15,979 cells): 0, 0, WC +317.0 / +4.3 ps, BC +697.6 / +8.8 ps; `channel` (14,140 cells, 1 macro): 0, 0, WC +259.1 / +7.7 ps, BC +672.2 / +10.5 ps; `spectrometer` (20,165 cells, 14 macros): 0, 0, WC +265.4 / -7.9 ps (fails hold), BC +686.6 / +5.4 ps; no other partition finished | `make pnr-<partition>` (outside CI) |
+| Slow-corner setup slack by unit after synthesis, default build, cell delays only, each unit port budgeted at 55 % of the period (`syn/README.rst`) | no negative slack at 437.5 MHz (core) and 250 MHz (ingest) | packetizer +203.0 ps (169,203 cells, 72 macros), spectrometer +19.7 ps (60,755, 224), model_eval +138.4 ps (28,523), channel +16.7 ps (14,074, 7), fft +55.8 ps (143,379, after the twiddle tables were cut to their stage's step), control +142.2 ps (128,137), resampler +277.9 ps (72,232, 9), pfb +65.5 ps (60,435, 60), rotator +314.0 ps (16,232), ingest +443.0 ps core and +1,075.3 ps ingest (10,145, 3), ecc_merge +695.8 ps (448), scrub +817.3 ps (140); ring -7,218.9 ps (1,029,458, 932), on the receive queue before its merge with the new deadline limit | `make synth-<unit>` (outside CI) |
+| The same for the reduced build | as above | spectrometer +372.8 ps (18,737 cells, 14 macros), control +302.9 ps (103,842), rotator +385.9 ps (16,316), fft +482.5 ps (93,595, 15), ingest +333.2 ps core (8,184, 3), ecc_merge +763.0 ps (364), scrub +817.3 ps (132), model_eval +167.5 ps (16,157), channel +313.5 ps (13,747, 1), skew buffer +441.6 ps (33,192, 40); ring -2,612.8 ps (747,472, 364) | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
+| Layout of the reduced build's partitions, every net routed, no router DRC, setup and hold at the slow (WC) and fast (BC) corners | no violation, no negative slack | `ecc_merge` (403 cells): 0 unrouted, 0 DRC, WC +616.7 / +23.8 ps, BC +821.9 / +19.1 ps; `scrub` (162 cells): 0, 0, WC +817.2 / +12.1 ps, BC +933.5 / +3.5 ps; `ingest` (8,106 cells, 3 macros): 0, 0, WC +260.8 / +8.6 ps, BC +671.8 / +8.7 ps; `model_eval` (16,784 cells): 0, 0, WC +90.0 / +2.6 ps, BC +596.7 / +7.0 ps; `rotator` (15,979 cells): 0, 0, WC +317.0 / +4.3 ps, BC +697.6 / +8.8 ps; `channel` (14,140 cells, 1 macro): 0, 0, WC +259.1 / +7.7 ps, BC +672.2 / +10.5 ps; `spectrometer` (20,515 cells, 14 macros, with the 20 ps hold margin): 0, 0, WC +266.7 / +25.3 ps, BC +684.2 / +14.1 ps; no other partition finished, and only the spectrometer was laid out with the hold margin | `make pnr-<partition>` (outside CI) |
 | Line and branch coverage of the default build's RTL (Verilator's line and branch points), per RTL folder and in total, and the test plan's cover points | at least 90 % of lines and 90 % of branches per unit and in total, every cover point hit | over the CI tests of one `.ci/run`: 98.7 % of lines (886 of 898) and 97.5 % of branches (1,278 of 1,311), every folder at or above 96.1 % of lines and 90.9 % of branches; every single-node cover bin hit but 13 length-change pairs that only the long form of `top_lengths` reaches (excluded with that reason); 4 ring bins without a sample in that run (the receive-queue-full drop on links 1E, 2W, 3E and 3W), so the target failed there. After `ring_random_e` was changed to hold two units per burst, its passing run (`make tb-run-ring_random_e`) gave that bin a sample on all eight links, and `make coverage` over the CI run's data with that run's file in place of the old one passed with every cover bin hit (the same line and branch figures); a whole CI run has not shown it yet | `make coverage` |
 | Four-node ring against the reference model | bit-exact | every ring, beam and antenna packet equal in every passing four-node test | `make test-ring` |
 
@@ -243,45 +242,63 @@ on the RTL that CI runs.
 
 Features not built yet:
 
-- Four proofs are bounded, because induction did not close for them: the ingest takes
-  (12 cycles), the commit engine (12) and the packetizer regions (22 and 19),
-  and the ingest write side has no proof (`doc/verification.rst`, Formal
-  proofs).
+- Two proofs are bounded, because induction did not close for them: the
+  commit engine (22 cycles, with a command in every cycle the engine takes
+  one, which reaches four commands with a landing and a copy between them)
+  and the packetizer regions (22 and 19) (`doc/verification.rst`, Formal
+  proofs). The two sides of the ingest are proved apart, each against its
+  own model of the crossing FIFOs.
+- A receive header is kept in flops, not in a SECDED RAM, because the engine
+  reads the head entry in the cycle after it moves the pick pointer and a
+  rewind moves it back to the oldest entry. The flow's memory limit is raised
+  for the ring and the top in `syn/config.mk` for that reason. A double-bit
+  error in a receive header therefore has no rule and no test.
 
 Targets not met or not measured:
 
-- Synthesis by unit (`make synth`) has not finished every unit of any build.
-  The default build's `ring`
-  and the reduced build's `resampler`, `pfb`, `packetizer` and `ring`
-  have no figures. The ring stops at the flow's
-  memory check, because `ebc_ring_rx` keeps a 7,520-bit entry array and
-  `ebc_ring_rows` a 4,728-bit job array in flops. (The entry array was 7,008
-  bits in the synthesis run, before each entry kept its arrival count.) Timing is before placement,
-  so it holds cell delays only, and the glue of the top level between units
-  is budgeted but not timed.
-- The failing synthesis paths of `model_eval`, `channel`, the spectrometer
-  and the packetizer were removed in the RTL (`syn/README.rst`, Results). No
-  synthesized unit has negative slack.
+- The ring synthesizes (`make synth-ring`) but misses timing in both builds.
+  The reduced ring has 747,472 cells and 364 macros, a worst slack of
+  -2,612.8 ps and 4,058 failing endpoints, almost all fan-out from the
+  receive queue's registers to the address and write-data pins of its 288
+  register-file macros, and 12 paths from `cfg_i` to `link_events_o` that
+  pass through the unit (-663.1 ps) (`make synth-ring SYNTH_BUILD=reduced`).
+  The default ring, synthesized on the receive queue before the merge with
+  the new deadline limit, had 1,029,458 cells, 932 macros and -7,218.9 ps,
+  with 17,230 of its failing endpoints in the skew buffer. The receive queue
+  was sized in depth for the catch-up after an outage (128 data slots in the
+  default build, 64 in the reduced and four-node test builds), which costs
+  those macros. Registered per-bank copies of the address and write data, or
+  a cheaper catch-up, are needed. The reduced skew buffer alone passes
+  (`make synth-skew SYNTH_BUILD=reduced`, 33,192 cells, 40 macros,
+  +441.6 ps). Timing is before placement, so it holds cell delays only, and
+  the glue of the top level between units is budgeted but not timed.
 - Layout (`make pnr`) has finished for `scrub`, `ecc_merge`, `ingest`,
-  `model_eval`, `rotator` and `channel`, and each passes. The layout of
-  `spectrometer` finishes with every net routed and no DRC but misses hold
-  at the slow corner by 7.9 ps. `make pnr-<partition>` prints its PASS line
-  without reading the slack (`make pnr-table` was not run on it). The reduced `resampler` (72,265 cells, 47,363 of them in its
-  multiply-add tree) and `pfb` (57,814 cells, 34,289 in its tree) are past
-  one flow run and have no partitions by submodule yet. The reduced
-  packetizer synthesizes to 145,812 cells (54 macros, +336.9 ps), so it needs
-  partitions too. The layout of the skew buffer (`make pnr-skew`) had not
-  finished when the work stopped, the reduced `fft` (108,344 cells) is far past what
-  one flow run takes here, and no partition is defined for the FFT, control
-  unit, packetizer, resampler, pfb and ring by submodule.
+  `model_eval`, `rotator`, `channel` and `spectrometer`, and each passes. The
+  flow now repairs hold to a 20 ps margin in every partition. Only the
+  spectrometer was laid out again with it, and the other six keep their
+  figures from before the margin. A run of the spectrometer without the
+  margin, to show the check failing on the old layout, was stopped in
+  detailed routing when two detailed routes left no memory, so the check was
+  shown to fail on hand-made reports instead. The layout of the skew buffer
+  (`make pnr-skew`) was still in clock tree synthesis at the end of the work.
+  `pnr-pfb_cfg` stopped in pin placement (PPL-0024, its 1,138 pins do not fit
+  around a core at 40 % utilization), and its 15 % setting in `syn/config.mk`
+  was not run. `resampler_mac` (46,922 cells) and `packetizer_beams`
+  (75,485 cells with its two engines) are still over 40,000 cells, and the
+  multiply-add partitions, `resampler_coef`, `packetizer_region` and the
+  control submodules other than `table_port` miss their port budget
+  (`syn/README.rst`). `make pnr` still lists the whole resampler, pfb, FFT
+  and control units.
+- The whole default build has no area figure, and the reduced build's total
+  (`make synth-table SYNTH_BUILD=reduced`) is a lower bound of 803,087 cells
+  and 343 macros without the ring and the top's own logic.
 - The whole reduced netlist (`make synth-top SYNTH_BUILD=reduced`) has not
   been synthesized from this RTL, so the netlist checks ran on units. `make
   netlist-xcheck` passed on the reduced `channel`, `model_eval`,
-  `spectrometer`, `rotator` and `ecc_merge`.
-  `make netlist-top-test NETLIST_UNIT=channel` (tb10 with stream 0's channel
-  as a netlist) was stopped in its compile. The top-level testbench sets only
-  `NumStreams` and `MaxLog2N`, so no instance of it can take the whole reduced
-  netlist yet.
+  `spectrometer`, `rotator`, `ecc_merge`, `fft`, `resampler` and `pfb`.
+  `make netlist-top-test` was not run. The top-level testbench sets only
+  `NumStreams` and `MaxLog2N`, so no instance of it can take the whole
+  reduced netlist yet.
 - CI aims at half an hour for `.ci/run` on the 8-core machine and at under
   100 minutes on two cores (`taskset -c 0,1 .ci/run`). Both aims are missed
   or unmeasured. One run of this release on a clean clone, on six cores of
@@ -315,122 +332,97 @@ Targets not met or not measured:
   bits found no difference. That check was run by hand and is not in the
   repository.
 
+
 Tests that fail and stay in (listed in `dv/known_failures.txt` with their
-cases), from the run above. All four hand-placed rows (H1 to H4) were
-killed in that run.
+cases):
 
-- `ring_outage_five_beams`: after a 20 us outage at five beams, node 1's
-  receive queue overflows while every east flow catches up, and 7 packets of
-  node 0 are dropped as receive queue full. The next catch-up of each flow
-  generates the unit from node 1 alone, where the model, which has no
-  receive queue, combines it. The rules allow the overflow, so the design
-  needs more queue room or a cheaper catch-up. The test's check for a skip
-  packet also fails, because its deadlines leave no unit to skip.
-- A due unit can still be held without bound by packets of its flow that
-  are dropped before the due check while they keep its count of waiting
-  packets above zero. The ring unit case `hold_dropped` passes at a slower
-  rate of such packets and does not show this.
-- `ring_tail_ram_error`: every row of its held units of streams 0 and 1 is
-  zero in the model,
-  so a lost row there would look kept, and the test's own check of its data
-  fails. Loading every kept channel's gain and lowering the noise to 20 LSB
-  did not change that. With no FFT stage scaled this check was the only error
-  of the run, but the units carried the blank flag and those of streams 2
-  and 3 were still zero in every row, so the data is still to be chosen.
-- `ring_random_d` (seed 59) resets every node in both domains and now ends
-  with one error, after its in-order check at a tail was made to restart at
-  every node after its core reset. The case is as follows.
-
-  | Item | Value |
-  | --- | --- |
-  | Stimulus | ECC_INJECT single-bit errors at bit 18 into RAM group 8 (skew buffer) of node 1 for 2,000 cycles, after ingest resets of every node and beside a group 9 injection on node 2 |
-  | Expected | A corrected count in group 8 of node 1 12,000 cycles later, because node 1 heads, combines or ends six beams in both directions and its deadlines are at most 2,548 samples, so the injected rows are read |
-  | Seen | 0 corrected and 0 double-bit errors, while group 9 of node 2 counted 1,023 and every packet of node 1 matched the model and no row was blanked |
-
-  The same injection counted 1,213 to 2,227 errors at nodes 1 and 2 in
-  `ring_faults_a` to `_c`. In a run with the same injection added before
-  the ingest resets (a probe, not kept in the test), group 8 of node 1
-  counted 1,472 corrected errors before them and 0 after them, beside group
-  9 injections on nodes 2 and 0. An ingest reset alone leaves the core its
-  time base and settings (interface specification, Resets), so the design's
-  reporting or injection of group 8 after an ingest reset is suspected. It
-  is not localized further.
+- `ring_random_e`: its burst now drops every packet of a link for about 8
+  unit periods and then sends the next unit of every flow back to back with
+  skip packets of the following three units behind them. That overflows the
+  deeper receive queue on every burst link, but the reference model reports
+  timing too close to call for four flows at the nodes behind each burst,
+  because its deadlines (base 3,000, step 150) leave no margin after a
+  catch-up. The deadlines are still to be chosen.
+- The long forms (`make test-long`) were run once, on the RTL before this
+  release's ring, receive queue and relock changes, and 38 of 44 passed. Of
+  the six that failed, `top_random_d` and `_e` expected an arm at a count
+  that another pending arm held (a testbench fault fixed since, not rerun),
+  `ring_random_d`, `ring_tail_ram_error` and `ring_outage_five_beams` failed
+  as their CI forms did then (all three pass in their CI forms on the merged RTL, `make tb-run-<name>`), and `ring_faults_a`
+  stopped on the reference model's timing too close to call (flow 8 of node 1
+  arrived next to a deadline). The throughput run and the long forms of the
+  new ring rule tests were not run.
 
 Deliberate test bugs that are not killed (listed in `dv/known_failures.txt`,
 details in `dv/mutants/survivors.rst`):
 
-- M05 and M70 are waived, the two waivers that the table allows. Each reads
-  one element past a packed port, which gives X in four-state simulation and
-  0 in Verilator. M70 is the fault of M08 placed again.
-- M16, M21, M26, M27, M31, M40, M67, M80 and M99 are proved equivalent by yosys
-  checks that run in `make mutants`, each in under a minute. All but M16 and
-  M99 give the same netlist on both sides. The solver proves those two, M16
-  only on the cycles where the reorder output is valid. For M40 a second proof by
-  induction shows that the channel-order assertion never sees the changed
-  reset value (figures in `dv/mutants/survivors.rst`).
-- M08, M09, M14, M22, M23, M24, M33, M41, M43, M45, M46, M50 and M58 can no
-  longer be placed, because their lines were rewritten or moved to shared
-  files. Each fault runs again as a new row on the line that now does its
-  job (M63, M66 and M70 to M80), and the old rows stay in the table. M49,
-  M63 and M81 no longer place on the changed ring engine and packetizer
-  space check, and run as M91, M121 and M90.
+- M124 and M125 are waived, the two waivers that the table allows. They are
+  the faults of M05 and M70 placed again after the control unit was split,
+  and each reads one element past a packed port, which gives X in
+  four-state simulation and 0 in Verilator. M70 is the fault of M08.
+- M16, M21, M26, M27, M31, M40, M67, M80, M99 and M130 are proved equivalent
+  by yosys checks that run in `make mutants`, each in under a minute. All but
+  M16 and M99 give the same netlist on both sides (M130 faults the
+  simulation-only shadow of the transmit queue's order check). The solver
+  proves M16 and M99, M16 only on the cycles where the reorder output is
+  valid. For M40 a second proof by induction shows that the channel-order
+  assertion never sees the changed reset value.
+- M133 (the carry of a flow's next unit into its upper bits) survives every
+  case of `make test-ring-unit`, because no case runs a flow across a
+  multiple of 2^28 units. M134 (PSLVERR of an ARM_CMD write with both arm and
+  cancel set) survives `test-control`, because no control case makes that
+  write.
+- M05, M08, M09, M14, M22, M23, M24, M33, M41, M43, M45, M46, M48, M49, M50,
+  M58, M63, M70, M81, M91, M96 and H2 can no longer be placed, because their
+  lines were rewritten or moved to other files. Each fault runs again as a
+  new row on the line that now does its job, and the old rows stay in the
+  table.
 
 Weaknesses found and not fixed:
 
-- Formal: the commit engine proof is bounded to 12 cycles, so states that
-  need three or more commands are not covered, and its counts take 16 free
-  bits. The transmit queue's `link_order_a` does not exempt a flit read with a
-  double-bit error in its data bits, which leaves the queue corrupted and
-  flagged, and no test injects one there. The asynchronous FIFO proof does not
-  model metastability.
+- Formal: the commit engine proof does not reach five or more commands or a
+  target armed a third time, and its counts take 16 free bits.
 - Packetizer: each engine's bank of the beam region holds 128 beats and 32
   packets, so a run of more than 32 skip headers back to back on one engine
   while the antenna region is busy can still drop (counted), and one engine
   alone has half the room under backpressure that the shared region had.
-- Ring: received packets and scan steps take turns, so a due unit's job
-  starts within 3,000 cycles (1,715 samples) of its deadline. That is more
-  than the 776 samples (plus the channel stage's latency beyond 2 Nmax) that
-  the deadline limit leaves before a skew row is overwritten, so a deadline
-  within about 940 samples of `16 SkewRows - 1,800` (above 13,644 in the
-  default build, 1,356 in the reduced build) can still lose rows after a long
-  run of catch-ups. The tag check then blanks and counts them. The scan also
-  passes a flow whose own received packet is in the pipeline, so dropped
-  packets of that flow meeting the scan at every visit would hold it longer.
-- Ring: a late packet of a unit before an arm's count that arrives after the
-  release of the old bank is checked against the new settings, so it can be
-  forwarded or dropped as a mismatch instead of dropped as late. No test
-  sends one (found by reading the engine).
-- Ring: whether a catch-up finds a unit past its deadline depends on the
-  cycle in which its packet is decided, while the reference model decides at
-  arrival. A packet that arrives just after a deadline and is decided before
-  the scan reaches the unit, or that arrives before a deadline and is decided
-  after the scan has generated the unit, gives one generated unit and one
-  skip where the model has them the other way round.
+- Ring: a unit held for a packet that arrived before its deadline waits for
+  the receive-queue decisions ahead of that packet, which the deadline limit
+  does not cover. The tag check blanks and counts any overwritten rows. With
+  the deeper receive queue, a run at the default build's largest deadline
+  blanked 9 units as tag misses, and deadlines up to 12,000 samples were
+  clear (`doc/ring.rst`, Limits).
+- Ring: a run of forwarded or mismatched packets of one flow replays every
+  packet behind the first, so such runs through a node outside the beam go
+  about three times slower. No test measures this. The unit case
+  `deadline_crowd` no longer reaches the catch-ups it was written for,
+  because its packets now arrive past the late limit.
+- Ring: the reference model decides a packet that arrives within 8 samples
+  of a deadline as too close to call, which ends `ring_random_e` and the
+  long form of `ring_faults_a`. The engine decides by the arrival count, as
+  `ring_arrival_instant` shows at one count on each side.
+- Ring: `ring_hold_dropped` sends its dropped packets one every 3 cycles,
+  because back to back they overflow the receive queue for other flows,
+  which the model cannot predict. The unit case `hold_dropped` holds the
+  flow's count of waiting packets above zero for the whole wait.
 - Ring: `ring_seven_beams_256` bounds the counters of the overload by the
   ring rules instead of predicting them, because the order in which queued
   packets are decided is left open. `ring_random_a` to `_c` draw no late,
   early, mismatch or hop-limit drops, resets or skew-buffer errors.
   `ring_faults_a` to `_c` draw those and a core reset of one node.
-  `ring_random_d` resets the ingest and the core of every node in traffic,
-  one core in each pair of opposite nodes inside a packet on its outputs,
-  and `ring_random_e` loses one unit and holds the next two on every link to
-  overflow the receive queue, with every unit checked against the
-  contributors it claims instead of the model. No ring test draws a
-  double-bit error in the receive queue, staging buffer or transmit queue
-  other than `ring_tail_ram_error`, and no random ring test changes a
-  stream's length in the arm that changes its beam's membership other than
-  the fault tests and `ring_random_d`.
-- Scrubber: a double-bit error in one
-  prototype tap hides a single-bit error in a lower tap of the same branch
-  until the next pass.
+  `ring_random_d` resets the ingest and the core of every node in traffic.
+  No ring test draws a double-bit error in the receive queue or staging
+  buffer other than `ring_tail_ram_error`, and `ring_tx_ded` flips only data
+  bits of a transmit-queue word.
+- Scrubber: a double-bit error in one prototype tap hides a single-bit error
+  in a lower tap of the same branch until the next pass.
 - Counters: saturation is reached only by forcing the count in the unit test
-  (`test-counters`). No top-level test saturates a counter through real
-  events, because every counter is 32 bits wide, adds at most one per core
-  cycle and cannot be preset over APB. The first saturation needs
-  4,294,967,295 events, which is at least 9.8 s of chip time at 437.5 MHz and
-  far beyond what the top-level simulation can run.
-  Stale and window drops are given to the streams that run at T when they are
-  counted, not by the beat's own count.
+  (`test-counters`). No top-level test saturates a counter, because every
+  counter is 32 bits wide, 0 after a core reset, adds at most one per core
+  cycle and cannot be preset over APB, so the first saturation needs
+  4,294,967,295 events (9.8 s of chip time), about 140 hours of processor
+  time at the tb10 harness's rate. Stale and window drops are given to the
+  streams that run at T when they are counted, not by the beat's own count.
 - Spectrometer: at N = 8,192 the shortest integration is one frame, so four
   streams dump at the channel rate and take about 25 % of the output. Next to
   ten tail beams, backpressure then drops dump packets (counted).
@@ -438,22 +430,20 @@ Weaknesses found and not fixed:
   word, so it bounds the DED count from below by the restarted words and
   accepts a restart at any frame of an integration that overlaps the
   injection.
-- Resampler: after a jump, a delay that moves faster than about 0.4 samples per
-  sample keeps outputs zeroed until the tap line is full (the specification
-  states this). Coefficient phases can sum to 2.4 in magnitude, so inputs near
-  full scale can saturate.
-- Timing: the commit engine's two-stage 64-bit compares, the RAM tile read
-  multiplexers with the SECDED decode, and the ring were timed only in the
-  reduced build and only before placement, with no wire delay. The default
-  build's 14 commit targets and 8,192-point RAMs have not been timed.
-- Top level: the random tests in CI keep the fractional delay in a 32-phase
-  band with slow rates. Only the long forms of `top_random_d` and `_e`
-  (`make test-long`) load the whole resampler table and draw delays over the
-  whole phase range at rates up to the largest, because loading the table
-  into four streams takes about 680,000 core cycles (27.8 cycles per word for
-  four streams, as `top_spectrometer_ecc` measured for 770 words). The random
-  tests draw playout delays from 12 to 48 only, because the tracker needs 8
-  samples on each side of the playout to decide a beat. No top-level test
-  arms with reason `RELOCK`. The scoreboard's check that every output
-  follows the landing in force for its count has not been shown to fail on a
-  deliberately wrong model.
+- Resampler: after a jump, a delay that moves faster than about 0.4 samples
+  per sample keeps outputs zeroed until the tap line is full (the
+  specification states this). Coefficient phases can sum to 2.4 in
+  magnitude, so inputs near full scale can saturate.
+- Timing: the commit engine's two-stage 64-bit compares and the RAM tile read
+  multiplexers with the SECDED decode were timed only before placement, with
+  no wire delay.
+- Top level: `top_random_f` and `_g` each load the whole resampler table into
+  one stream and move its delay over every phase at the largest first
+  difference in CI. The other random tests in CI keep the fractional delay
+  in a 32-phase band with slow rates. The random tests of
+  `ebc_tb_test_random` draw playout delays from 8 to 48, because the tracker
+  decides a beat only 8 samples inside the playout. `top_relock` arms and
+  relocks on one node only, so whether a relock resets the ring flows is not
+  checked. The scoreboard's check that every output follows the landing in
+  force for its count has not been shown to fail on a deliberately wrong
+  model.
