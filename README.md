@@ -367,6 +367,11 @@ details in `dv/mutants/survivors.rst`):
   proves M16 and M99, M16 only on the cycles where the reorder output is
   valid. For M40 a second proof by induction shows that the channel-order
   assertion never sees the changed reset value.
+- M13 (a reset value of 1 for the polyphase front end's multiplier valid)
+  survives since the sample order checks of the polyphase front end and the
+  reorder look at running streams only, which a relock needs. The spurious
+  sample after reset reaches no output that its case compares, and no case
+  or proof shows whether it can.
 - M133 (the carry of a flow's next unit into its upper bits) survives every
   case of `make test-ring-unit`, because no case runs a flow across a
   multiple of 2^28 units. M134 (PSLVERR of an ARM_CMD write with both arm and
