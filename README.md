@@ -300,8 +300,15 @@ Targets not met or not measured:
   `NumStreams` and `MaxLog2N`, so no instance of it can take the whole
   reduced netlist yet.
 - CI aims at half an hour for `.ci/run` on the 8-core machine and at under
-  100 minutes on two cores (`taskset -c 0,1 .ci/run`). Both aims are missed
-  or unmeasured. One run of this release on a clean clone, on six cores of
+  100 minutes on two cores (`taskset -c 0,1 .ci/run`). One run of this
+  release on a clean clone, on the 8-core machine with one layout beside it
+  at the lowest priority, took 1,766 s (29.4 minutes) for its parts side by
+  side: `make lint elab` 197 s, `make formal` 381 s, `make test` 919 s,
+  `make coverage` 4 s and `make mutants` 1,766 s. It ended with
+  `451 passed, 3 failed`, the three being two names of the hand-placed row H2
+  (which no longer places) and M13, both listed since and not run again as
+  a whole. The two-core aim is unmeasured. The run of the previous release,
+  on six cores of
   this machine while four layouts ran beside it at the lowest priority,
   ended with `415 passed, 0 failed` after 56.0 minutes (3,359 s):
   `make lint elab` 1,017 s, `make formal` 942 s (the receive queue proof
