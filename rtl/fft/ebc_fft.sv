@@ -158,6 +158,7 @@ module ebc_fft #(
       .tag_i      (link_tag[MaxLog2N]),
       .enable_i   (link_enable[MaxLog2N]),
       .log2n_i    (link_log2n[MaxLog2N]),
+      .locked_i   (time_i.locked),
       .out_valid_o(out_valid_o),
       .out_o      (out_o),
       .overflow_o (overflow_o)

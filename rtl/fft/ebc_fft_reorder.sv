@@ -14,6 +14,7 @@ module ebc_fft_reorder #(
     input  ebc_pkg::index_t       tag_i,
     input  logic                  enable_i,
     input  ebc_pkg::log2n_t       log2n_i,
+    input  logic                  locked_i,
     output logic                  out_valid_o,
     output ebc_pkg::bin18_t       out_o,
     output logic                  overflow_o
@@ -104,6 +105,9 @@ module ebc_fft_reorder #(
   cplx18_t                    out_data_q;
   logic                       seen_q;
   index_t                     last_tag_q;
+  logic                       locked_q;
+  logic                       jump_allowed_q;
+  logic                       tag_jump;
 
   // Record of the 256-sample block that holds a tag
   function automatic record_t record(logic bank, addr_t tag);
@@ -307,17 +311,31 @@ module ebc_fft_reorder #(
           data: out_data_q
       };
 
-  // Track the input order for the checks below. A relock moves the count only
-  // while every stream is stopped, so the order is checked while enabled.
+  // Track the input order for the checks below. A relock moves the count
+  // while every stream is stopped, so one jump between stopped samples is
+  // allowed after the time base loses its lock, until the stream runs again.
+  // The lock that follows reset allows none.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seen_q <= 1'b0;
       last_tag_q <= '0;
-    end else if (valid_i) begin
-      seen_q <= enable_i;
-      last_tag_q <= tag_i;
+      locked_q <= 1'b0;
+      jump_allowed_q <= 1'b0;
+    end else begin
+      locked_q <= locked_i;
+      if (locked_q && !locked_i) begin
+        jump_allowed_q <= 1'b1;
+      end else if (valid_i && (enable_i || tag_jump)) begin
+        jump_allowed_q <= 1'b0;
+      end
+      if (valid_i) begin
+        seen_q <= 1'b1;
+        last_tag_q <= tag_i;
+      end
     end
   end
+
+  assign tag_jump = seen_q && tag_i != last_tag_q + 1'b1;
 
   // Report RAM errors with the bank in the upper address bit
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -341,7 +359,6 @@ module ebc_fft_reorder #(
       bank_clash_a,
       write3_q.valid && read3_q.valid && read3_q.read && write3_q.bank == read3_q.bank, clk_i,
       rst_ni)
-  `EBC_ASSERT(tag_step_a, !(valid_i && enable_i && seen_q) || tag_i == last_tag_q + 1'b1, clk_i,
-              rst_ni)
+  `EBC_ASSERT(tag_step_a, !(valid_i && tag_jump) || (jump_allowed_q && !enable_i), clk_i, rst_ni)
 
 endmodule

@@ -141,6 +141,9 @@ module ebc_pfb #(
   logic                                        tbl_in_range_q;
   logic                                        seen_q;
   index_t                                      last_index_q;
+  logic                                        locked_q;
+  logic                                        jump_allowed_q;
+  logic                                        index_jump;
 
   // Pick the settings bank for each sample
   ebc_chan_cfg #(
@@ -506,25 +509,37 @@ module ebc_pfb #(
     end
   end
 
-  // Track the input order for the checks below. A stopped stream restarts its
-  // frames, and a relock moves the count only while every stream is stopped,
-  // so the order is checked between samples of a running stream only.
+  // Track the input order for the checks below. A relock moves the count
+  // while every stream is stopped, so one jump between stopped samples is
+  // allowed after the time base loses its lock, until the stream runs again.
+  // The lock that follows reset allows none.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seen_q <= 1'b0;
       last_index_q <= '0;
-    end else if (sel_valid) begin
-      seen_q <= sel_enable;
-      last_index_q <= sel_smp.index;
+      locked_q <= 1'b0;
+      jump_allowed_q <= 1'b0;
+    end else begin
+      locked_q <= time_i.locked;
+      if (locked_q && !time_i.locked) begin
+        jump_allowed_q <= 1'b1;
+      end else if (sel_valid && (sel_enable || index_jump)) begin
+        jump_allowed_q <= 1'b0;
+      end
+      if (sel_valid) begin
+        seen_q <= 1'b1;
+        last_index_q <= sel_smp.index;
+      end
     end
   end
+
+  assign index_jump = seen_q && sel_smp.index != last_index_q + 1'b1;
 
   `EBC_ASSERT_INIT(max_log2n_range_a, MaxLog2N >= Log2NMin && MaxLog2N <= Log2NLimit)
   `EBC_ASSERT_INIT(stream_range_a, Stream < MaxStreams)
   `EBC_ASSERT_KNOWN(in_valid_known_a, in_valid_i, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(tbl_req_known_a, tbl_req_i.req, clk_i, rst_ni)
-  `EBC_ASSERT(index_step_a,
-              !(sel_valid && sel_enable && seen_q) || sel_smp.index == last_index_q + 1'b1, clk_i,
+  `EBC_ASSERT(index_step_a, !(sel_valid && index_jump) || (jump_allowed_q && !sel_enable), clk_i,
               rst_ni)
   `EBC_ASSERT(
       log2n_build_a,

@@ -14,6 +14,7 @@ module ebc_fft_reorder_view #(
     input  ebc_pkg::index_t       tag_i,
     input  logic                  enable_i,
     input  ebc_pkg::log2n_t       log2n_i,
+    input  logic                  locked_i,
     output ebc_pkg::bin18_t       view_o,
     output logic                  overflow_o
 );
@@ -35,6 +36,7 @@ module ebc_fft_reorder_view #(
       .tag_i      (tag_i),
       .enable_i   (enable_i),
       .log2n_i    (log2n_i),
+      .locked_i   (locked_i),
       .out_valid_o(out_valid),
       .out_o      (reorder_out),
       .overflow_o (overflow_o)
