@@ -1230,11 +1230,14 @@ Proofs not done
 Deliberate test bugs for the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``dv/formal/faults.tsv`` holds one deliberate test bug per proof.
-``make formal-faults`` applies each to a copy of the tree under
-``build/formal/faults/`` and runs the proof's harness there as a bounded check
-from reset to the depth of its row. The row passes only when the check finds a
-counterexample, so a failed induction step is never taken as a kill.
+``dv/formal/faults.tsv`` holds at least one deliberate test bug per proof,
+and a further row of a proof is named ``proof:label``. ``make formal-faults``
+applies each to a copy of the tree under ``build/formal/faults/`` and runs the
+proof's harness there as a bounded check from reset to the depth of its row.
+The row passes only when the check finds a counterexample, so a failed
+induction step is never taken as a kill. You run some rows alone by naming
+their proof or row in ``FAULTS``, for example ``make formal-faults
+FAULTS=ring_tx_order:crc``.
 
 .. list-table::
    :header-rows: 1
@@ -1275,6 +1278,11 @@ counterexample, so a failed induction step is never taken as a kill.
      - The RAM is read one address ahead of the read pointer
      - 12
      - Caught in step 5 by the chosen flit's read in flight
+   * - ``ring_tx_order:crc``
+     - The CRC of a packet read with a double-bit error is broken only when
+       the running CRC, without its final inversion, equals the header's
+     - 12
+     - Caught in step 7 by the failing CRC at the next node
    * - ``packetizer_region``
      - A packet that closes short of its words is not made void
      - 22
@@ -1283,6 +1291,15 @@ counterexample, so a failed induction step is never taken as a kill.
      - A finished beat is written one place lower, over its header's place
      - 19
      - Caught in step 16 by a beat read of the chosen packet
+
+A bounded check with ``abc bmc3`` writes its trace through ``yosys-witness``,
+which stops with an error on an initial value that has no name in the witness
+map. Yosys names none of the flops that it makes from an unpacked array
+without a reset, so a harness keeps such arrays packed. The commit harness
+once held its delay line of T unpacked, and the ``commit`` row then failed
+under ``abc bmc3`` with no trace, although the engine had found the
+counterexample in step 6. The row runs with ``smtbmc yices``, the engine of
+``commit.sby``, and with the packed delay line both engines give a trace.
 
 Two more deliberate test bugs were applied by hand to copies of the tree and
 run as bounded checks from reset, outside ``make formal-faults``. TREADY

@@ -69,7 +69,7 @@ module commit_formal #(
   logic            [NumTargets-1:0] draining_before_q;
   count_t          [NumTargets-1:0] at_before_q;
   logic            [NumTargets-1:0] accepted_targets_q;
-  count_t                           time_delay_q     [3];
+  count_t          [           2:0] time_delay_q;
   logic            [NumTargets-1:0] reached_q;
   logic            [NumTargets-1:0] pending;
   logic                             two_pending;

@@ -3,7 +3,8 @@
 
 Each row names a depth, and the proof's harness is run there as a bounded
 check from reset of that depth, so that a kill is always a real trace and
-never a failed induction step.
+never a failed induction step. A proof with more than one row names the others
+as proof:label. Arguments pick rows by that name or by proof.
 """
 
 import os
@@ -22,14 +23,15 @@ def load_rows(wanted):
         for line in handle:
             if line.startswith("#") or not line.strip():
                 continue
-            proof, depth, path, old, new = line.rstrip("\n").split("\t")
-            if not wanted or proof in wanted:
-                rows.append((proof, int(depth), path, old, new))
+            name, depth, path, old, new = line.rstrip("\n").split("\t")
+            if not wanted or name in wanted or name.split(":")[0] in wanted:
+                rows.append((name, int(depth), path, old, new))
     return rows
 
 
-def run_row(proof, depth, path, old, new):
-    tree = os.path.join(ROOT, proof)
+def run_row(name, depth, path, old, new):
+    proof = name.split(":")[0]
+    tree = os.path.join(ROOT, name.replace(":", "_"))
     shutil.rmtree(tree, ignore_errors=True)
     os.makedirs(tree)
     for folder in ("rtl", "dv/formal"):
@@ -75,7 +77,7 @@ def run_row(proof, depth, path, old, new):
                                 capture_output=True, text=True, timeout=TIME_LIMIT)
     except subprocess.TimeoutExpired:
         return "timed out"
-    with open(os.path.join(ROOT, f"{proof}.log"), "w") as handle:
+    with open(os.path.join(ROOT, name.replace(":", "_") + ".log"), "w") as handle:
         handle.write(result.stdout)
     if "DONE (FAIL" in result.stdout:
         return None
@@ -85,14 +87,19 @@ def run_row(proof, depth, path, old, new):
 def main():
     os.makedirs(ROOT, exist_ok=True)
     status = 0
-    for proof, depth, path, old, new in load_rows(sys.argv[1:]):
-        print(f"fault: {proof} in {path}, bounded to {depth} steps", flush=True)
-        problem = run_row(proof, depth, path, old, new)
+    rows = load_rows(sys.argv[1:])
+    if not rows:
+        print(f"fault: no row of {TABLE} matches {' '.join(sys.argv[1:])}")
+        return 1
+    for name, depth, path, old, new in rows:
+        label = name.replace(":", "_")
+        print(f"fault: {name} in {path}, bounded to {depth} steps", flush=True)
+        problem = run_row(name, depth, path, old, new)
         if problem is None:
-            print(f"TEST formal_fault_{proof} PASS")
+            print(f"TEST formal_fault_{label} PASS")
         else:
-            print(f"fault: {proof}: {problem}")
-            print(f"TEST formal_fault_{proof} FAIL")
+            print(f"fault: {name}: {problem}")
+            print(f"TEST formal_fault_{label} FAIL")
             status = 1
     return status
 

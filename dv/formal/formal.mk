@@ -38,7 +38,9 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	  echo "TEST formal_$* FAIL"; exit 1; \
 	fi
 
-# Check that each proof fails on its deliberate test bug, outside CI
+# Check that each proof fails on its deliberate test bug, outside CI. FAULTS
+# picks rows by proof or by row name, for example FAULTS=ring_tx_order:crc.
+FAULTS ?=
 .PHONY: formal-faults
 formal-faults:
-	@$(PYTHON) dv/formal/fault_check.py
+	@$(PYTHON) dv/formal/fault_check.py $(FAULTS)
