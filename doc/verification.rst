@@ -223,12 +223,14 @@ the copy in the shadow bank.
        some drop, no CRC, early, mismatch or hop limit drop, no
        drop or skip counted once the overload has been decided, and on every
        node that received packets, as many arrivals as drops plus packets
-       passed on. With a receive queue of 16 data slots a run of this test
-       with ``dv/tb/run_tests.sh`` (which ``make
-       tb-run-ring_seven_beams_256`` calls) dropped no packet as receive
-       queue full. Node 1 dropped 564 packets as late, nodes 2 and 3
+       passed on. In a run of ``make tb-run-ring_seven_beams_256``, made
+       when every receive queue had 16 data slots, no packet was dropped as
+       receive queue full. Node 1 dropped 564 packets as late, nodes 2 and 3
        dropped 213 and 7, each within its bounds below, and all 896 claimed
-       units of each link and of the tail matched their claims. The excess is
+       units of each link and of the tail matched their claims. The queue
+       is now sized per build (``rx_queue_depth`` in ``ebc_ring_pkg``, see
+       the ring document's receive queue of each build), and these counts
+       have not been taken again at that size. The excess is
        dropped as late, because a node that falls behind generates units at
        their deadlines and drops the upstream packets that come after.
 
@@ -933,7 +935,7 @@ target with that proof has not been timed.
        A header entry holds one packet at a time, and a drop is one packet.
        Accepted packets are offered at the head and popped in arrival order,
        none lost or repeated
-     - ``ebc_ring_rx`` at its build size, 16 slots, 32 entries (``ring_rx``)
+     - ``ebc_ring_rx`` at 8 data slots and 16 header entries (``ring_rx``)
      - Induction, 1
      - 288 s alone, 474 s beside another proof, 1,564 s (397 s of
        processor time) at a load average of 19
