@@ -427,5 +427,13 @@ and the taken slots, must predict every ``loss_of_lock`` pulse to the cycle.
 
 The checks that relock is refused while streams run belong to the control
 block and are not made here. The exact limits (-2,048 and 2,047) of the
-low-bit head comparison and metastable resolution in the synchronizers are not
-exercised by any test.
+low-bit head comparison are not exercised by any test.
+
+In simulation each synchronizer of the ingest (``ebc_sync_bit`` for the FIFO
+pointers, ``ram_ready_i`` and the two event toggles, ``ebc_sync_reset`` for the
+resets) is a plain chain of two flops, so no test makes a crossing resolve
+late. The pointer crossings of both FIFOs are checked with a synchronizer that
+may resolve one edge late in the ``fifo_async`` proof, and the ingest write
+harness lets the read side free FIFO words after any delay (see the
+verification guide). The crossings of ``ram_ready_i`` and of the event
+toggles, and the reset synchronizers, have no such check.
