@@ -291,6 +291,7 @@
     bit           receive_lost   [longint];
     bit           transmit_lost  [longint];
     int           overflow_taken [2];
+    int           catch_ups      [2];
     bit           counting;
 
     function new();
@@ -306,6 +307,7 @@
         flits[k] = 0;
         tail_units[k] = 0;
         overflow_taken[k] = 0;
+        catch_ups[k] = 0;
       end
       foreach (blanks[s]) begin
         blanks[s] = 0;
@@ -647,8 +649,12 @@
       first = 1;
       for (t = next_unit[engine][flow]; t < up.ts; t += ChunkSamples) begin
         if (!member(engine, up.beam, t)) continue;
-        if (first) emit(engine, make_generated(up.beam, up.stream, t), ActGenerate, now);
-        else emit(engine, make_skip(up.beam, up.stream, t), ActSkip, now);
+        if (first) begin
+          emit(engine, make_generated(up.beam, up.stream, t), ActGenerate, now);
+          catch_ups[engine]++;
+        end else begin
+          emit(engine, make_skip(up.beam, up.stream, t), ActSkip, now);
+        end
         first = 0;
       end
       next_unit[engine][flow] = up.ts + ChunkSamples;

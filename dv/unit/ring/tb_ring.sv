@@ -183,6 +183,7 @@ module tb_ring;
   longint                     hold_to;
   int                         hold_gaps;
   int                         due_catch_ups;
+  int                         crowd_unit;
   int                         errors;
   int                         failed_tests;
 
@@ -1231,9 +1232,12 @@ module tb_ring;
     endfunction
 
     // Twelve flows fall due at the largest deadline while eight catch-ups, a
-    // CRC failure and an early skip packet arrive just ahead of it. The
-    // catch-ups take the job queue first, and no row of the late flows may
-    // be overwritten before it is read.
+    // CRC failure and an early skip packet arrive just ahead of it. A packet
+    // that arrives the limit of this build after its unit was ready is late,
+    // so beams 2 and 3 send the first unit that is not yet late then. Each of
+    // their flows generates unit 4 and sends skip packets for the units up to
+    // it. The catch-ups take the job queue first, and no row of the late flows
+    // may be overwritten before it is read.
     function longint test_deadline_crowd();
       longint start;
       for (int b = 0; b < 5; b++) set_beam(b, RoleMiddle, DirEast, DeadlineLimit);
@@ -1247,12 +1251,15 @@ module tb_ring;
         send_unit(3, index, 300 + 4 * Spacing);
       end
 
-      // Send unit 5 of beams 2 and 3 back to back, ending before unit 4 is due
+      // Send the catch-ups of beams 2 and 3 back to back, ending before unit 4 is due
       start = ready_at(4) + DeadlineLimit - 230;
-      for (int s = 0; s < Streams; s++) send(1, start, upstream(2, s, unit_at(5)));
+      crowd_unit = 4 + int'((start - ready_at(4) - BuildLimit) / ChunkSamples) + 1;
+      if (start < ready_at(crowd_unit) || start >= ready_at(crowd_unit) + BuildLimit)
+        $fatal(1, "deadline_crowd: unit %0d is early or late at %0d", crowd_unit, start);
+      for (int s = 0; s < Streams; s++) send(1, start, upstream(2, s, unit_at(crowd_unit)));
       send(1, start, upstream(0, 0, unit_at(4)), 1, 12);
       send(1, start, upstream_skip(1, 0, unit_at(34)));
-      for (int s = 0; s < Streams; s++) send(1, start, upstream(3, s, unit_at(5)));
+      for (int s = 0; s < Streams; s++) send(1, start, upstream(3, s, unit_at(crowd_unit)));
       return ready_at(7) + DeadlineLimit + 1000;
     endfunction
 
@@ -1803,6 +1810,22 @@ module tb_ring;
         failed_tests++;
       end else begin
         $display("TEST ring_deadline_wait_reached PASS");
+      end
+    end
+    if (index >= 0 && CaseNames[index] == "deadline_crowd") begin
+      int want_skips = 2 * Streams * (crowd_unit - 5);
+      $display("  %0d catch-ups with %0d skip packets, %0d late, %0d early and %0d CRC drops",
+               model.catch_ups[0], model.skips[0], model.drops[1][DropLate],
+               model.drops[1][DropEarly], model.drops[1][DropCrc]);
+      if (model.catch_ups[0] != 2 * Streams || model.skips[0] != want_skips ||
+          model.drops[1][DropLate] != 0 || model.drops[1][DropEarly] != 1 ||
+          model.drops[1][DropCrc] != 1) begin
+        $display("  expected %0d catch-ups with %0d skip packets and one early and one CRC drop",
+                 2 * Streams, want_skips);
+        $display("TEST ring_deadline_crowd_reached FAIL");
+        failed_tests++;
+      end else begin
+        $display("TEST ring_deadline_crowd_reached PASS");
       end
     end
     if (index >= 0 && CaseNames[index] == "late_catch_up") begin
