@@ -223,12 +223,14 @@ the copy in the shadow bank.
        some drop, no CRC, early, mismatch or hop limit drop, no
        drop or skip counted once the overload has been decided, and on every
        node that received packets, as many arrivals as drops plus packets
-       passed on. With a receive queue of 16 data slots a run of this test
-       with ``dv/tb/run_tests.sh`` (which ``make
-       tb-run-ring_seven_beams_256`` calls) dropped no packet as receive
-       queue full. Node 1 dropped 564 packets as late, nodes 2 and 3
+       passed on. In a run of ``make tb-run-ring_seven_beams_256``, made
+       when every receive queue had 16 data slots, no packet was dropped as
+       receive queue full. Node 1 dropped 564 packets as late, nodes 2 and 3
        dropped 213 and 7, each within its bounds below, and all 896 claimed
-       units of each link and of the tail matched their claims. The excess is
+       units of each link and of the tail matched their claims. The queue
+       is now sized per build (``rx_queue_depth`` in ``ebc_ring_pkg``, see
+       the ring document's receive queue of each build), and these counts
+       have not been taken again at that size. The excess is
        dropped as late, because a node that falls behind generates units at
        their deadlines and drops the upstream packets that come after.
 
@@ -933,7 +935,7 @@ target with that proof has not been timed.
        A header entry holds one packet at a time, and a drop is one packet.
        Accepted packets are offered at the head and popped in arrival order,
        none lost or repeated
-     - ``ebc_ring_rx`` at its build size, 16 slots, 32 entries (``ring_rx``)
+     - ``ebc_ring_rx`` at 8 data slots and 16 header entries (``ring_rx``)
      - Induction, 1
      - 288 s alone, 474 s beside another proof, 1,564 s (397 s of
        processor time) at a load average of 19
@@ -1230,11 +1232,14 @@ Proofs not done
 Deliberate test bugs for the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``dv/formal/faults.tsv`` holds one deliberate test bug per proof.
-``make formal-faults`` applies each to a copy of the tree under
-``build/formal/faults/`` and runs the proof's harness there as a bounded check
-from reset to the depth of its row. The row passes only when the check finds a
-counterexample, so a failed induction step is never taken as a kill.
+``dv/formal/faults.tsv`` holds at least one deliberate test bug per proof,
+and a further row of a proof is named ``proof:label``. ``make formal-faults``
+applies each to a copy of the tree under ``build/formal/faults/`` and runs the
+proof's harness there as a bounded check from reset to the depth of its row.
+The row passes only when the check finds a counterexample, so a failed
+induction step is never taken as a kill. You run some rows alone by naming
+their proof or row in ``FAULTS``, for example ``make formal-faults
+FAULTS=ring_tx_order:crc``.
 
 .. list-table::
    :header-rows: 1
@@ -1275,6 +1280,11 @@ counterexample, so a failed induction step is never taken as a kill.
      - The RAM is read one address ahead of the read pointer
      - 12
      - Caught in step 5 by the chosen flit's read in flight
+   * - ``ring_tx_order:crc``
+     - The CRC of a packet read with a double-bit error is broken only when
+       the running CRC, without its final inversion, equals the header's
+     - 12
+     - Caught in step 7 by the failing CRC at the next node
    * - ``packetizer_region``
      - A packet that closes short of its words is not made void
      - 22
@@ -1283,6 +1293,15 @@ counterexample, so a failed induction step is never taken as a kill.
      - A finished beat is written one place lower, over its header's place
      - 19
      - Caught in step 16 by a beat read of the chosen packet
+
+A bounded check with ``abc bmc3`` writes its trace through ``yosys-witness``,
+which stops with an error on an initial value that has no name in the witness
+map. Yosys names none of the flops that it makes from an unpacked array
+without a reset, so a harness keeps such arrays packed. The commit harness
+once held its delay line of T unpacked, and the ``commit`` row then failed
+under ``abc bmc3`` with no trace, although the engine had found the
+counterexample in step 6. The row runs with ``smtbmc yices``, the engine of
+``commit.sby``, and with the packed delay line both engines give a trace.
 
 Two more deliberate test bugs were applied by hand to copies of the tree and
 run as bounded checks from reset, outside ``make formal-faults``. TREADY
