@@ -385,6 +385,14 @@ module tb_control #(
 
   // Access types of the plain registers
   task automatic test_access_types();
+    logic            [31:0] rdata;
+    logic            [31:0] result_before;
+    logic            [31:0] status_before;
+    logic            [31:0] status_after;
+    bit                     err;
+    bit                     ready_before;
+    int                     waits;
+    longint unsigned        commit;
     begin_test("access_types");
     foreach (regs[k]) begin
       logic [31:0] value;
@@ -428,6 +436,25 @@ module tb_control #(
       end
     end
     check_settings("after restore");
+
+    // End the RAM clear for the ARM_CMD write, which waits for it
+    ready_before = ram_ready;
+    ram_ready = 1'b1;
+    rd(16'(addr_of("ARM_RESULT")), result_before);
+    rd(16'(addr_of("STATUS")), status_before);
+    apb(1'b1, 16'(addr_of("ARM_CMD")), 32'h3, 4'hf, rdata, err, waits, commit);
+    if (!err || waits != 1) begin
+      fail($sformatf("ARM_CMD with arm and cancel set: err %0d wait cycles %0d", err, waits));
+    end
+    idle(8);
+    check(16'(addr_of("ARM_RESULT")), result_before, "after ARM_CMD with arm and cancel set");
+    check(16'(addr_of("ARM_PENDING")), '0, "after ARM_CMD with arm and cancel set");
+    check(16'(addr_of("ARM_DRAINING")), '0, "after ARM_CMD with arm and cancel set");
+    rd(16'(addr_of("STATUS")), status_after);
+    if (status_after[9] !== status_before[9]) begin
+      fail("STATUS.arm_reject changed after ARM_CMD with arm and cancel set");
+    end
+    ram_ready = ready_before;
     end_test("access_types");
   endtask
 
@@ -975,6 +1002,19 @@ module tb_control #(
       fail($sformatf("ARM_CMD write waited %0d cycles, err %0d", waits, err));
     end
     check(16'(addr_of("ARM_RESULT")), time_base.locked ? 32'h2 : 32'h1, "empty arm after the wait");
+    ram_ready = 1'b0;
+    fork
+      apb(1'b1, 16'(addr_of("ARM_CMD")), 32'h3, 4'hf, rdata, err, waits, commit);
+      begin
+        idle(25);
+        ram_ready = 1'b1;
+      end
+    join
+    if (waits < 25 || !err) begin
+      fail($sformatf("ARM_CMD with arm and cancel set waited %0d cycles, err %0d", waits, err));
+    end
+    check(16'(addr_of("ARM_RESULT")), time_base.locked ? 32'h2 : 32'h1,
+          "after ARM_CMD with arm and cancel set");
     wr(16'(addr_of("STATUS")), 32'hfff);
     ram_ready = 1'b0;
     apb(1'b0, 16'(addr_of("STREAM_CTRL[0][1]")), '0, 4'h0, rdata, err, waits, commit);
