@@ -39,6 +39,7 @@ module commit_formal #(
   logic                             reject;
   logic                             landed;
   logic                             relock_ok;
+  logic                             landing_near;
   logic            [NumTargets-1:0] active;
   logic            [NumTargets-1:0] armed;
   logic            [NumTargets-1:0] draining;
@@ -107,13 +108,11 @@ module commit_formal #(
       .relock_i       (relock),
       .log2n_active_i (log2n_active),
       .log2n_shadow_i (log2n_shadow),
-      .enable_active_i(enable_active),
-      .enable_shadow_i(enable_shadow),
       .busy_o         (busy),
       .result_o       (result),
       .reject_o       (reject),
       .landed_o       (landed),
-      .relock_ok_o    (relock_ok),
+      .landing_near_o (landing_near),
       .active_o       (active),
       .armed_o        (armed),
       .draining_o     (draining),
@@ -121,6 +120,10 @@ module commit_formal #(
       .release_o      (release_pulse),
       .at_o           (at)
   );
+
+  // Allow a relock as the control block does
+  assign relock_ok = enable_active == '0 && !landing_near &&
+      (armed[NumStreams-1:0] & (enable_active ^ enable_shadow)) == '0;
 
   // Follow the control block's rules: one check at a time, a relock only when
   // allowed, and bank lengths in range that hold during a check. A command is

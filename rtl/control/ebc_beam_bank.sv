@@ -5,22 +5,21 @@ module ebc_beam_bank #(
     parameter int unsigned MaxLog2N   = 13,
     parameter int unsigned SkewRows   = 1024
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic              [ 7:2] offset_i,
-    input  logic                     write_i,
-    input  logic              [31:0] wdata_i,
-    input  logic                     commit_i,
-    input  logic                     active_i,
-    input  logic                     armed_i,
-    input  logic                     draining_i,
-    input  logic                     locked_i,
-    input  logic                     release_i,
-    input  ebc_pkg::count_t          at_i,
-    output logic                     hit_o,
-    output logic                     error_o,
-    output logic              [31:0] rdata_o,
-    output ebc_pkg::beam_sw_t        sw_o
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic               [                    7:2] offset_i,
+    input  logic                                         select_i,
+    input  logic                                         write_i,
+    input  logic               [                   31:0] wdata_i,
+    input  logic                                         commit_i,
+    input  logic                                         active_i,
+    input  logic                                         armed_i,
+    input  logic                                         draining_i,
+    input  logic                                         release_i,
+    input  logic               [ebc_pkg::Log2NLimit-1:0] at_i,
+    output logic               [                   31:0] rdata_o,
+    output ebc_pkg::beam_cfg_t                           cur_o,
+    output ebc_pkg::beam_cfg_t                           next_o
 );
 
   `include "ebc_assert.svh"
@@ -43,16 +42,17 @@ module ebc_beam_bank #(
   localparam logic [4:0] WordPhaseFirst = 5'd4;
   localparam logic [4:0] WordPhaseLast = 5'd11;
 
-  beam_cfg_t       bank_q          [2];
-  beam_cfg_t       read_cfg;
-  logic            bank_sel;
-  logic      [4:0] word;
-  logic            is_phase;
-  logic      [1:0] phase_stream;
-  logic            is_phase_value;
-  logic            delay_bad;
-  logic            do_write;
-  logic            unused_draining;
+  beam_cfg_t        cur_q;
+  beam_cfg_t        next_q;
+  beam_cfg_t        read_cfg;
+  logic      [31:0] rdata_d;
+  logic      [31:0] rdata_q;
+  logic             bank_sel;
+  logic      [ 4:0] word;
+  logic             is_phase;
+  logic      [ 1:0] phase_stream;
+  logic             is_phase_value;
+  logic             do_write;
 
   // Decode the offset
   assign bank_sel = offset_i[7];
@@ -60,68 +60,74 @@ module ebc_beam_bank #(
   assign phase_stream = 2'((word - WordPhaseFirst) >> 1);
   assign is_phase = word >= WordPhaseFirst && word <= WordPhaseLast && 32'(phase_stream) < NumStreams;
   assign is_phase_value = word[0];
-  assign hit_o = word <= WordDeadline || is_phase;
 
-  // Read the selected word
-  assign read_cfg = bank_q[bank_sel];
+  // Read the addressed bank word into the read register
+  assign read_cfg = (bank_sel == active_i) ? cur_q : next_q;
 
   always_comb begin
-    rdata_o = '0;
+    rdata_d = '0;
     unique case (word)
-      WordCtrl: rdata_o[3:0] = {read_cfg.out_fmt, read_cfg.dir, read_cfg.role};
-      WordEpoch: rdata_o[15:0] = read_cfg.epoch;
-      WordLaunch: rdata_o[15:0] = read_cfg.launch_delay;
-      WordDeadline: rdata_o[15:0] = read_cfg.deadline;
+      WordCtrl: rdata_d[3:0] = {read_cfg.out_fmt, read_cfg.dir, read_cfg.role};
+      WordEpoch: rdata_d[15:0] = read_cfg.epoch;
+      WordLaunch: rdata_d[15:0] = read_cfg.launch_delay;
+      WordDeadline: rdata_d[15:0] = read_cfg.deadline;
       default: begin
         if (is_phase) begin
-          rdata_o = is_phase_value ? read_cfg.phase[phase_stream] : read_cfg.phase_step[phase_stream];
+          rdata_d = is_phase_value ? read_cfg.phase[phase_stream] : read_cfg.phase_step[phase_stream];
         end
       end
     endcase
   end
 
-  // Refuse the active bank, a locked shadow and a delay above the limit
-  assign delay_bad = (word == WordDeadline || word == WordLaunch) &&
-      32'(wdata_i[15:0]) > DelayLimit;
-  assign error_o = write_i && hit_o && (bank_sel == active_i || locked_i || delay_bad);
-  assign do_write = commit_i && write_i;
-
-  // Copy the new active bank into the released one, or write the shadow
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bank_q[0] <= '0;
-      bank_q[1] <= '0;
-      bank_q[0].deadline <= 16'(DeadlineReset);
-      bank_q[1].deadline <= 16'(DeadlineReset);
+      rdata_q <= '0;
+    end else begin
+      rdata_q <= select_i ? rdata_d : '0;
+    end
+  end
+
+  // Land the shadow on release, which then stays as the copy
+  assign do_write = commit_i && write_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_q <= '0;
+      cur_q.deadline <= 16'(DeadlineReset);
     end else if (release_i) begin
-      bank_q[active_i] <= bank_q[!active_i];
+      cur_q <= next_q;
+    end
+  end
+
+  // Write the shadow
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_q <= '0;
+      next_q.deadline <= 16'(DeadlineReset);
     end else if (do_write) begin
       unique case (word)
         WordCtrl: begin
-          bank_q[bank_sel].role <= beam_role_e'(wdata_i[1:0]);
-          bank_q[bank_sel].dir <= ring_dir_e'(wdata_i[2]);
-          bank_q[bank_sel].out_fmt <= out_fmt_e'(wdata_i[3]);
+          next_q.role <= beam_role_e'(wdata_i[1:0]);
+          next_q.dir <= ring_dir_e'(wdata_i[2]);
+          next_q.out_fmt <= out_fmt_e'(wdata_i[3]);
         end
-        WordEpoch: bank_q[bank_sel].epoch <= wdata_i[15:0];
-        WordLaunch: bank_q[bank_sel].launch_delay <= wdata_i[15:0];
-        WordDeadline: bank_q[bank_sel].deadline <= wdata_i[15:0];
+        WordEpoch: next_q.epoch <= wdata_i[15:0];
+        WordLaunch: next_q.launch_delay <= wdata_i[15:0];
+        WordDeadline: next_q.deadline <= wdata_i[15:0];
         default: begin
           if (is_phase && is_phase_value) begin
-            bank_q[bank_sel].phase[phase_stream] <= wdata_i;
+            next_q.phase[phase_stream] <= wdata_i;
           end else if (is_phase) begin
-            bank_q[bank_sel].phase_step[phase_stream] <= wdata_i;
+            next_q.phase_step[phase_stream] <= wdata_i;
           end
         end
       endcase
     end
   end
 
-  // Drive the active and next settings
-  assign sw_o.pending = armed_i;
-  assign sw_o.at = at_i;
-  assign sw_o.cur = bank_q[active_i];
-  assign sw_o.next = bank_q[!active_i];
-  assign unused_draining = draining_i;
+  assign rdata_o = rdata_q;
+  assign cur_o   = cur_q;
+  assign next_o  = next_q;
 
   `EBC_ASSERT_INIT(DeadlineFits, DelayLimit < 65536)
   `EBC_ASSERT_INIT(RowsCoverDelay, RowSamples * SkewRows > DeadlineRowMargin)
@@ -131,13 +137,13 @@ module ebc_beam_bank #(
       BankLimitPositive,
       (ReleaseLengths - 2) * (1 << MaxLog2N) > RingReadyMargin - ChunkSamples + RingWaitSamples + 1)
   `EBC_ASSERT_INIT(ReadBeforeRelease, LastRead < Release)
-  `EBC_ASSERT(WriteHits, do_write |-> hit_o, clk_i, rst_ni)
-  `EBC_ASSERT(WriteOnlyShadow, do_write |-> bank_sel != active_i && !locked_i && !release_i, clk_i,
-              rst_ni)
+  `EBC_ASSERT(WriteOnlyShadow, do_write |-> bank_sel != active_i && !release_i, clk_i, rst_ni)
   `EBC_ASSERT(ReleaseWhileDraining, release_i |-> armed_i && draining_i, clk_i, rst_ni)
-  `EBC_ASSERT(DeadlineInRange, 32'(sw_o.cur.deadline) <= DelayLimit, clk_i, rst_ni)
-  `EBC_ASSERT(LaunchInRange, 32'(sw_o.cur.launch_delay) <= DelayLimit, clk_i, rst_ni)
-  `EBC_ASSERT(BeamOnFrame, armed_i |-> at_i[Log2NLimit-1:0] == '0, clk_i, rst_ni)
-  `EBC_ASSERT_KNOWN(SwKnown, sw_o, clk_i, rst_ni)
+  `EBC_ASSERT(DeadlineInRange, 32'(cur_q.deadline) <= DelayLimit, clk_i, rst_ni)
+  `EBC_ASSERT(LaunchInRange, 32'(cur_q.launch_delay) <= DelayLimit, clk_i, rst_ni)
+  `EBC_ASSERT(BeamOnFrame, armed_i |-> at_i == '0, clk_i, rst_ni)
+  `EBC_ASSERT(CopyAfterRelease, $past(release_i) |-> cur_q == next_q, clk_i, rst_ni)
+  `EBC_ASSERT_KNOWN(CurKnown, cur_q, clk_i, rst_ni)
+  `EBC_ASSERT_KNOWN(NextKnown, next_q, clk_i, rst_ni)
 
 endmodule

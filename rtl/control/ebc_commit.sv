@@ -16,13 +16,11 @@ module ebc_commit #(
     input  logic                                relock_i,
     input  ebc_pkg::log2n_t    [NumStreams-1:0] log2n_active_i,
     input  ebc_pkg::log2n_t    [NumStreams-1:0] log2n_shadow_i,
-    input  logic               [NumStreams-1:0] enable_active_i,
-    input  logic               [NumStreams-1:0] enable_shadow_i,
     output logic                                busy_o,
     output logic               [           4:0] result_o,
     output logic                                reject_o,
     output logic                                landed_o,
-    output logic                                relock_ok_o,
+    output logic                                landing_near_o,
     output logic               [NumTargets-1:0] active_o,
     output logic               [NumTargets-1:0] armed_o,
     output logic               [NumTargets-1:0] draining_o,
@@ -167,7 +165,6 @@ module ebc_commit #(
   logic                          accept_cancel;
   logic         [NumTargets-1:0] cancel_targets;
   logic         [NumTargets-1:0] check_lock;
-  logic         [NumStreams-1:0] enable_change;
   logic         [NumTargets-1:0] disarm;
   count_t                        count_one_q;
   count_t                        count_two_q;
@@ -428,13 +425,6 @@ module ebc_commit #(
   end
 
   // Report the result of a command or a relock
-  always_comb begin
-    enable_change = '0;
-    for (int s = 0; s < NumStreams; s++) begin
-      enable_change[s] = armed_q[s] && (enable_active_i[s] != enable_shadow_i[s]);
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       result_q <= '0;
@@ -460,8 +450,7 @@ module ebc_commit #(
   assign result_o = result_q;
   assign reject_o = reject_q;
   assign landed_o = landed_event_q;
-  assign relock_ok_o = enable_active_i == '0 && enable_change == '0 && (soon_q & armed_q) == '0 &&
-      (landed_q & armed_q) == '0;
+  assign landing_near_o = ((soon_q | landed_q) & armed_q) != '0;
   assign active_o = active_q;
   assign armed_o = armed_q;
   assign draining_o = landed_q;
@@ -471,7 +460,7 @@ module ebc_commit #(
 
   `EBC_ASSERT_INIT(StreamsInRange, NumStreams >= 1 && NumStreams <= MaxStreams)
   `EBC_ASSERT(OneCheckAtATime, cmd_valid_i |-> !busy_o, clk_i, rst_ni)
-  `EBC_ASSERT(NoRelockInCheck, relock_i |-> !busy_o && relock_ok_o, clk_i, rst_ni)
+  `EBC_ASSERT(NoRelockInCheck, relock_i |-> !busy_o && !landing_near_o, clk_i, rst_ni)
   `EBC_ASSERT(LandedIsArmed, (landed_q & ~armed_q) == '0, clk_i, rst_ni)
   `EBC_ASSERT(ArmOnlyIdle, accept_arm |-> (three_q.targets & armed_q) == '0, clk_i, rst_ni)
   `EBC_ASSERT(ReleaseAfterLanding, release_now != '0 |-> (release_now & ~landed_q) == '0, clk_i,

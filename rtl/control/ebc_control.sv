@@ -44,6 +44,16 @@ module ebc_control #(
   import ebc_pkg::*;
 
   localparam int unsigned NumTargets = MaxStreams + NumBeams;
+  localparam int unsigned DelayLimit = ring_delay_limit(MaxLog2N, SkewRows);
+
+  // Stream and beam bank words
+  localparam logic [4:0] StreamWordCtrl = 5'd0;
+  localparam logic [4:0] StreamWordSpecCfg = 5'd3;
+  localparam logic [4:0] StreamWordLast = 5'd19;
+  localparam logic [4:0] BeamWordLaunch = 5'd2;
+  localparam logic [4:0] BeamWordDeadline = 5'd3;
+  localparam logic [4:0] BeamWordPhaseFirst = 5'd4;
+  localparam logic [4:0] BeamWordPhaseLast = 5'd11;
 
   // Table window words
   localparam logic [1:0] WordTblSel = 2'd0;
@@ -104,8 +114,21 @@ module ebc_control #(
   logic        [          31:0] stream_rdata;
   logic        [          31:0] beam_rdata;
   logic        [          31:0] read_data;
+  logic                         unit_read_q;
+  logic                         unit_read_d;
+  logic        [          31:0] unit_rdata;
 
-  logic        [NumStreams-1:0] stream_hit_vec;
+  logic        [           4:0] bank_word;
+  logic                         bank_half;
+  logic                         stream_word_hit;
+  logic                         stream_in_bank;
+  logic                         log2n_bad;
+  logic        [           1:0] phase_stream;
+  logic                         beam_word_hit;
+  logic                         delay_bad;
+  logic                         relock_ok;
+  logic                         landing_near;
+
   logic        [NumStreams-1:0] stream_selected;
   logic        [NumStreams-1:0] stream_error_vec;
   logic        [          31:0] stream_rdata_vec  [NumStreams];
@@ -120,7 +143,6 @@ module ebc_control #(
   logic        [NumStreams-1:0] enable_shadow;
   logic        [NumStreams-1:0] gain_bank_active;
   logic        [NumStreams-1:0] gain_bank_shadow;
-  logic        [  NumBeams-1:0] beam_hit_vec;
   logic        [  NumBeams-1:0] beam_error_vec;
   logic        [  NumBeams-1:0] beam_addressed;
   logic                         unused_prot;
@@ -131,7 +153,6 @@ module ebc_control #(
   logic        [           4:0] arm_result;
   logic                         arm_reject;
   logic                         arm_landed;
-  logic                         relock_ok;
   logic                         cmd_valid;
   logic        [NumTargets-1:0] target_active;
   logic        [NumTargets-1:0] target_armed;
@@ -187,9 +208,38 @@ module ebc_control #(
     end
   end
 
+  // Decode the bank word, which is the same in every stream and every beam
+  assign bank_word = req_q.addr[6:2];
+  assign bank_half = req_q.addr[7];
+  assign stream_in_bank = req_q.addr[8];
+  assign stream_word_hit = stream_in_bank ? (bank_word <= StreamWordLast &&
+                                             (SpectrometerEnable || bank_word != StreamWordSpecCfg)) :
+      req_q.addr[7:2] == '0;
+  assign phase_stream = 2'((bank_word - BeamWordPhaseFirst) >> 1);
+  assign beam_word_hit = bank_word < BeamWordPhaseFirst ||
+      (bank_word <= BeamWordPhaseLast && 32'(phase_stream) < NumStreams);
+
   assign table_hit = table_sel && table_word <= WordTblData;
-  assign stream_hit = |(stream_selected & stream_hit_vec);
-  assign beam_hit = BeamEnable && beam_sel && 32'(beam_index) < NumBeams && |beam_hit_vec;
+  assign stream_hit = stream_selected != '0 && stream_word_hit;
+  assign beam_hit = BeamEnable && beam_sel && 32'(beam_index) < NumBeams && beam_word_hit;
+
+  // Refuse the active bank, a locked shadow and a value out of range
+  assign log2n_bad = bank_word == StreamWordCtrl &&
+      (req_q.wdata[4:1] < log2n_t'(Log2NMin) || req_q.wdata[4:1] > log2n_t'(MaxLog2N));
+  assign delay_bad = (bank_word == BeamWordLaunch || bank_word == BeamWordDeadline) &&
+      32'(req_q.wdata[15:0]) > DelayLimit;
+
+  always_comb begin
+    for (int s = 0; s < NumStreams; s++) begin
+      stream_error_vec[s] = req_q.write && stream_in_bank &&
+          (bank_half == target_active[s] || target_locked[s] || log2n_bad);
+    end
+    for (int b = 0; b < NumBeams; b++) begin
+      beam_error_vec[b] = req_q.write &&
+          (bank_half == target_active[MaxStreams+b] || target_locked[MaxStreams+b] || delay_bad);
+    end
+  end
+
   assign hit = aligned && (global_hit || table_hit || counter_hit || stream_hit || beam_hit);
   assign is_tbl_data = table_sel && table_word == WordTblData;
 
@@ -222,8 +272,7 @@ module ebc_control #(
     if (is_tbl_data && tbl_error) begin
       access_error = 1'b1;
     end
-    // Every bank decodes the same offset, so only the addressed target's verdict counts
-    if (stream_hit && |(stream_selected & stream_hit_vec & stream_error_vec)) begin
+    if (stream_hit && |(stream_selected & stream_error_vec)) begin
       access_error = 1'b1;
     end
     if (beam_hit && |(beam_addressed & beam_error_vec)) begin
@@ -236,6 +285,7 @@ module ebc_control #(
     state_d = state_q;
     pslverr_d = pslverr_q;
     prdata_d = prdata_q;
+    unit_read_d = 1'b0;
     commit = 1'b0;
     tbl_push = 1'b0;
     tbl_read = 1'b0;
@@ -264,9 +314,10 @@ module ebc_control #(
           tbl_read = 1'b1;
           state_d  = StTable;
         end else begin
-          commit   = 1'b1;
+          commit = 1'b1;
           prdata_d = req_q.write ? '0 : read_data;
-          state_d  = StResp;
+          unit_read_d = !req_q.write && !global_sel && !table_sel;
+          state_d = StResp;
         end
       end
       StTable: begin
@@ -289,19 +340,24 @@ module ebc_control #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= StIdle;
-      pslverr_q <= 1'b0;
-      prdata_q  <= '0;
+      state_q     <= StIdle;
+      pslverr_q   <= 1'b0;
+      prdata_q    <= '0;
+      unit_read_q <= 1'b0;
     end else begin
-      state_q   <= state_d;
-      pslverr_q <= pslverr_d;
-      prdata_q  <= prdata_d;
+      state_q     <= state_d;
+      pslverr_q   <= pslverr_d;
+      prdata_q    <= prdata_d;
+      unit_read_q <= unit_read_d;
     end
   end
 
-  assign pready_o  = state_q == StResp;
-  assign pslverr_o = pready_o && pslverr_q;
-  assign prdata_o  = pready_o ? prdata_q : '0;
+  // The counters and banks register their own read word, and every word that is not addressed is zero
+  assign unit_rdata = counter_rdata | stream_rdata | beam_rdata;
+
+  assign pready_o   = state_q == StResp;
+  assign pslverr_o  = pready_o && pslverr_q;
+  assign prdata_o   = pready_o ? (prdata_q | (unit_read_q ? unit_rdata : '0)) : '0;
 
   // Global registers, status and interrupt
   ebc_control_regs #(
@@ -389,26 +445,11 @@ module ebc_control #(
   always_comb begin
     stream_rdata = '0;
     for (int s = 0; s < NumStreams; s++) begin
-      if (stream_selected[s]) begin
-        stream_rdata = stream_rdata_vec[s];
-      end
+      stream_rdata = stream_rdata | stream_rdata_vec[s];
     end
   end
 
-  always_comb begin
-    read_data = '0;
-    if (global_sel) begin
-      read_data = global_rdata;
-    end else if (table_sel) begin
-      read_data = table_rdata;
-    end else if (counter_hit) begin
-      read_data = counter_rdata;
-    end else if (stream_sel) begin
-      read_data = stream_rdata;
-    end else if (beam_sel) begin
-      read_data = beam_rdata;
-    end
-  end
+  assign read_data = global_sel ? global_rdata : (table_sel ? table_rdata : '0);
 
   // Write the table window
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -439,10 +480,10 @@ module ebc_control #(
   logic   [NumStreams-1:0] counter_enable_next;
 
   for (genvar s = 0; s < NumStreams; s++) begin : gen_counter_stream
-    assign counter_pending[s]     = stream_sw_o[s].pending;
-    assign counter_at[s]          = stream_sw_o[s].at;
-    assign counter_enable_cur[s]  = stream_sw_o[s].cur.enable;
-    assign counter_enable_next[s] = stream_sw_o[s].next.enable;
+    assign counter_pending[s]     = target_armed[s];
+    assign counter_at[s]          = target_at[s];
+    assign counter_enable_cur[s]  = enable_active[s];
+    assign counter_enable_next[s] = enable_shadow[s];
   end
 
   ebc_counters #(
@@ -452,7 +493,7 @@ module ebc_control #(
   ) u_counters (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .addr_i          (req_q.addr),
+      .addr_i          (paddr_i),
       .clear_i         (commit_write),
       .time_i          (time_i),
       .stream_pending_i(counter_pending),
@@ -478,30 +519,32 @@ module ebc_control #(
       .MaxLog2N  (MaxLog2N),
       .BeamEnable(BeamEnable)
   ) u_commit (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .time_i         (time_i),
-      .cmd_valid_i    (cmd_valid),
-      .cmd_cancel_i   (req_q.wdata[1]),
-      .cmd_targets_i  (arm_targets),
-      .cmd_count_i    (arm_count),
-      .relock_i       (ingest_cfg_o.relock),
-      .log2n_active_i (log2n_active),
-      .log2n_shadow_i (log2n_shadow),
-      .enable_active_i(enable_active),
-      .enable_shadow_i(enable_shadow),
-      .busy_o         (arm_busy),
-      .result_o       (arm_result),
-      .reject_o       (arm_reject),
-      .landed_o       (arm_landed),
-      .relock_ok_o    (relock_ok),
-      .active_o       (target_active),
-      .armed_o        (target_armed),
-      .draining_o     (target_draining),
-      .locked_o       (target_locked),
-      .release_o      (target_release),
-      .at_o           (target_at)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .time_i        (time_i),
+      .cmd_valid_i   (cmd_valid),
+      .cmd_cancel_i  (req_q.wdata[1]),
+      .cmd_targets_i (arm_targets),
+      .cmd_count_i   (arm_count),
+      .relock_i      (ingest_cfg_o.relock),
+      .log2n_active_i(log2n_active),
+      .log2n_shadow_i(log2n_shadow),
+      .busy_o        (arm_busy),
+      .result_o      (arm_result),
+      .reject_o      (arm_reject),
+      .landed_o      (arm_landed),
+      .landing_near_o(landing_near),
+      .active_o      (target_active),
+      .armed_o       (target_armed),
+      .draining_o    (target_draining),
+      .locked_o      (target_locked),
+      .release_o     (target_release),
+      .at_o          (target_at)
   );
+
+  // Allow a relock only while every stream is stopped and no stream arm changes that
+  assign relock_ok = enable_active == '0 && !landing_near &&
+      (target_armed[NumStreams-1:0] & (enable_active ^ enable_shadow)) == '0;
 
   // Stream banks
   for (genvar s = 0; s < NumStreams; s++) begin : gen_stream
@@ -519,25 +562,26 @@ module ebc_control #(
         .MaxLog2N          (MaxLog2N),
         .SpectrometerEnable(SpectrometerEnable)
     ) u_bank (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .offset_i    (req_q.addr[8:2]),
-        .write_i     (req_q.write),
-        .wdata_i     (req_q.wdata),
-        .commit_i    (stream_commit[s]),
-        .active_i    (target_active[s]),
-        .armed_i     (target_armed[s]),
-        .draining_i  (target_draining[s]),
-        .locked_i    (target_locked[s]),
-        .release_i   (target_release[s]),
-        .at_i        (target_at[s]),
-        .hit_o       (stream_hit_vec[s]),
-        .error_o     (stream_error_vec[s]),
-        .rdata_o     (stream_rdata_vec[s]),
-        .active_cfg_o(stream_active[s]),
-        .shadow_cfg_o(stream_shadow[s]),
-        .sw_o        (stream_sw_o[s])
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .offset_i  (req_q.addr[8:2]),
+        .select_i  (stream_selected[s]),
+        .write_i   (req_q.write),
+        .wdata_i   (req_q.wdata),
+        .commit_i  (stream_commit[s]),
+        .active_i  (target_active[s]),
+        .armed_i   (target_armed[s]),
+        .draining_i(target_draining[s]),
+        .release_i (target_release[s]),
+        .rdata_o   (stream_rdata_vec[s]),
+        .cur_o     (stream_active[s]),
+        .next_o    (stream_shadow[s])
     );
+
+    assign stream_sw_o[s].pending = target_armed[s];
+    assign stream_sw_o[s].at = target_at[s];
+    assign stream_sw_o[s].cur = stream_active[s];
+    assign stream_sw_o[s].next = stream_shadow[s];
   end
 
   // Targets of streams outside the build are never armed
@@ -552,8 +596,10 @@ module ebc_control #(
 
   // Beam banks
   if (BeamEnable) begin : gen_beams
-    logic [        31:0] beam_rdata_vec[NumBeams];
-    logic [NumBeams-1:0] beam_commit;
+    logic      [        31:0] beam_rdata_vec[NumBeams];
+    logic      [NumBeams-1:0] beam_commit;
+    beam_cfg_t [NumBeams-1:0] beam_cur;
+    beam_cfg_t [NumBeams-1:0] beam_next;
 
     for (genvar b = 0; b < NumBeams; b++) begin : gen_beam
       assign beam_commit[b] = commit && beam_addressed[b];
@@ -566,28 +612,30 @@ module ebc_control #(
           .clk_i     (clk_i),
           .rst_ni    (rst_ni),
           .offset_i  (req_q.addr[7:2]),
+          .select_i  (beam_addressed[b]),
           .write_i   (req_q.write),
           .wdata_i   (req_q.wdata),
           .commit_i  (beam_commit[b]),
           .active_i  (target_active[MaxStreams+b]),
           .armed_i   (target_armed[MaxStreams+b]),
           .draining_i(target_draining[MaxStreams+b]),
-          .locked_i  (target_locked[MaxStreams+b]),
           .release_i (target_release[MaxStreams+b]),
-          .at_i      (target_at[MaxStreams+b]),
-          .hit_o     (beam_hit_vec[b]),
-          .error_o   (beam_error_vec[b]),
+          .at_i      (target_at[MaxStreams+b][Log2NLimit-1:0]),
           .rdata_o   (beam_rdata_vec[b]),
-          .sw_o      (beam_sw_o[b])
+          .cur_o     (beam_cur[b]),
+          .next_o    (beam_next[b])
       );
+
+      assign beam_sw_o[b].pending = target_armed[MaxStreams+b];
+      assign beam_sw_o[b].at = target_at[MaxStreams+b];
+      assign beam_sw_o[b].cur = beam_cur[b];
+      assign beam_sw_o[b].next = beam_next[b];
     end
 
     always_comb begin
       beam_rdata = '0;
       for (int b = 0; b < NumBeams; b++) begin
-        if (beam_addressed[b]) begin
-          beam_rdata = beam_rdata_vec[b];
-        end
+        beam_rdata = beam_rdata | beam_rdata_vec[b];
       end
     end
   end else begin : gen_no_beams
@@ -597,8 +645,6 @@ module ebc_control #(
       target_at[NumTargets-1:MaxStreams],
       target_locked[NumTargets-1:MaxStreams]
     };
-    assign beam_hit_vec = '0;
-    assign beam_error_vec = '0;
     assign beam_rdata = '0;
     assign beam_sw_o = '0;
   end

@@ -118,6 +118,9 @@ module ebc_counters #(
   logic [  RingWidth-1:0]                ring_events;
   logic [NumCounters-1:0]                event_in;
   logic [NumCounters-1:0]                match;
+  logic [           15:0]                addr_q;
+  logic [  CountBits-1:0]                rdata_d;
+  logic [  CountBits-1:0]                rdata_q;
   logic [NumCounters-1:0]                clear;
   logic                                  unused_ring;
   logic                                  unused_time;
@@ -224,18 +227,38 @@ module ebc_counters #(
     event_in[ArmRejectIndex] = arm_reject_i;
   end
 
+  // Hold the bus address, which is stable from the setup phase to PREADY
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      addr_q <= '0;
+    end else begin
+      addr_q <= addr_i;
+    end
+  end
+
   // Decode the address and read
   always_comb begin
-    rdata_o = '0;
+    rdata_d = '0;
     for (int unsigned k = 0; k < NumCounters; k++) begin
-      match[k] = addr_i == counter_addr(k);
+      match[k] = addr_q == counter_addr(k);
       if (match[k]) begin
-        rdata_o = rdata_o | count_q[k];
+        rdata_d = rdata_d | count_q[k];
       end
     end
   end
 
   assign hit_o = |match;
+
+  // Register the read word, so that PREADY sees the value of the commit cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q <= '0;
+    end else begin
+      rdata_q <= rdata_d;
+    end
+  end
+
+  assign rdata_o = rdata_q;
 
   // Clear the addressed counter and its partner
   always_comb begin

@@ -41,6 +41,7 @@ module tb_counters #(
   logic                              clk = 1'b0;
   logic                              rst_n = 1'b1;
   logic           [            15:0] addr = '0;
+  logic           [            15:0] addr_held = '0;
   logic                              clear = 1'b0;
   timebase_t                         time_base = '0;
   logic           [  NumStreams-1:0] pending = '0;
@@ -91,6 +92,9 @@ module tb_counters #(
   bit              [                   2:0] ingest_history[IngestDelay]  [NumStreams];
   int unsigned                              register_words[int unsigned];
   logic            [$bits(dut.count_q)-1:0] preset_all;
+  bit                                       read_valid = 1'b0;
+  longint unsigned                          read_expected;
+  int unsigned                              read_addr;
 
   `include "tb_register_table.svh"
   `include "tb_case.svh"
@@ -299,9 +303,9 @@ module tb_counters #(
     foreach (counters[k]) begin
       bit hit_now;
       bit event_now;
-      hit_now = clear && (addr == 16'(counters[k].addr) ||
+      hit_now = clear && (addr_held == 16'(counters[k].addr) ||
                           (counters[k].partner >= 0 &&
-                           addr == 16'(counters[counters[k].partner].addr)));
+                           addr_held == 16'(counters[counters[k].partner].addr)));
       event_now = fires(k, ingest_late);
       if (hit_now) begin
         model[k] = longint'(event_now);
@@ -311,24 +315,28 @@ module tb_counters #(
     end
   endfunction
 
-  // Check the addressed counter, then take one clock
+  // Check the decode of the held address and the word read in the last cycle, then take one clock
   task automatic tick();
     #1;
-    if (by_addr.exists(32'(addr))) begin
+    if (by_addr.exists(32'(addr_held))) begin
       if (!hit) begin
-        fail($sformatf("%s at 0x%04x is not decoded", counters[by_addr[32'(addr)]].name, addr));
-      end else if (rdata != 32'(model[by_addr[32'(addr)]])) begin
-        fail($sformatf(
-             "%s reads 0x%08x, model 0x%08x",
-             counters[by_addr[32'(addr)]].name,
-             rdata,
-             model[by_addr[32'(addr)]]
-             ));
+        fail($sformatf("%s at 0x%04x is not decoded", counters[by_addr[32'(addr_held)]].name,
+                       addr_held));
       end
     end else if (hit) begin
-      fail($sformatf("address 0x%04x is decoded but is not a counter", addr));
+      fail($sformatf("address 0x%04x is decoded but is not a counter", addr_held));
+    end
+    if (read_valid && rdata != 32'(read_expected)) begin
+      fail($sformatf("%s reads 0x%08x, model 0x%08x", counters[by_addr[read_addr]].name, rdata,
+                     read_expected));
+    end
+    read_valid = by_addr.exists(32'(addr_held));
+    read_addr = 32'(addr_held);
+    if (read_valid) begin
+      read_expected = model[by_addr[32'(addr_held)]];
     end
     model_step();
+    addr_held = addr;
     @(negedge clk);
   endtask
 
@@ -354,6 +362,7 @@ module tb_counters #(
       addr = 16'(counters[k].addr);
       tick();
     end
+    idle(2);
   endtask
 
   task automatic clear_all();
@@ -363,6 +372,7 @@ module tb_counters #(
       clear = 1'b1;
       tick();
     end
+    tick();
     clear = 1'b0;
     idle(IngestDelay + 1);
   endtask
@@ -446,9 +456,10 @@ module tb_counters #(
     end
     sweep();
     decoded = 0;
-    // Scan inside one clock phase, 1 ps per address
+    // Scan every word, one per clock
     for (int unsigned word = 0; word < 16'h1000; word += 4) begin
       addr = 16'(word);
+      tick();
       #0.001;
       if (hit) begin
         decoded++;
@@ -461,13 +472,12 @@ module tb_counters #(
         fail($sformatf("address 0x%04x is decoded but not in the register map", word));
       end
     end
-    @(negedge clk);
-    model_step();
     for (int unsigned word = 0; word < 16'h1000; word++) begin
       if (word % 4 == 0) begin
         continue;
       end
       addr = 16'(word);
+      tick();
       #0.001;
       if (hit) begin
         fail($sformatf("unaligned address 0x%04x is decoded", word));
@@ -475,8 +485,7 @@ module tb_counters #(
     end
     $display("  %0d counter addresses decoded, %0d in the register map", decoded, counters.size());
     addr = '0;
-    @(negedge clk);
-    model_step();
+    tick();
     end_test("reset_and_map");
   endtask
 
@@ -499,6 +508,7 @@ module tb_counters #(
       end
       idle(IngestDelay);
       addr = 16'(counters[k].addr);
+      idle(2);
       #1;
       if (rdata != 32'(times)) begin
         fail($sformatf("%s reads %0d after %0d events", counters[k].name, rdata, times));
@@ -521,6 +531,7 @@ module tb_counters #(
         continue;
       end
       quiet();
+      addr = 16'(counters[k].addr);
       repeat (3) begin
         set_event(k);
         tick();
@@ -537,10 +548,10 @@ module tb_counters #(
       end else begin
         set_event(k);
       end
-      addr  = 16'(counters[k].addr);
       clear = 1'b1;
       tick();
       quiet();
+      tick();
       #1;
       if (rdata != 1) begin
         fail($sformatf("%s reads %0d after a clear that met its event", counters[k].name, rdata));
@@ -586,6 +597,7 @@ module tb_counters #(
         ingest_history[d][s] = '0;
       end
       model_step();
+      read_valid = 1'b0;
       @(negedge clk);
       $asserton(0, dut);
       repeat (40) begin
@@ -610,10 +622,11 @@ module tb_counters #(
 
       // Clear a saturated counter with and without its event
       foreach (counters[k]) begin
+        addr = 16'(counters[k].addr);
+        tick();
         if ($urandom_range(0, 1) == 0) begin
           set_event(k);
         end
-        addr  = 16'(counters[k].addr);
         clear = 1'b1;
         tick();
         quiet();
