@@ -2,8 +2,9 @@ Control block and commit engine
 ===============================
 
 ``ebc_control`` is the APB4 slave of the node. It sequences every transfer,
-decodes the register map, holds the table window registers and selects the
-read data. It contains these sub-blocks:
+decodes the register map, checks every bank write, allows or refuses a
+relock, holds the table window registers and merges the read data. It
+contains these sub-blocks:
 
 .. list-table::
    :header-rows: 1
@@ -18,15 +19,16 @@ read data. It contains these sub-blocks:
        each bank), and the table port below it
    * - ``ebc_commit``
      - Arm check pipeline, and per target the arm state, the count C and the
-       active bank
+       active bank number
    * - ``ebc_stream_bank``, ``ebc_beam_bank``
-     - The two banks of one target, the write rules, the release copy and the
-       ``stream_sw_t`` or ``beam_sw_t`` that the units see
+     - The current and next settings of one target, the release copy and the
+       registered read word
    * - ``ebc_table_port``
      - Buffer of four posted table writes, one request per stream, and the
        64-cycle time-out
    * - ``ebc_counters``
-     - Every counter of the register map, saturating, one event per cycle
+     - Every counter of the register map, saturating, one event per cycle,
+       with its own copy of the bus address and a registered read word
 
 What software sees is specified in the interface document. This note gives the
 structure behind it.
@@ -67,10 +69,37 @@ A shared pipeline forms T, T + 256 and T - 8 Nmax, the last with a flag for
 a negative result so that a count near zero never releases early. Each target
 compares its C with the three values in two stages. The first compare after
 an arm is taken is ignored, because it still holds the old count. The
-release flips the target's active bank and pulses ``release_i`` of its bank
-module, which writes the copy in the same edge. The copy has priority over a
-bank write, and a write in that cycle is refused anyway because the target is
-still locked.
+release flips the target's active bank number and pulses ``release_i`` of its
+bank module.
+
+A bank module does not store bank 0 and bank 1. It keeps a current register,
+which is the active bank and drives ``cur`` of ``stream_sw_t`` or
+``beam_sw_t``, and a next register, which is the shadow and drives ``next``.
+Software writes reach only the next register. On ``release_i`` the current
+register loads the next register, and the next register keeps its value as
+the copy, with CTRL.model_load cleared in a stream bank. The active bank
+number from ``ebc_commit`` only maps a bank address to the current or the
+next register. The copy has priority over a bank write, and a write in that
+cycle is refused anyway because the target is still locked.
+
+Register reads
+--------------
+
+The register read path has a register inside every sub-block that a
+partition can place apart, so no path runs from a sub-block input to its
+output. Each bank registers the word at its offset in every cycle, forced to
+zero unless its target is addressed, and ``ebc_counters`` keeps its own copy
+of PADDR and registers the addressed counter in the same way. In the access
+cycle that commits a read, these registers sample the current values, and in
+the next cycle, in which PREADY is high, ``ebc_control`` ORs their words into
+PRDATA. A read therefore returns the values of its commit cycle, as before,
+and every register transfer keeps its single wait state.
+
+The bank write checks (active bank, lock, CTRL.log2n, LAUNCH_DELAY and
+DEADLINE limits) and the relock rule (every stream stopped, no stream arm
+that changes the enable, no arm within 256 samples of its count or draining)
+are evaluated in ``ebc_control`` from the registered bank settings and the
+arm state of ``ebc_commit``.
 
 Table port
 ----------

@@ -35,14 +35,17 @@ Test targets
        waiting ones that must drain at one per core cycle, and one-beat packets
        that fill the count FIFO.
    * - ``test-control``
-     - Every register's reset value and access type, every PSLVERR case,
-       back-to-back transfers, the first access after reset, start and stop
+     - Every register's reset value and access type, every PSLVERR case
+       (ARM_CMD with arm and cancel set both after the RAM clear and while it
+       runs, when the write must wait for it), back-to-back transfers, the first access after reset, start and stop
        timing, relock refused while a stream runs, time latching, table window,
        counters and interrupt, in the default and reduced builds.
    * - ``test-counters``
      - The counter set against a model of the counter rule, with the counter
-       list and addresses taken from the register description: every address
-       decoded and no other, each event on its own counter only, a clear that
+       list and addresses taken from the register description. The set holds
+       its own copy of the bus address, so the testbench checks the decode one
+       cycle after the address and the read word one cycle later. It checks
+       every address decoded and no other, each event on its own counter only, a clear that
        meets its event, saturation and a clear from saturation, the stream
        ingest counters across landings at counts that carry between the two
        compare halves, and 40,000 random cycles, in the default, correlator and
