@@ -113,8 +113,10 @@ and new coefficients.
 Pipeline
 --------
 
-Cycles 7 to 12 are the shared multiply-add (``ebc_mac_tree``), which the
-resampler also uses with its own widths.
+The terms and coefficients of cycle 6 are registered inside the shared
+multiply-add (``ebc_mac_tree``), which takes cycles 7 to 12 and holds one
+``ebc_mac_sum`` for the real part and one for the imaginary part. The
+resampler uses the same tree with its own widths.
 
 .. list-table::
    :header-rows: 1

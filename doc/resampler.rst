@@ -23,8 +23,9 @@ The unit is split into four modules.
    * - ``ebc_resampler_coef``
      - Coefficient RAM and its table port
    * - ``ebc_mac_tree``
-     - 48 multiplies, adder tree, rounding and saturation (shared with the
-       polyphase front end)
+     - Two ``ebc_mac_sum`` trees, one per part of the complex sum, each with
+       its operand register, 24 multiplies, adder tree, rounding and
+       saturation (shared with the polyphase front end)
 
 Ports
 -----
@@ -144,10 +145,12 @@ Coefficient RAM
 The coefficients sit in one ``ebc_ram_1p`` of 1,024 words in RAM group
 ``RamResCoef``, one word per phase. Tap i of a phase is held in bits
 ``16i + 15`` to ``16i`` as a 16-bit signed value with 14 fraction bits, so a
-word has 384 data bits and 394 stored bits. A running output reads the word
-of its phase once, in the fourth cycle after its slot, and the word arrives
-with the taps two cycles later. Outputs of a stopped stream do not read the
-RAM.
+word has 384 data bits and 394 stored bits. A running output requests the
+word of its phase in the third cycle after its slot, ``ebc_resampler_coef``
+registers the request and reads the RAM in the fourth cycle, and the word
+arrives with the taps two cycles later. The request register keeps the table
+port's choice of a free cycle off the request input. Outputs of a stopped
+stream do not read the RAM.
 
 The datapath reads in four of every seven cycles while the stream runs, and
 the table port uses the cycles it leaves free. The port takes one request at a
@@ -192,12 +195,15 @@ Multiply-add
 ------------
 
 The multiply-add is an instance of ``ebc_mac_tree``, the module that also
-forms the polyphase sums. It multiplies the 24 taps by their coefficients, 48
-products of 16 x 8 bits in one stage. Five adder stages follow, each with one
-add per value: 24 to 12, 12 to 6, 6 to 3, then the rounding half (32) is
-added to the third sum while the first two are added, and the last stage adds
-the remaining two. The output register drops 6 bits and saturates to
-+-32,767. A refilled output and one whose coefficient word was lost are forced
+forms the polyphase sums. It holds one ``ebc_mac_sum`` for the real part and
+one for the imaginary part, and both take the same coefficients. Each
+registers its 24 samples and coefficients as they arrive and forms 24 products
+of 16 x 8 bits in the next stage. Four adder stages follow, each with one add
+per value: 24 to 12, 12 to 6, 6 to 3, then the rounding half (32) is added to
+the third sum while the first two are added. The last stage adds the remaining
+two, drops 6 bits and saturates to +-32,767 in the same cycle
+(``RoundWithLastAdd``), so the operand register does not add to the unit's
+latency. A refilled output and one whose coefficient word was lost are forced
 to zero at the multiply, so they come out as exactly 0.
 
 Refill
@@ -261,7 +267,7 @@ Latency
      - 32-bit compares with ``step_i.start`` and ``sw_i.at``
    * - Accumulate
      - 3
-     - Latch the record or add ``delay_inc``
+     - Latch the record or add ``delay_inc``, coefficient request
    * - Clamp
      - 4
      - dint and its clamp, start delay hold, coefficient read
@@ -271,15 +277,18 @@ Latency
    * - Tap
      - 6
      - Refill or shift the tap line, coefficients arrive
-   * - Multiply
+   * - Operands
      - 7
+     - Taps and coefficients registered in each ``ebc_mac_sum``
+   * - Multiply
+     - 8
      - 48 products
    * - Add
-     - 8 to 12
-     - Adder tree with the rounding half
+     - 9 to 12
+     - First four adder levels with the rounding half
    * - Output
      - 13
-     - Shift, saturate, ``out_valid_o`` and ``out_o``
+     - Last add, shift, saturate, ``out_valid_o`` and ``out_o``
 
 The output count is T - 144, and ``out_valid_o`` is asserted 13 core cycles
 after the slot that carried T. The units after the resampler label samples by

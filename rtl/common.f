@@ -17,6 +17,7 @@ rtl/common/ebc_ram_1r1w.sv
 rtl/common/ebc_scrub.sv
 rtl/common/ebc_ecc_merge.sv
 rtl/common/ebc_count_cmp.sv
+rtl/common/ebc_mac_sum.sv
 rtl/common/ebc_mac_tree.sv
 rtl/common/ebc_sync_bit.sv
 rtl/common/ebc_sync_reset.sv

@@ -117,10 +117,8 @@ module ebc_pfb #(
   logic                                        dp_ded;
   logic                                        ecc_acc_q;
   logic                                        ecc_cur;
-  logic                                        mac_in_valid_q;
-  cplx16_t      [  PfbTaps-1:0]                mac_sample_q;
-  logic         [  PfbTaps-1:0][CoefWidth-1:0] mac_coef_q;
-  side_t                                       mac_side_q;
+  logic         [  PfbTaps-1:0][CoefWidth-1:0] mac_coef;
+  side_t                                       mac_side_in;
   logic                                        mac_valid;
   cplx18_t                                     mac_data;
   logic                                        mac_sat;
@@ -357,31 +355,22 @@ module ebc_pfb #(
     end
   end
 
-  // Register the multiplier operands
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mac_in_valid_q <= 1'b0;
-      mac_side_q <= '0;
-    end else begin
-      mac_in_valid_q <= lane2_q.valid;
-      mac_side_q <= '{
-          index: lane2_q.index,
-          first: lane2_q.first,
-          refill: lane2_q.refill,
-          fill: lane2_q.fill,
-          delay: lane2_q.delay,
-          ecc: ecc_cur
-      };
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    mac_sample_q <= term;
+  // Gate the coefficients until the RAMs are cleared
+  always_comb begin
+    mac_side_in = '{
+        index: lane2_q.index,
+        first: lane2_q.first,
+        refill: lane2_q.refill,
+        fill: lane2_q.fill,
+        delay: lane2_q.delay,
+        ecc: ecc_cur
+    };
     for (int unsigned tap = 0; tap < PfbTaps; tap++) begin
-      mac_coef_q[tap] <= lane2_q.ready ? proto_rdata[tap] : '0;
+      mac_coef[tap] = lane2_q.ready ? proto_rdata[tap] : '0;
     end
   end
 
+  // The tree registers its operands, so its inputs come straight from the read stage
   ebc_mac_tree #(
       .Taps     (PfbTaps),
       .sample_t (cplx16_t),
@@ -392,11 +381,11 @@ module ebc_pfb #(
   ) u_mac (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .valid_i    (mac_in_valid_q),
+      .valid_i    (lane2_q.valid),
       .zero_i     (1'b0),
-      .sample_i   (mac_sample_q),
-      .coef_i     (mac_coef_q),
-      .side_i     (mac_side_q),
+      .sample_i   (term),
+      .coef_i     (mac_coef),
+      .side_i     (mac_side_in),
       .valid_o    (mac_valid),
       .data_o     (mac_data),
       .saturated_o(mac_sat),

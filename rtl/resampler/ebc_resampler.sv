@@ -58,7 +58,6 @@ module ebc_resampler #(
 
   typedef logic [ResamplerTaps-1:0][TapCoefWidth-1:0] coef_word_t;
   typedef cplx8_t [ResamplerTaps-1:0] tap_row_t;
-  typedef logic [PhaseIndexWidth-1:0] phase_t;
 
   // Output fields that wait for the multiply-add
   typedef struct packed {
@@ -113,7 +112,6 @@ module ebc_resampler #(
   logic                         clp_prefill_q;
   logic                         clp_clamped_q;
   dint_t                        clp_dint_q;
-  phase_t                       clp_phase_q;
   logic                         hold_q;
   dint_t                        hold_dint_q;
   logic                         hold_clamped_q;
@@ -320,7 +318,6 @@ module ebc_resampler #(
       clp_prefill_q <= 1'b0;
       clp_clamped_q <= 1'b0;
       clp_dint_q <= '0;
-      clp_phase_q <= '0;
       hold_q <= 1'b0;
       hold_dint_q <= '0;
       hold_clamped_q <= 1'b0;
@@ -330,7 +327,6 @@ module ebc_resampler #(
         clp_n_q <= acc_n_q;
         clp_running_q <= acc_running_q;
         clp_prefill_q <= acc_prefill_q;
-        clp_phase_q <= delay_q[DelayFracBits-1-:PhaseIndexWidth];
         if (acc_prefill_q) begin
           hold_q <= 1'b1;
           hold_dint_q <= start_dint;
@@ -462,8 +458,9 @@ module ebc_resampler #(
     end
   end
 
-  // Read the phase of every running output
-  assign coef_read = clp_valid_q && clp_running_q;
+  // Ask for the phase of every running output a cycle ahead, because the table
+  // registers the request before it reads
+  assign coef_read = acc_valid_q && acc_running_q;
 
   ebc_resampler_coef #(
       .Stream   (Stream),
@@ -474,7 +471,7 @@ module ebc_resampler #(
       .inject_i    (inject_i),
       .init_done_o (coef_init_done),
       .rd_valid_i  (coef_read),
-      .rd_phase_i  (clp_phase_q),
+      .rd_phase_i  (delay_q[DelayFracBits-1-:PhaseIndexWidth]),
       .coef_o      (coef),
       .coef_ded_o  (coef_ded),
       .tbl_req_i   (tbl_req_i),
@@ -506,13 +503,16 @@ module ebc_resampler #(
           jump: tap_jump_q
       };
 
+  // Round in the last adder stage, because the tree registers its operands
+  // and the unit keeps its latency
   ebc_mac_tree #(
-      .Taps     (ResamplerTaps),
-      .sample_t (cplx8_t),
-      .CoefWidth(TapCoefWidth),
-      .result_t (cplx16_t),
-      .Shift    (RoundShift),
-      .SideWidth($bits(side_t))
+      .Taps            (ResamplerTaps),
+      .sample_t        (cplx8_t),
+      .CoefWidth       (TapCoefWidth),
+      .result_t        (cplx16_t),
+      .Shift           (RoundShift),
+      .SideWidth       ($bits(side_t)),
+      .RoundWithLastAdd(1'b1)
   ) u_mac (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

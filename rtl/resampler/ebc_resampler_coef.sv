@@ -59,6 +59,8 @@ module ebc_resampler_coef #(
   logic                          tbl_read;
   logic                          tbl_store;
 
+  logic                          rd_valid_q;
+  logic       [  PhaseWidth-1:0] rd_phase_q;
   logic                          rd_pending_q;
   logic                          rd_returned_q;
   logic                          ram_init_done;
@@ -78,12 +80,23 @@ module ebc_resampler_coef #(
   assign tbl_product = (2 * GroupWidth)'(tbl_group) * (2 * GroupWidth)'(ThirdScale);
   assign tbl_tap_wide = tbl_req_i.index - 16'(ResamplerTaps * 32'(tbl_phase_q));
 
+  // Register the datapath read as it arrives, a cycle before the RAM sees it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+      rd_phase_q <= '0;
+    end else begin
+      rd_valid_q <= rd_valid_i;
+      rd_phase_q <= rd_phase_i;
+    end
+  end
+
   // Serve the datapath first, the table in the cycles it leaves free
-  assign tbl_read = tbl_state_q == TblIssue && tbl_in_range_q && !rd_valid_i;
-  assign tbl_store = tbl_state_q == TblWrite && !rd_valid_i;
-  assign ram_req = rd_valid_i || tbl_read || tbl_store;
-  assign ram_we = !rd_valid_i && tbl_store;
-  assign ram_addr = rd_valid_i ? rd_phase_i : tbl_phase_q;
+  assign tbl_read = tbl_state_q == TblIssue && tbl_in_range_q && !rd_valid_q;
+  assign tbl_store = tbl_state_q == TblWrite && !rd_valid_q;
+  assign ram_req = rd_valid_q || tbl_read || tbl_store;
+  assign ram_we = !rd_valid_q && tbl_store;
+  assign ram_addr = rd_valid_q ? rd_phase_q : tbl_phase_q;
 
   ebc_ram_1p #(
       .DataWidth(WordWidth),
@@ -115,7 +128,7 @@ module ebc_resampler_coef #(
       rd_pending_q  <= 1'b0;
       rd_returned_q <= 1'b0;
     end else begin
-      rd_pending_q  <= rd_valid_i;
+      rd_pending_q  <= rd_valid_q;
       rd_returned_q <= rd_pending_q;
     end
   end
@@ -207,7 +220,7 @@ module ebc_resampler_coef #(
   `EBC_ASSERT_INIT(tap_split_a, ResamplerTaps == 3 << GroupShift)
   `EBC_ASSERT_KNOWN(tbl_req_known_a, tbl_req_i.req, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(rd_valid_known_a, rd_valid_i, clk_i, rst_ni)
-  `EBC_ASSERT_NEVER(read_before_init_a, rd_valid_i && !ram_init_done, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(read_before_init_a, rd_valid_q && !ram_init_done, clk_i, rst_ni)
   `EBC_ASSERT(
       index_split_a,
       tbl_state_q == TblData |-> 32'(tbl_phase_q) * ResamplerTaps + 32'(tbl_tap_q) == 32'(tbl_req_i.index),
@@ -216,6 +229,6 @@ module ebc_resampler_coef #(
   `EBC_ASSERT_HANDSHAKE(tbl_handshake_a, tbl_hit, tbl_rsp_o.ack, tbl_req_i, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(tbl_ack_idle_a, tbl_rsp_o.ack && tbl_state_q != TblDone, clk_i, rst_ni)
   `EBC_COVER(table_write_c, tbl_store, clk_i, rst_ni)
-  `EBC_COVER(table_wait_c, tbl_state_q == TblIssue && rd_valid_i, clk_i, rst_ni)
+  `EBC_COVER(table_wait_c, tbl_state_q == TblIssue && rd_valid_q, clk_i, rst_ni)
 
 endmodule
