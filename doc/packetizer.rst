@@ -202,6 +202,13 @@ holds a region's assembly registers, reservations, packet order, write port and
 RAM. The antenna header reaches its write port two cycles after the packet is
 offered, and a dump header in the same cycle. The pointers and the space check
 of every region and bank are kept by ``ebc_packetizer_space``.
+A region decides from its own registers and the incoming channel whether the
+channel starts, joins, closes or aborts a packet (``ebc_packetizer_decide``).
+The parent needs the same decision in the same cycle for its header fields, so
+it repeats it from the region's registered status (open, granted, word count,
+age limit and refusal) and never takes it from the region's outputs. A region
+latches the size of a packet as the packet starts, and the space check uses
+that copy, so no region output depends on a region input in the same cycle.
 Reservations advance a write pointer, and reads advance a read pointer,
 both modulo the region size. A packet whose header has been written becomes complete, and
 packets are released to the reader in the order of their reservations, so a

@@ -1,4 +1,5 @@
 rtl/packetizer/ebc_packetizer_space.sv
+rtl/packetizer/ebc_packetizer_decide.sv
 rtl/packetizer/ebc_packetizer_region.sv
 rtl/packetizer/ebc_packetizer_beam.sv
 rtl/packetizer/ebc_packetizer_beams.sv

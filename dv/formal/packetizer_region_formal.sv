@@ -45,6 +45,11 @@ module packetizer_region_formal #(
   logic           [NumStreams-1:0]                   take;
   logic           [NumStreams-1:0]                   close;
   logic           [NumStreams-1:0]                   abort;
+  logic           [NumStreams-1:0]                   region_open;
+  logic           [NumStreams-1:0]                   region_granted;
+  logic           [NumStreams-1:0][  CountWidth-1:0] region_count;
+  logic           [NumStreams-1:0]                   region_aged;
+  logic           [NumStreams-1:0]                   region_refused;
   logic                                              pick_valid;
   logic           [ StreamWidth-1:0]                 pick_stream;
   logic                                              pick_void;
@@ -133,7 +138,29 @@ module packetizer_region_formal #(
     assign word[s] = WordBits'(word_tag(s, number, place));
     assign half_word[s] = HalfBits'(word_tag(s, number, place));
     assign expected[s] = CountWidth'(Words);
-    assign size[s] = half_open_q[s] ? SizeWidth'(2) : SizeWidth'(3);
+    assign size[s] = half[s] ? SizeWidth'(2) : SizeWidth'(3);
+
+    // Decide as the packetizer does, from the region's status
+    ebc_packetizer_decide #(
+        .CountWidth(CountWidth)
+    ) u_decide (
+        .valid_i   (valid[s]),
+        .first_i   (first[s]),
+        .last_i    (last[s]),
+        .enable_i  (enable),
+        .ready_i   (init_done),
+        .slot_i    (slot),
+        .open_i    (region_open[s]),
+        .granted_i (region_granted[s]),
+        .count_i   (region_count[s]),
+        .expected_i(expected[s]),
+        .aged_i    (region_aged[s]),
+        .refused_i (region_refused[s]),
+        .start_o   (start[s]),
+        .take_o    (take[s]),
+        .close_o   (close[s]),
+        .abort_o   (abort[s])
+    );
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -207,10 +234,11 @@ module packetizer_region_formal #(
       .half_word_i    (half_word),
       .expected_i     (expected),
       .size_i         (size),
-      .start_o        (start),
-      .take_o         (take),
-      .close_o        (close),
-      .abort_o        (abort),
+      .open_o         (region_open),
+      .granted_o      (region_granted),
+      .count_o        (region_count),
+      .aged_o         (region_aged),
+      .refused_o      (region_refused),
       .pick_valid_o   (pick_valid),
       .pick_stream_o  (pick_stream),
       .pick_void_o    (pick_void),

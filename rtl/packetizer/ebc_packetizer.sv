@@ -90,6 +90,11 @@ module ebc_packetizer #(
   logic         [     NumStreams-1:0]                  take;
   logic         [     NumStreams-1:0]                  close;
   logic         [     NumStreams-1:0]                  abort;
+  logic         [     NumStreams-1:0]                  region_open;
+  logic         [     NumStreams-1:0]                  region_granted;
+  logic         [     NumStreams-1:0][CountWidth9-1:0] region_count;
+  logic         [     NumStreams-1:0]                  region_aged;
+  logic         [     NumStreams-1:0]                  region_refused;
   logic         [     NumStreams-1:0]                  first;
   logic         [     NumStreams-1:0]                  last;
   logic         [     NumStreams-1:0]                  half;
@@ -190,7 +195,29 @@ module ebc_packetizer #(
     assign words[s] = channel.c8;
     assign half_words[s] = channel.c4;
     assign expected[s] = CountWidth9'(ChunkChannels);
-    assign sizes[s] = fmt_q[s] == FmtC8 ? SizeC8 : SizeC4;
+    assign sizes[s] = channel.fmt == FmtC8 ? SizeC8 : SizeC4;
+
+    // Repeat the region's decision from its registered status
+    ebc_packetizer_decide #(
+        .CountWidth(CountWidth9)
+    ) u_decide (
+        .valid_i   (chan_valid_i[s]),
+        .first_i   (first[s]),
+        .last_i    (last[s]),
+        .enable_i  (1'b1),
+        .ready_i   (ram_init_done),
+        .slot_i    (time_i.slot),
+        .open_i    (region_open[s]),
+        .granted_i (region_granted[s]),
+        .count_i   (region_count[s]),
+        .expected_i(expected[s]),
+        .aged_i    (region_aged[s]),
+        .refused_i (region_refused[s]),
+        .start_o   (start[s]),
+        .take_o    (take[s]),
+        .close_o   (close[s]),
+        .abort_o   (abort[s])
+    );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -249,10 +276,11 @@ module ebc_packetizer #(
       .half_word_i    (half_words),
       .expected_i     (expected),
       .size_i         (sizes),
-      .start_o        (start),
-      .take_o         (take),
-      .close_o        (close),
-      .abort_o        (abort),
+      .open_o         (region_open),
+      .granted_o      (region_granted),
+      .count_o        (region_count),
+      .aged_o         (region_aged),
+      .refused_o      (region_refused),
       .pick_valid_o   (header_any),
       .pick_stream_o  (header_stream),
       .pick_void_o    (header_void),

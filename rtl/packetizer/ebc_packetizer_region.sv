@@ -24,10 +24,11 @@ module ebc_packetizer_region #(
     input  logic                 [       NumStreams-1:0][WordBits/2-1:0] half_word_i,
     input  logic                 [       NumStreams-1:0][CountWidth-1:0] expected_i,
     input  logic                 [       NumStreams-1:0][ SizeWidth-1:0] size_i,
-    output logic                 [       NumStreams-1:0]                 start_o,
-    output logic                 [       NumStreams-1:0]                 take_o,
-    output logic                 [       NumStreams-1:0]                 close_o,
-    output logic                 [       NumStreams-1:0]                 abort_o,
+    output logic                 [       NumStreams-1:0]                 open_o,
+    output logic                 [       NumStreams-1:0]                 granted_o,
+    output logic                 [       NumStreams-1:0][CountWidth-1:0] count_o,
+    output logic                 [       NumStreams-1:0]                 aged_o,
+    output logic                 [       NumStreams-1:0]                 refused_o,
     output logic                                                         pick_valid_o,
     output logic                 [      StreamWidth-1:0]                 pick_stream_o,
     output logic                                                         pick_void_o,
@@ -84,6 +85,7 @@ module ebc_packetizer_region #(
   logic           [               CountWidth-1:0] count_q          [NumStreams];
   logic           [            PositionWidth-1:0] position_q       [NumStreams];
   logic           [                SizeWidth-1:0] beat_q           [NumStreams];
+  logic           [                SizeWidth-1:0] size_q           [NumStreams];
   logic           [                 AgeWidth-1:0] age_q            [NumStreams];
   logic           [                 OutWidth-1:0] assembly_q       [NumStreams];
 
@@ -96,6 +98,10 @@ module ebc_packetizer_region #(
   logic           [               NumStreams-1:0] closing_valid_q;
   closing_t                                       closing_q        [NumStreams];
 
+  logic           [               NumStreams-1:0] start;
+  logic           [               NumStreams-1:0] take;
+  logic           [               NumStreams-1:0] close;
+  logic           [               NumStreams-1:0] abort;
   logic           [               NumStreams-1:0] refused;
   logic           [               NumStreams-1:0] void_written;
   logic           [                          2:0] drop_owed_q      [NumStreams];
@@ -136,35 +142,48 @@ module ebc_packetizer_region #(
   stream_id_t                                     write_stream_q;
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_stream
-    logic                start;
-    logic                take;
-    logic                abort;
-    logic                close;
     logic                half;
     logic                beat_done;
     logic [OutWidth-1:0] shifted;
 
+    // Decide from the stream's registers and this cycle's word. The parent
+    // repeats the decision from the status outputs, because a path from an
+    // input port to an output port would take both halves of the period.
+    ebc_packetizer_decide #(
+        .CountWidth(CountWidth)
+    ) u_decide (
+        .valid_i   (valid_i[s]),
+        .first_i   (first_i[s]),
+        .last_i    (last_i[s]),
+        .enable_i  (enable_i),
+        .ready_i   (init_done_o),
+        .slot_i    (slot_i),
+        .open_i    (open_q[s]),
+        .granted_i (granted_q[s]),
+        .count_i   (count_q[s]),
+        .expected_i(expected_i[s]),
+        .aged_i    (&age_q[s]),
+        .refused_i (refused[s]),
+        .start_o   (start[s]),
+        .take_o    (take[s]),
+        .close_o   (close[s]),
+        .abort_o   (abort[s])
+    );
+
+    assign open_o[s] = open_q[s];
+    assign granted_o[s] = granted_q[s];
+    assign count_o[s] = count_q[s];
+    assign aged_o[s] = &age_q[s];
+    assign refused_o[s] = refused[s];
+
     // Shift by the open packet's width, or by the new word's on a start
-    assign half = HalfWords && (open_q[s] && !abort ? half_open_i[s] : half_i[s]);
+    assign half = HalfWords && (open_q[s] && !abort[s] ? half_open_i[s] : half_i[s]);
 
     // Shift the word in from the top
     assign shifted = half ? {half_word_i[s], assembly_q[s][OutWidth-1:WordBits/2]} :
         {word_i[s], assembly_q[s][OutWidth-1:WordBits]};
     assign beat_done = position_q[s] ==
         (half ? PositionWidth'(2 * WordsPerBeat - 1) : PositionWidth'(WordsPerBeat - 1));
-
-    // Close a broken packet as void when the next one starts, when it
-    // overruns or when it outlives the age limit
-    assign abort = open_q[s] && granted_q[s] &&
-        ((valid_i[s] && (first_i[s] || count_q[s] == expected_i[s])) || (slot_i && &age_q[s]));
-    assign take = valid_i[s] && open_q[s] && !abort && !refused[s];
-    assign close = take && granted_q[s] && last_i[s];
-    assign start = valid_i[s] && first_i[s] && enable_i && init_done_o && (!open_q[s] || abort);
-
-    assign start_o[s] = start;
-    assign take_o[s] = take;
-    assign close_o[s] = close;
-    assign abort_o[s] = abort;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -176,6 +195,7 @@ module ebc_packetizer_region #(
         count_q[s] <= '0;
         position_q[s] <= '0;
         beat_q[s] <= '0;
+        size_q[s] <= '0;
         age_q[s] <= '0;
         hold_valid_q[s] <= 1'b0;
         hold_addr_q[s] <= '0;
@@ -200,7 +220,7 @@ module ebc_packetizer_region #(
         end
 
         // Append a word
-        if (take) begin
+        if (take[s]) begin
           count_q[s] <= count_q[s] + 1'b1;
           if (beat_done) begin
             position_q[s] <= '0;
@@ -211,11 +231,11 @@ module ebc_packetizer_region #(
         end
 
         // Close the packet
-        if (close || abort) begin
+        if (close[s] || abort[s]) begin
           open_q[s] <= 1'b0;
           granted_q[s] <= 1'b0;
           closing_valid_q[s] <= 1'b1;
-          closing_q[s].void_packet <= abort || count_q[s] != expected_i[s] - 1'b1;
+          closing_q[s].void_packet <= abort[s] || count_q[s] != expected_i[s] - 1'b1;
           closing_q[s].addr <= base_q[s];
           closing_q[s].entry <= entry_q[s];
         end else if (pick_valid_o && pick_stream == stream_id_t'(s)) begin
@@ -223,18 +243,19 @@ module ebc_packetizer_region #(
         end
 
         // Open a packet and ask for space
-        if (start) begin
+        if (start[s]) begin
           open_q[s] <= 1'b1;
           alloc_req_q[s] <= 1'b1;
           granted_q[s] <= 1'b0;
           count_q[s] <= CountWidth'(1);
           position_q[s] <= PositionWidth'(1);
           beat_q[s] <= '0;
+          size_q[s] <= size_i[s];
           age_q[s] <= '0;
         end
 
         // Park a finished beat
-        if (take && beat_done) begin
+        if (take[s] && beat_done) begin
           hold_valid_q[s] <= 1'b1;
           hold_addr_q[s]  <= base_q[s] + slot_t'(1) + slot_t'(beat_q[s]);
         end else if (hold_grant[s]) begin
@@ -244,10 +265,10 @@ module ebc_packetizer_region #(
     end
 
     always_ff @(posedge clk_i) begin
-      if (take || start) begin
+      if (take[s] || start[s]) begin
         assembly_q[s] <= shifted;
       end
-      if (take && beat_done) begin
+      if (take[s] && beat_done) begin
         hold_data_q[s] <= shifted;
       end
     end
@@ -264,13 +285,12 @@ module ebc_packetizer_region #(
       end
     end
 
-    `EBC_ASSERT_NEVER(hold_overrun_a, take && beat_done && hold_valid_q[s] && !hold_grant[s], clk_i,
-                      rst_ni)
-    `EBC_ASSERT_NEVER(beat_before_grant_a, take && beat_done && !granted_q[s], clk_i, rst_ni)
-    `EBC_ASSERT_NEVER(
-        closing_overrun_a,
-        (close || abort) && closing_valid_q[s] && !(pick_valid_o && pick_stream == stream_id_t'(s)),
-        clk_i, rst_ni)
+    `EBC_ASSERT_NEVER(hold_overrun_a, take[s] && beat_done && hold_valid_q[s] && !hold_grant[s],
+                      clk_i, rst_ni)
+    `EBC_ASSERT_NEVER(beat_before_grant_a, take[s] && beat_done && !granted_q[s], clk_i, rst_ni)
+    `EBC_ASSERT_NEVER(closing_overrun_a,
+                      (close[s] || abort[s]) && closing_valid_q[s] && !(pick_valid_o && pick_stream == stream_id_t'(s)),
+                      clk_i, rst_ni)
     `EBC_ASSERT_NEVER(drop_owed_overflow_a, drop_owed_q[s] == 3'd7, clk_i, rst_ni)
   end
 
@@ -283,7 +303,8 @@ module ebc_packetizer_region #(
       .index_o(alloc_stream)
   );
 
-  assign alloc_size = size_i[alloc_stream];
+  // Take the size latched at the start, so that no input reaches the refusal output
+  assign alloc_size = size_q[alloc_stream];
   assign order_full = order_tail_q - order_head_q == order_pointer_t'(OrderDepth);
 
   ebc_packetizer_space #(
@@ -469,14 +490,14 @@ module ebc_packetizer_region #(
         shadow_closed_q[order_tail_index] <= 1'b0;
       end
       for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-        if (start_o[stream]) begin
+        if (start[stream]) begin
           shadow_words_q[stream] <= 1;
-        end else if (take_o[stream]) begin
+        end else if (take[stream]) begin
           shadow_words_q[stream] <= shadow_words_q[stream] + 1;
         end
-        if (abort_o[stream] || close_o[stream]) begin
+        if (abort[stream] || close[stream]) begin
           shadow_closed_q[entry_q[stream]] <= 1'b1;
-          shadow_void_q[entry_q[stream]] <= abort_o[stream] ||
+          shadow_void_q[entry_q[stream]] <= abort[stream] ||
               shadow_words_q[stream] + 1 != int'(expected_i[stream]);
         end
       end

@@ -41,13 +41,18 @@ module ebc_packetizer_spectrum #(
   typedef logic [StreamWidth-1:0] stream_id_t;
 
   // Header fields of the open and the closed packet of each stream
-  spec_hdr_t                                          header_q      [NumStreams];
-  spec_hdr_t                                          closing_q     [NumStreams];
+  spec_hdr_t                                          header_q       [NumStreams];
+  spec_hdr_t                                          closing_q      [NumStreams];
 
   logic       [     NumStreams-1:0]                   start;
   logic       [     NumStreams-1:0]                   take;
   logic       [     NumStreams-1:0]                   close;
   logic       [     NumStreams-1:0]                   abort;
+  logic       [     NumStreams-1:0]                   region_open;
+  logic       [     NumStreams-1:0]                   region_granted;
+  logic       [     NumStreams-1:0][ CountWidth9-1:0] region_count;
+  logic       [     NumStreams-1:0]                   region_aged;
+  logic       [     NumStreams-1:0]                   region_refused;
   logic       [     NumStreams-1:0]                   first;
   logic       [     NumStreams-1:0]                   last;
   logic       [     NumStreams-1:0][SpecWordBits-1:0] words;
@@ -73,7 +78,29 @@ module ebc_packetizer_spectrum #(
     assign words[s] = SpecWordBits'(value.word);
     assign expected[s] = short_packet ? CountWidth9'(ChunkChannels / 2) :
         CountWidth9'(ChunkChannels);
-    assign sizes[s] = short_packet ? SizeShort : SizeFull;
+    assign sizes[s] = value.header.log2n == log2n_t'(Log2NMin) ? SizeShort : SizeFull;
+
+    // Repeat the region's decision from its registered status
+    ebc_packetizer_decide #(
+        .CountWidth(CountWidth9)
+    ) u_decide (
+        .valid_i   (spec_valid_i[s]),
+        .first_i   (first[s]),
+        .last_i    (last[s]),
+        .enable_i  (enable_i),
+        .ready_i   (init_done_o),
+        .slot_i    (slot_i),
+        .open_i    (region_open[s]),
+        .granted_i (region_granted[s]),
+        .count_i   (region_count[s]),
+        .expected_i(expected[s]),
+        .aged_i    (region_aged[s]),
+        .refused_i (region_refused[s]),
+        .start_o   (start[s]),
+        .take_o    (take[s]),
+        .close_o   (close[s]),
+        .abort_o   (abort[s])
+    );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -144,10 +171,11 @@ module ebc_packetizer_spectrum #(
       .half_word_i    ('0),
       .expected_i     (expected),
       .size_i         (sizes),
-      .start_o        (start),
-      .take_o         (take),
-      .close_o        (close),
-      .abort_o        (abort),
+      .open_o         (region_open),
+      .granted_o      (region_granted),
+      .count_o        (region_count),
+      .aged_o         (region_aged),
+      .refused_o      (region_refused),
       .pick_valid_o   (header_any),
       .pick_stream_o  (header_stream),
       .pick_void_o    (header_void),
