@@ -325,7 +325,7 @@ module packetizer_region_formal #(
           chosen_stream_q <= dut.alloc_stream;
           chosen_number_q <= number_q[dut.alloc_stream];
           chosen_half_q <= half_open_q[dut.alloc_stream];
-          chosen_size_q <= size[dut.alloc_stream];
+          chosen_size_q <= half_open_q[dut.alloc_stream] ? SizeWidth'(2) : SizeWidth'(3);
           open_chosen_q[dut.alloc_stream] <= 1'b1;
         end
       end
