@@ -64,7 +64,8 @@ Ports
      - Table requests for table 1 of this stream, and their answers
    * - ``init_done_o``
      - out
-     - Both RAMs have cleared themselves. No locked slot may arrive before it.
+     - Both RAMs have cleared themselves, registered one cycle after the later
+       of the two. No locked slot may arrive before it.
    * - ``out_valid_o``, ``out_o``
      - out
      - One output per locked slot, exactly 13 cycles after the slot
@@ -124,7 +125,11 @@ Tap line
 The tap line holds ``x[b]`` to ``x[b + 23]``, where ``b = n - dint - 12``, so
 tap i is the input that coefficient ``h[dfrac][i]`` multiplies. For every
 output the newest tap it needs is ``target = n - dint + 11``, and the line
-takes from the queue as many samples as it lags that target, at most two.
+takes from the queue as many samples as it lags that target, at most two,
+and no more than the queue holds. The resampler asks the window for that
+count and both sides take the same decision from the queue level
+(``ebc_pkg::feed_pop``), so no path runs through the resampler from the
+window's level to its pop.
 With a steady delay it takes one sample per output, none when dint grows by
 one and two when it shrinks by one, so an integer slip neither drops nor
 repeats an output.
@@ -182,7 +187,8 @@ control block's 64-cycle limit. The unit answers only requests with table 1
 and this stream's bit set, and only after the coefficient RAM has cleared.
 
 A datapath read with a double-bit error makes the output zero and flags it
-``fill``. The error stays until software rewrites the word, so every output at
+``fill``. ``ebc_resampler_coef`` hands such a word on as zeros, so every
+product of the output is zero. The error stays until software rewrites the word, so every output at
 that phase is flagged. A write into a word with a double-bit error stores the
 merged word with a fresh code, and the other 23 taps keep the values that the
 decoder returned. Rewrite all 24 taps of that phase to repair it. The error is

@@ -603,6 +603,18 @@ package ebc_pkg;
     return ref_count - count_t'(back);
   endfunction
 
+  // Samples the resampler's tap line takes from its feed queue, out of the
+  // wanted count (0 to 2) and the queue level
+  function automatic logic [1:0] feed_pop(logic [1:0] want, int unsigned level);
+    if (want == 2'd2 && level >= 2) begin
+      return 2'd2;
+    end
+    if (want != 2'd0 && level != 0) begin
+      return 2'd1;
+    end
+    return 2'd0;
+  endfunction
+
   // Round half up and drop shift bits
   function automatic logic signed [63:0] round_shift(logic signed [63:0] value, int unsigned shift);
     if (shift == 0) begin

@@ -148,6 +148,7 @@ module ebc_resampler #(
   ptr_t                         deficit;
   logic                         resync;
   logic                         refill;
+  logic        [           1:0] want;
   logic        [           1:0] pop;
   logic        [           5:0] pushed_sum;
   logic        [           4:0] pushed_next;
@@ -186,13 +187,14 @@ module ebc_resampler #(
       .rst_ni       (rst_ni),
       .inject_i     (inject_i),
       .init_done_o  (window_init_done),
-      .wr_valid_i   (slot),
+      .wr_valid_i   (time_i.slot),
+      .wr_locked_i  (time_i.locked),
       .wr_index_i   (time_i.count[PtrWidth-1:0]),
       .wr_sample_i  (sample_i),
       .wr_fill_i    (fill_i),
       .flush_i      (flush),
       .flush_next_i (flush_next),
-      .pop_i        (pop),
+      .want_i       (want),
       .level_o      (feed_level),
       .head_sample_o(feed_sample),
       .head_fill_o  (feed_fill),
@@ -382,16 +384,19 @@ module ebc_resampler #(
   assign flush = refill;
   assign flush_next = str_target_q - PtrWidth'(RefillLead) + 1'b1;
 
+  // Ask for up to two samples, and pop what the window's queue also holds
   always_comb begin
-    pop = 2'd0;
+    want = 2'd0;
     if (str_valid_q && !refill) begin
-      if (deficit >= PtrWidth'(2) && feed_level >= LevelWidth'(2)) begin
-        pop = 2'd2;
-      end else if (deficit != '0 && feed_level != '0) begin
-        pop = 2'd1;
+      if (deficit >= PtrWidth'(2)) begin
+        want = 2'd2;
+      end else if (deficit != '0) begin
+        want = 2'd1;
       end
     end
   end
+
+  assign pop = feed_pop(want, 32'(feed_level));
 
   assign pushed_sum = 6'(pushed_q) + 6'(pop);
   assign pushed_next = (pushed_sum >= 6'(ResamplerTaps)) ? 5'(ResamplerTaps) : pushed_sum[4:0];
@@ -480,7 +485,14 @@ module ebc_resampler #(
       .scrub_step_i(scrub_step_i)
   );
 
-  assign init_done_o = window_init_done && coef_init_done;
+  // Register the joined flag, because both halves come from other partitions
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_o <= 1'b0;
+    end else begin
+      init_done_o <= window_init_done && coef_init_done;
+    end
+  end
 
   // Collect the fill flags of all taps
   always_comb begin
@@ -491,8 +503,9 @@ module ebc_resampler #(
     end
   end
 
-  // Zero a refilled output, and one whose coefficients were lost to a double-bit error
-  assign mac_zero = tap_zero_q || coef_ded;
+  // Zero a refilled output. A coefficient word lost to a double-bit error
+  // arrives as zeros, so its output is zero too.
+  assign mac_zero = tap_zero_q;
   assign mac_side_in = '{
           index: tap_index_q,
           flags: '{

@@ -120,7 +120,6 @@ module ebc_resampler_coef #(
 
   assign init_done_o = ram_init_done;
   assign ecc_o = ram_err;
-  assign coef_o = ram_rdata;
 
   // Track the datapath reads to mark their errors
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -134,6 +133,9 @@ module ebc_resampler_coef #(
   end
 
   assign coef_ded_o = rd_returned_q && ram_err.ded;
+
+  // Zero a word lost to a double-bit error, so that its output sums to zero
+  assign coef_o = coef_ded_o ? '0 : ram_rdata;
 
   // Read a word, then answer or merge the new tap and write it back
   always_ff @(posedge clk_i or negedge rst_ni) begin

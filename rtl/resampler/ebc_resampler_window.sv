@@ -10,12 +10,13 @@ module ebc_resampler_window #(
     input  ebc_pkg::ecc_inject_t                  inject_i,
     output logic                                  init_done_o,
     input  logic                                  wr_valid_i,
+    input  logic                                  wr_locked_i,
     input  logic                 [  PtrWidth-1:0] wr_index_i,
     input  ebc_pkg::cplx8_t                       wr_sample_i,
     input  logic                                  wr_fill_i,
     input  logic                                  flush_i,
     input  logic                 [  PtrWidth-1:0] flush_next_i,
-    input  logic                 [           1:0] pop_i,
+    input  logic                 [           1:0] want_i,
     output logic                 [LevelWidth-1:0] level_o,
     output ebc_pkg::cplx8_t      [           1:0] head_sample_o,
     output logic                 [           1:0] head_fill_o,
@@ -65,6 +66,8 @@ module ebc_resampler_window #(
   logic                [ SlotWidth-1:0] queue_rd_q;
   logic                [ SlotWidth-1:0] queue_wr_q;
   logic                [LevelWidth-1:0] level_q;
+  logic                                 write;
+  logic                [           1:0] pop;
   logic                [           1:0] push_count;
 
   // RAM port
@@ -77,6 +80,9 @@ module ebc_resampler_window #(
   word_t                                read_word;
   ebc_pkg::ecc_event_t                  ram_err;
 
+  // Write in the slots of a locked time base
+  assign write = wr_valid_i && wr_locked_i;
+
   // Collect a pair and queue its write
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -88,11 +94,11 @@ module ebc_resampler_window #(
       wr_end_q <= '0;
     end else begin
       wr_req_q <= 1'b0;
-      if (wr_valid_i && !wr_index_i[0]) begin
+      if (write && !wr_index_i[0]) begin
         even_q <= '{fill: wr_fill_i, sample : wr_sample_i};
         even_index_q <= wr_index_i;
       end
-      if (wr_valid_i && wr_index_i[0]) begin
+      if (write && wr_index_i[0]) begin
         wr_req_q <= 1'b1;
         wr_addr_q <= wr_index_i[AddrWidth:1];
         wr_word_q.odd <= '{fill: wr_fill_i, sample : wr_sample_i};
@@ -187,6 +193,10 @@ module ebc_resampler_window #(
 
   assign push_count = fetch2_q ? (fetch2_odd_q ? 2'd1 : 2'd2) : 2'd0;
 
+  // Pop what the tap line wants and the queue holds. The resampler takes the
+  // same decision from level_o, so that no path runs from want_i to an output.
+  assign pop = ebc_pkg::feed_pop(want_i, 32'(level_q));
+
   // Queue the returned samples
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -208,8 +218,8 @@ module ebc_resampler_window #(
         queue_q[queue_wr_q+1'b1] <= read_word.odd;
       end
       queue_wr_q <= queue_wr_q + SlotWidth'(push_count);
-      queue_rd_q <= queue_rd_q + SlotWidth'(pop_i);
-      level_q <= level_q + LevelWidth'(push_count) - LevelWidth'(pop_i);
+      queue_rd_q <= queue_rd_q + SlotWidth'(pop);
+      level_q <= level_q + LevelWidth'(push_count) - LevelWidth'(pop);
     end
   end
 
@@ -223,12 +233,12 @@ module ebc_resampler_window #(
   end
 
   `EBC_ASSERT_INIT(feed_depth_pow2_a, (FeedDepth & (FeedDepth - 1)) == 0 && FeedDepth >= 4)
-  `EBC_ASSERT_NEVER(write_before_init_a, wr_valid_i && !ram_init_done, clk_i, rst_ni)
-  `EBC_ASSERT_NEVER(pop_underflow_a, 32'(pop_i) > 32'(level_q), clk_i, rst_ni)
-  `EBC_ASSERT_NEVER(pop_during_flush_a, flush_i && pop_i != '0, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(write_before_init_a, write && !ram_init_done, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(pop_underflow_a, 32'(pop) > 32'(level_q), clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(pop_during_flush_a, flush_i && want_i != '0, clk_i, rst_ni)
   `EBC_ASSERT(queue_bound_a, 32'(level_q) <= FeedDepth, clk_i, rst_ni)
   `EBC_ASSERT(read_returns_a, fetch2_q |-> ram_rvalid, clk_i, rst_ni)
-  `EBC_ASSERT_KNOWN(pop_known_a, pop_i, clk_i, rst_ni)
+  `EBC_ASSERT_KNOWN(want_known_a, want_i, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(flush_known_a, flush_i, clk_i, rst_ni)
 
 endmodule
