@@ -62,24 +62,33 @@ EBC_PARAMS_skew := $(EBC_PARAMS_ring)
 
 # Partitions of the units past about 40,000 cells, one per submodule. A
 # submodule instanced more than once with the same parameters is one partition.
-EBC_PARTITIONS := resampler_mac resampler_window resampler_coef pfb_mac pfb_cfg \
-  packetizer_region packetizer_beams packetizer_beam packetizer_spectrum packetizer_stage \
-  $(foreach stage,1 2 3 4 5 6 7 8 9 10 11 12 13,fft_stage$(stage)) \
+# The parent's own logic is a partition of its own, synthesized with its
+# partitioned submodules as black boxes.
+EBC_PARTITIONS := resampler_own resampler_mac resampler_window resampler_coef pfb_own pfb_mac \
+  pfb_cfg packetizer_own packetizer_region packetizer_beams packetizer_beam packetizer_spectrum \
+  packetizer_stage fft_own $(foreach stage,1 2 3 4 5 6 7 8 9 10 11 12 13,fft_stage$(stage)) \
   $(foreach stage,1 3 5 7 9 11,fft_twiddle$(stage)) fft_reorder \
-  control_table_port control_counters control_commit control_stream_bank control_beam_bank
+  control_own control_table_port control_counters control_commit control_stream_bank \
+  control_beam_bank
 EBC_UNITS += $(EBC_PARTITIONS)
 
-# The multiply-add tree takes type parameters, so a wrapper fixes them
-EBC_MODULE_resampler_mac := ebc_mac_tree_resampler
-EBC_PARAMS_resampler_mac := CoefWidth=16 Shift=6 SideWidth=17
-EBC_FILES_resampler_mac := syn/ebc_mac_tree_resampler.sv
+EBC_MODULE_resampler_own := ebc_resampler
+EBC_PARAMS_resampler_own := $(EBC_PARAMS_resampler)
+EBC_BLACKBOXES_resampler_own := ebc_mac_sum ebc_resampler_window ebc_resampler_coef
+EBC_MODULE_resampler_mac := ebc_mac_sum
+EBC_PARAMS_resampler_mac := Taps=24 SampleWidth=8 CoefWidth=16 ResultWidth=16 Shift=6 \
+  RoundWithLastAdd=1
 EBC_MODULE_resampler_window := ebc_resampler_window
 EBC_PARAMS_resampler_window := FeedDepth=8
 EBC_MODULE_resampler_coef := ebc_resampler_coef
 EBC_PARAMS_resampler_coef := Stream=0 CoefWidth=16
-EBC_MODULE_pfb_mac := ebc_mac_tree_pfb
-EBC_PARAMS_pfb_mac := CoefWidth=18 Shift=16 SideWidth=18
-EBC_FILES_pfb_mac := syn/ebc_mac_tree_pfb.sv
+
+EBC_MODULE_pfb_own := ebc_pfb
+EBC_PARAMS_pfb_own := $(EBC_PARAMS_pfb)
+EBC_BLACKBOXES_pfb_own := ebc_mac_sum ebc_chan_cfg
+EBC_MODULE_pfb_mac := ebc_mac_sum
+EBC_PARAMS_pfb_mac := Taps=8 SampleWidth=16 CoefWidth=18 ResultWidth=18 Shift=16 \
+  RoundWithLastAdd=0
 EBC_MODULE_pfb_cfg := ebc_chan_cfg
 EBC_PARAMS_pfb_cfg := PayloadWidth=47
 
@@ -87,11 +96,16 @@ EBC_PARAMS_pfb_cfg := PayloadWidth=47
 ebc_spectrum_slots_1 := 7
 ebc_spectrum_slots_2 := 8
 ebc_spectrum_slots_4 := 9
+EBC_MODULE_packetizer_own := ebc_packetizer
+EBC_PARAMS_packetizer_own := $(EBC_PARAMS_packetizer)
+EBC_BLACKBOXES_packetizer_own := ebc_packetizer_region ebc_packetizer_beams ebc_packetizer_spectrum \
+  ebc_fifo_sync
 EBC_MODULE_packetizer_region := ebc_packetizer_region
 EBC_PARAMS_packetizer_region := NumStreams=$(EBC_NumStreams) SlotWidth=8 SizeWidth=4 WordBits=16 \
   HalfWords=1 DescriptorDepth=32
 EBC_MODULE_packetizer_beams := ebc_packetizer_beams
 EBC_PARAMS_packetizer_beams := NumLinks=2 SlotWidth=8 SizeWidth=4
+EBC_BLACKBOXES_packetizer_beams := ebc_packetizer_beam
 EBC_MODULE_packetizer_beam := ebc_packetizer_beam
 EBC_PARAMS_packetizer_beam := QueueDepth=6 AdmitLevel=3
 EBC_MODULE_packetizer_spectrum := ebc_packetizer_spectrum
@@ -101,6 +115,9 @@ EBC_MODULE_packetizer_stage := ebc_fifo_sync
 EBC_PARAMS_packetizer_stage := Width=513 Depth=6
 
 # Every FFT stage has its own delay, so each is a partition of its own
+EBC_MODULE_fft_own := ebc_fft
+EBC_PARAMS_fft_own := $(EBC_PARAMS_fft)
+EBC_BLACKBOXES_fft_own := ebc_fft_stage ebc_fft_twiddle ebc_fft_reorder
 $(foreach stage,1 2 3 4 5 6 7 8 9 10 11 12 13, \
   $(eval EBC_MODULE_fft_stage$(stage) := ebc_fft_stage) \
   $(eval EBC_PARAMS_fft_stage$(stage) := Stage=$(stage)))
@@ -110,6 +127,9 @@ $(foreach stage,1 3 5 7 9 11, \
 EBC_MODULE_fft_reorder := ebc_fft_reorder
 EBC_PARAMS_fft_reorder := MaxLog2N=$(EBC_MaxLog2N)
 
+EBC_MODULE_control_own := ebc_control
+EBC_PARAMS_control_own := $(EBC_PARAMS_control)
+EBC_BLACKBOXES_control_own := ebc_table_port ebc_counters ebc_commit ebc_stream_bank ebc_beam_bank
 EBC_MODULE_control_table_port := ebc_table_port
 EBC_PARAMS_control_table_port := NumStreams=$(EBC_NumStreams) BufferDepth=4 TimeoutCycles=64
 EBC_MODULE_control_counters := ebc_counters
@@ -136,6 +156,7 @@ export VERILOG_FILES = $(addprefix $(EBC_TREE)/,$(filter %.sv,$(EBC_FLIST)) $(EB
 export VERILOG_INCLUDE_DIRS = $(addprefix $(EBC_TREE)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(EBC_FLIST))))
 export VERILOG_TOP_PARAMS = $(subst =, ,$(EBC_PARAMS_$(EBC_UNIT)))
 export VERILOG_DEFINES = -D EBC_MACROS
+export EBC_BLACKBOXES = $(EBC_BLACKBOXES_$(EBC_UNIT))
 export SDC_FILE = $(EBC_TREE)/syn/constraint.sdc
 
 # Map one module at a time, because a flat mapping of the reduced build ran out of memory

@@ -103,6 +103,40 @@ if { [llength $ingest_clock_port] > 0 } {
   error "constraint.sdc: ingest ports without clk_ingest_i"
 }
 
+# Leave untimed a wire from an input to an output where either port belongs
+# to a submodule that an own-logic partition cuts out (a port name with a dot,
+# such as u_coef.coef_o). Such a wire is a net of the top between two
+# partitions, whose own budgets cover it. Synthesis puts a buffer on it.
+proc only_buffers { cells } {
+  foreach cell $cells {
+    # Skip the top instance, which the fan-in search also returns
+    if { [get_full_name $cell] == "" } {
+      continue
+    }
+    set master [get_property $cell ref_name]
+    if { ![string match BUF* $master] && ![string match HB* $master] } {
+      return 0
+    }
+  }
+  return 1
+}
+
+foreach port [all_outputs] {
+  if { ![only_buffers [get_fanin -to $port -flat -only_cells]] } {
+    continue
+  }
+  set sources [get_fanin -to $port -flat -startpoints_only]
+  set cut [string match *.* [get_name $port]]
+  foreach source $sources {
+    if { [string match *.* [get_full_name $source]] } {
+      set cut 1
+    }
+  }
+  if { $cut && [llength $sources] > 0 } {
+    set_false_path -from $sources -to $port
+  }
+}
+
 # No path starts at a reset port of the top. The chip resets are asserted
 # asynchronously and released through the reset synchronizer wrapper. A
 # unit's reset ports come from that synchronizer's flop and keep their budget.

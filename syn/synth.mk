@@ -14,11 +14,13 @@ SYNTH_UNITS_correlator := packetizer fft pfb control channel resampler ingest ro
   scrub ecc_merge
 SYNTH_UNITS ?= $(SYNTH_UNITS_$(SYNTH_BUILD))
 
-# Partitions by submodule of the units past about 40,000 cells (syn/config.mk)
-synth_partitions = resampler_mac resampler_window resampler_coef pfb_mac pfb_cfg \
-  packetizer_region packetizer_beams packetizer_beam packetizer_spectrum packetizer_stage \
-  $(foreach stage,$(1),fft_stage$(stage)) $(foreach stage,$(2),fft_twiddle$(stage)) fft_reorder \
-  control_table_port control_counters control_commit control_stream_bank control_beam_bank
+# Partitions of the units past about 40,000 cells (syn/config.mk), the
+# parent's own logic first
+synth_partitions = resampler_own resampler_mac resampler_window resampler_coef pfb_own pfb_mac \
+  pfb_cfg packetizer_own packetizer_region packetizer_beams packetizer_beam packetizer_spectrum \
+  packetizer_stage fft_own $(foreach stage,$(1),fft_stage$(stage)) \
+  $(foreach stage,$(2),fft_twiddle$(stage)) fft_reorder control_own control_table_port \
+  control_counters control_commit control_stream_bank control_beam_bank
 SYNTH_PARTITIONS_default := $(call synth_partitions,1 2 3 4 5 6 7 8 9 10 11 12 13,1 3 5 7 9 11)
 SYNTH_PARTITIONS_reduced := $(call synth_partitions,4 5 6 7 8 9 10 11 12 13,5 7 9 11)
 SYNTH_PARTITIONS ?= $(SYNTH_PARTITIONS_$(SYNTH_BUILD))
@@ -82,7 +84,8 @@ $(addprefix synth-sta-,$(SYNTH_TARGETS)): synth-sta-%:
 # Place and route one partition of the reduced build at a time
 PNR_BUILD ?= reduced
 PNR_CORES ?= 2
-PNR_PARTITIONS ?= ingest control model_eval scrub ecc_merge rotator resampler pfb fft channel
+PNR_PARTITIONS ?= ingest model_eval scrub ecc_merge rotator channel spectrometer \
+  $(SYNTH_PARTITIONS_$(PNR_BUILD))
 
 .PHONY: pnr pnr-table $(addprefix pnr-,$(SYNTH_UNITS_default) $(SYNTH_PARTITIONS_default) skew)
 
