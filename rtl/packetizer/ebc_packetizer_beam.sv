@@ -7,6 +7,7 @@ module ebc_packetizer_beam #(
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        enable_i,
+    input  logic                        ready_i,
     input  logic                [ 15:0] node_id_i,
     input  ebc_pkg::tail_flit_t         flit_i,
     output logic                        entry_valid_o,
@@ -197,7 +198,7 @@ module ebc_packetizer_beam #(
   assign cut = take_header && open_q;
   // Admit a skip header while the queue has an entry free, because it brings
   // no beats behind it
-  assign refuse = take_header && (cut || close_pending_q || !enable_i ||
+  assign refuse = take_header && (cut || close_pending_q || !enable_i || !ready_i ||
       (skip2_q ? !queue_ready : 32'(queue_level) > AdmitLevel));
 
   always_comb begin

@@ -112,7 +112,8 @@ module ebc_packetizer_beams #(
     ) u_engine (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
-        .enable_i         (enable_i && init_done_o),
+        .enable_i         (enable_i),
+        .ready_i          (init_done_o),
         .node_id_i        (node_id_i),
         .flit_i           (tail_i[e]),
         .entry_valid_o    (head_valid[e]),
