@@ -23,8 +23,9 @@ The unit is split into four modules.
    * - ``ebc_resampler_coef``
      - Coefficient RAM and its table port
    * - ``ebc_mac_tree``
-     - 48 multiplies, adder tree, rounding and saturation (shared with the
-       polyphase front end)
+     - Two ``ebc_mac_sum`` trees, one per part of the complex sum, each with
+       its operand register, 24 multiplies, adder tree, rounding and
+       saturation (shared with the polyphase front end)
 
 Ports
 -----
@@ -63,7 +64,8 @@ Ports
      - Table requests for table 1 of this stream, and their answers
    * - ``init_done_o``
      - out
-     - Both RAMs have cleared themselves. No locked slot may arrive before it.
+     - Both RAMs have cleared themselves, registered one cycle after the later
+       of the two. No locked slot may arrive before it.
    * - ``out_valid_o``, ``out_o``
      - out
      - One output per locked slot, exactly 13 cycles after the slot
@@ -123,7 +125,11 @@ Tap line
 The tap line holds ``x[b]`` to ``x[b + 23]``, where ``b = n - dint - 12``, so
 tap i is the input that coefficient ``h[dfrac][i]`` multiplies. For every
 output the newest tap it needs is ``target = n - dint + 11``, and the line
-takes from the queue as many samples as it lags that target, at most two.
+takes from the queue as many samples as it lags that target, at most two,
+and no more than the queue holds. The resampler asks the window for that
+count and both sides take the same decision from the queue level
+(``ebc_pkg::feed_pop``), so no path runs through the resampler from the
+window's level to its pop.
 With a steady delay it takes one sample per output, none when dint grows by
 one and two when it shrinks by one, so an integer slip neither drops nor
 repeats an output.
@@ -144,10 +150,12 @@ Coefficient RAM
 The coefficients sit in one ``ebc_ram_1p`` of 1,024 words in RAM group
 ``RamResCoef``, one word per phase. Tap i of a phase is held in bits
 ``16i + 15`` to ``16i`` as a 16-bit signed value with 14 fraction bits, so a
-word has 384 data bits and 394 stored bits. A running output reads the word
-of its phase once, in the fourth cycle after its slot, and the word arrives
-with the taps two cycles later. Outputs of a stopped stream do not read the
-RAM.
+word has 384 data bits and 394 stored bits. A running output requests the
+word of its phase in the third cycle after its slot, ``ebc_resampler_coef``
+registers the request and reads the RAM in the fourth cycle, and the word
+arrives with the taps two cycles later. The request register keeps the table
+port's choice of a free cycle off the request input. Outputs of a stopped
+stream do not read the RAM.
 
 The datapath reads in four of every seven cycles while the stream runs, and
 the table port uses the cycles it leaves free. The port takes one request at a
@@ -179,7 +187,8 @@ control block's 64-cycle limit. The unit answers only requests with table 1
 and this stream's bit set, and only after the coefficient RAM has cleared.
 
 A datapath read with a double-bit error makes the output zero and flags it
-``fill``. The error stays until software rewrites the word, so every output at
+``fill``. ``ebc_resampler_coef`` hands such a word on as zeros, so every
+product of the output is zero. The error stays until software rewrites the word, so every output at
 that phase is flagged. A write into a word with a double-bit error stores the
 merged word with a fresh code, and the other 23 taps keep the values that the
 decoder returned. Rewrite all 24 taps of that phase to repair it. The error is
@@ -192,12 +201,15 @@ Multiply-add
 ------------
 
 The multiply-add is an instance of ``ebc_mac_tree``, the module that also
-forms the polyphase sums. It multiplies the 24 taps by their coefficients, 48
-products of 16 x 8 bits in one stage. Five adder stages follow, each with one
-add per value: 24 to 12, 12 to 6, 6 to 3, then the rounding half (32) is
-added to the third sum while the first two are added, and the last stage adds
-the remaining two. The output register drops 6 bits and saturates to
-+-32,767. A refilled output and one whose coefficient word was lost are forced
+forms the polyphase sums. It holds one ``ebc_mac_sum`` for the real part and
+one for the imaginary part, and both take the same coefficients. Each
+registers its 24 samples and coefficients as they arrive and forms 24 products
+of 16 x 8 bits in the next stage. Four adder stages follow, each with one add
+per value: 24 to 12, 12 to 6, 6 to 3, then the rounding half (32) is added to
+the third sum while the first two are added. The last stage adds the remaining
+two, drops 6 bits and saturates to +-32,767 in the same cycle
+(``RoundWithLastAdd``), so the operand register does not add to the unit's
+latency. A refilled output and one whose coefficient word was lost are forced
 to zero at the multiply, so they come out as exactly 0.
 
 Refill
@@ -261,7 +273,7 @@ Latency
      - 32-bit compares with ``step_i.start`` and ``sw_i.at``
    * - Accumulate
      - 3
-     - Latch the record or add ``delay_inc``
+     - Latch the record or add ``delay_inc``, coefficient request
    * - Clamp
      - 4
      - dint and its clamp, start delay hold, coefficient read
@@ -271,15 +283,18 @@ Latency
    * - Tap
      - 6
      - Refill or shift the tap line, coefficients arrive
-   * - Multiply
+   * - Operands
      - 7
+     - Taps and coefficients registered in each ``ebc_mac_sum``
+   * - Multiply
+     - 8
      - 48 products
    * - Add
-     - 8 to 12
-     - Adder tree with the rounding half
+     - 9 to 12
+     - First four adder levels with the rounding half
    * - Output
      - 13
-     - Shift, saturate, ``out_valid_o`` and ``out_o``
+     - Last add, shift, saturate, ``out_valid_o`` and ``out_o``
 
 The output count is T - 144, and ``out_valid_o`` is asserted 13 core cycles
 after the slot that carried T. The units after the resampler label samples by

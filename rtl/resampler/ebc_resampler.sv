@@ -58,7 +58,6 @@ module ebc_resampler #(
 
   typedef logic [ResamplerTaps-1:0][TapCoefWidth-1:0] coef_word_t;
   typedef cplx8_t [ResamplerTaps-1:0] tap_row_t;
-  typedef logic [PhaseIndexWidth-1:0] phase_t;
 
   // Output fields that wait for the multiply-add
   typedef struct packed {
@@ -113,7 +112,6 @@ module ebc_resampler #(
   logic                         clp_prefill_q;
   logic                         clp_clamped_q;
   dint_t                        clp_dint_q;
-  phase_t                       clp_phase_q;
   logic                         hold_q;
   dint_t                        hold_dint_q;
   logic                         hold_clamped_q;
@@ -150,6 +148,7 @@ module ebc_resampler #(
   ptr_t                         deficit;
   logic                         resync;
   logic                         refill;
+  logic        [           1:0] want;
   logic        [           1:0] pop;
   logic        [           5:0] pushed_sum;
   logic        [           4:0] pushed_next;
@@ -188,13 +187,14 @@ module ebc_resampler #(
       .rst_ni       (rst_ni),
       .inject_i     (inject_i),
       .init_done_o  (window_init_done),
-      .wr_valid_i   (slot),
+      .wr_valid_i   (time_i.slot),
+      .wr_locked_i  (time_i.locked),
       .wr_index_i   (time_i.count[PtrWidth-1:0]),
       .wr_sample_i  (sample_i),
       .wr_fill_i    (fill_i),
       .flush_i      (flush),
       .flush_next_i (flush_next),
-      .pop_i        (pop),
+      .want_i       (want),
       .level_o      (feed_level),
       .head_sample_o(feed_sample),
       .head_fill_o  (feed_fill),
@@ -320,7 +320,6 @@ module ebc_resampler #(
       clp_prefill_q <= 1'b0;
       clp_clamped_q <= 1'b0;
       clp_dint_q <= '0;
-      clp_phase_q <= '0;
       hold_q <= 1'b0;
       hold_dint_q <= '0;
       hold_clamped_q <= 1'b0;
@@ -330,7 +329,6 @@ module ebc_resampler #(
         clp_n_q <= acc_n_q;
         clp_running_q <= acc_running_q;
         clp_prefill_q <= acc_prefill_q;
-        clp_phase_q <= delay_q[DelayFracBits-1-:PhaseIndexWidth];
         if (acc_prefill_q) begin
           hold_q <= 1'b1;
           hold_dint_q <= start_dint;
@@ -386,16 +384,19 @@ module ebc_resampler #(
   assign flush = refill;
   assign flush_next = str_target_q - PtrWidth'(RefillLead) + 1'b1;
 
+  // Ask for up to two samples, and pop what the window's queue also holds
   always_comb begin
-    pop = 2'd0;
+    want = 2'd0;
     if (str_valid_q && !refill) begin
-      if (deficit >= PtrWidth'(2) && feed_level >= LevelWidth'(2)) begin
-        pop = 2'd2;
-      end else if (deficit != '0 && feed_level != '0) begin
-        pop = 2'd1;
+      if (deficit >= PtrWidth'(2)) begin
+        want = 2'd2;
+      end else if (deficit != '0) begin
+        want = 2'd1;
       end
     end
   end
+
+  assign pop = feed_pop(want, 32'(feed_level));
 
   assign pushed_sum = 6'(pushed_q) + 6'(pop);
   assign pushed_next = (pushed_sum >= 6'(ResamplerTaps)) ? 5'(ResamplerTaps) : pushed_sum[4:0];
@@ -462,8 +463,9 @@ module ebc_resampler #(
     end
   end
 
-  // Read the phase of every running output
-  assign coef_read = clp_valid_q && clp_running_q;
+  // Ask for the phase of every running output a cycle ahead, because the table
+  // registers the request before it reads
+  assign coef_read = acc_valid_q && acc_running_q;
 
   ebc_resampler_coef #(
       .Stream   (Stream),
@@ -474,7 +476,7 @@ module ebc_resampler #(
       .inject_i    (inject_i),
       .init_done_o (coef_init_done),
       .rd_valid_i  (coef_read),
-      .rd_phase_i  (clp_phase_q),
+      .rd_phase_i  (delay_q[DelayFracBits-1-:PhaseIndexWidth]),
       .coef_o      (coef),
       .coef_ded_o  (coef_ded),
       .tbl_req_i   (tbl_req_i),
@@ -483,7 +485,14 @@ module ebc_resampler #(
       .scrub_step_i(scrub_step_i)
   );
 
-  assign init_done_o = window_init_done && coef_init_done;
+  // Register the joined flag, because both halves come from other partitions
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_o <= 1'b0;
+    end else begin
+      init_done_o <= window_init_done && coef_init_done;
+    end
+  end
 
   // Collect the fill flags of all taps
   always_comb begin
@@ -494,8 +503,9 @@ module ebc_resampler #(
     end
   end
 
-  // Zero a refilled output, and one whose coefficients were lost to a double-bit error
-  assign mac_zero = tap_zero_q || coef_ded;
+  // Zero a refilled output. A coefficient word lost to a double-bit error
+  // arrives as zeros, so its output is zero too.
+  assign mac_zero = tap_zero_q;
   assign mac_side_in = '{
           index: tap_index_q,
           flags: '{
@@ -506,13 +516,16 @@ module ebc_resampler #(
           jump: tap_jump_q
       };
 
+  // Round in the last adder stage, because the tree registers its operands
+  // and the unit keeps its latency
   ebc_mac_tree #(
-      .Taps     (ResamplerTaps),
-      .sample_t (cplx8_t),
-      .CoefWidth(TapCoefWidth),
-      .result_t (cplx16_t),
-      .Shift    (RoundShift),
-      .SideWidth($bits(side_t))
+      .Taps            (ResamplerTaps),
+      .sample_t        (cplx8_t),
+      .CoefWidth       (TapCoefWidth),
+      .result_t        (cplx16_t),
+      .Shift           (RoundShift),
+      .SideWidth       ($bits(side_t)),
+      .RoundWithLastAdd(1'b1)
   ) u_mac (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
