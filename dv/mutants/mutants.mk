@@ -4,10 +4,10 @@ PYTHON ?= python3
 BUILD ?= build
 JOBS ?= 2
 
-EQY_MUTANTS ?= M16 M21 M26 M27 M31 M40 M67 M80 M99 M130
+EQY_MUTANTS ?= M16 M21 M26 M27 M31 M40 M80 M99 M130 M145
 
 # Proofs that take a minute at most, run by make mutants
-EQY_CI ?= M16 M21 M26 M27 M31 M40 M67 M80 M99 M130
+EQY_CI ?= M16 M21 M26 M27 M31 M40 M80 M99 M130 M145
 
 # Wall-clock seconds for each proof, past which it counts as not proved
 EQY_TIME_LIMIT ?= 600
@@ -17,10 +17,10 @@ EQY_RESUME ?=
 
 # Faults that the tests catch, each proved under a survivor's configuration,
 # which the proof must refute so that a setup that cannot fail is noticed
-EQY_CONTROLS ?= M20:M21 M18:M16 M66:M67 M51:M80 M42:M40 M25:M27 M98:M99
+EQY_CONTROLS ?= M20:M21 M18:M16 M51:M80 M42:M40 M25:M27 M98:M99 M146:M145
 
 # Controls short enough for make mutants
-EQY_CI_CONTROLS ?= M20:M21 M18:M16 M98:M99
+EQY_CI_CONTROLS ?= M20:M21 M18:M16 M98:M99 M146:M145
 
 .PHONY: mutants-eqy
 
