@@ -119,7 +119,8 @@ Test targets
        lands at its count, the other streams equal a run without it, the first
        valid new-mode frame within nine frames), every length with changes
        between the extremes in both directions, arms in the past, at a
-       duplicate count and across a reset of each domain, table writes refused
+       duplicate count and across a reset of each domain, an ARM_CMD write
+       with both arm and cancel set, table writes refused
        while a stream runs, relocks refused while a stream runs and accepted
        with every stream stopped and arms pending, which it cancels, and
        random tests on fixed seeds. Two of them load the whole resampler
@@ -592,6 +593,10 @@ coverage data, not from the test.
    * - ``lock_cg.loss_of_lock``, a loss of lock from a run of filled slots
      - 1
      - ``top_counters`` (a gap of 300 counts)
+
+``top_arm_command`` has no point of its own. It checks one transfer, which
+must return PSLVERR within 2,000 cycles and change nothing, and it fails
+otherwise.
 
 The change points are sampled when the testbench's estimate of the time base
 passes the landing count by 16 samples, with the arm still in the control

@@ -107,6 +107,7 @@ class ebc_tb_test;
       "top_reconfig": test_reconfig();
       "top_lengths", "top_lengths_b": test_lengths();
       "top_arm_past": test_arm_past();
+      "top_arm_command": test_arm_command();
       "top_arm_duplicate": test_arm_duplicate();
       "top_arm_reset": test_arm_reset();
       "top_arm_copy": test_arm_copy();
@@ -339,6 +340,9 @@ class ebc_tb_test;
   localparam bit [15:0] RegCntIngestOverflow = 16'h010C;
   localparam bit [15:0] RegCntLossOfLock = 16'h0110;
   localparam bit [15:0] RegCntArmReject = 16'h0114;
+
+  // Cycles an ARM_CMD transfer may hold PREADY low in the arm command test
+  localparam int unsigned ArmCommandLimit = 2000;
   localparam bit [15:0] CntBlank = 16'h0014;
   localparam bit [15:0] CntTagMiss = 16'h0018;
   localparam bit [15:0] CntBeamSat = 16'h001C;
@@ -1114,6 +1118,104 @@ class ebc_tb_test;
     env.wait_count(at + 10 * nmax());
     env.finish(chunks(12), 8);
     relock_cancels(env);
+  endtask
+
+  // ARM_CMD with both arm and cancel set is refused and changes nothing
+  task test_arm_command();
+    ebc_tb_env env;
+    longint unsigned start;
+    longint unsigned now;
+    longint unsigned at;
+    ebc_pkg::stream_cfg_t cfg;
+    int unsigned reason;
+    bit completed;
+    env = envs[0];
+    bring_up_all();
+    env.start_all(ebc_pkg::FmtC8, 16'h1A00, start);
+    env.cp.wait_released(0);
+
+    // Leave a known refusal in ARM_RESULT
+    env.cp.read_time(now);
+    env.cp.arm(4'b0001, '0, next_multiple(now, 1024) - 2048, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonPast, "arm in the past");
+    env.cp.write(RegStatus, EBC_STATUS_ARM_REJECT_MASK);
+
+    // Both bits at a count that an arm of stream 0 would take
+    cfg = env.cp.cfg[0];
+    cfg.epoch = 16'h1A80;
+    cfg.out_fmt = ebc_pkg::FmtC4;
+    cfg.model_load = 1'b0;
+    env.cp.write_stream(0, cfg);
+    env.cp.next_landing(1024, at);
+    at += 8192;
+    arm_and_cancel(env, 4'b0001, at, "with no arm pending", completed);
+    if (!completed) return;
+    check_unchanged(env, 32'(ebc_ref_commit::ReasonPast), 32'h0, "with no arm pending");
+    env.cp.check_shadow(0, "after ARM_CMD with both bits");
+
+    // The count is still free, so the arm of the same settings is taken
+    env.cp.arm(4'b0001, '0, at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "arm after the refused command");
+
+    // Both bits at the count of the pending arm must not cancel it
+    arm_and_cancel(env, 4'b0001, at, "with the arm pending", completed);
+    if (!completed) return;
+    check_unchanged(env, 32'(ebc_ref_commit::ReasonOk), 32'h1, "with the arm pending");
+    env.wait_count(at + 6 * nmax());
+    env.finish(chunks(8), 8);
+    predict_counters(env, 0, 0, 0);
+    compare_counters(env, 1'b0, "at the end");
+  endtask
+
+  // Write ARM_CMD with arm and cancel set under a short limit, and return 0 if it never completes
+  task arm_and_cancel(ebc_tb_env env, bit [3:0] streams, longint unsigned at, string when,
+                      output bit completed);
+    bit [31:0] unused;
+    bit error;
+    int unsigned limit;
+    longint unsigned cycles;
+    env.cp.drain_posted();
+    env.cp.write(RegArmTargets, {28'h0, streams});
+    env.cp.write(RegArmCountLo, at[31:0]);
+    env.cp.write(RegArmCountHi, at[63:32]);
+    ebc_tb_log::info($sformatf("ARM_CMD 0x3 for streams %b at %0d, %s", streams, at, when));
+    limit = env.cp.wait_limit;
+    cycles = env.cp.access_cycles;
+    env.cp.wait_limit = ArmCommandLimit;
+    env.cp.transfer(1'b1, RegArmCmd, 32'h3, 4'hF, unused, error);
+    env.cp.wait_limit = limit;
+    cycles = env.cp.access_cycles - cycles;
+    completed = cycles < ArmCommandLimit + 2;
+    if (!completed) begin
+      ebc_tb_log::error($sformatf(
+                        "ARM_CMD 0x3 %s had PREADY low for %0d cycles, the test stops", when,
+                        ArmCommandLimit));
+      return;
+    end
+    ebc_tb_log::info($sformatf("ARM_CMD 0x3 completed after %0d cycles", cycles));
+    if (!error) ebc_tb_log::error($sformatf("ARM_CMD 0x3 %s was answered without PSLVERR", when));
+  endtask
+
+  // Read what a refused command must leave as it was
+  task check_unchanged(ebc_tb_env env, bit [31:0] result, bit [31:0] pending, string when);
+    bit [31:0] value;
+    longint unsigned rejects;
+    env.cp.read(RegArmResult, value);
+    if (value != result)
+      ebc_tb_log::error($sformatf("ARM_RESULT reads 0x%08h %s, expected 0x%08h", value, when,
+                                  result));
+    env.cp.read(RegArmPending, value);
+    if (value != pending)
+      ebc_tb_log::error($sformatf("ARM_PENDING reads 0x%08h %s, expected 0x%08h", value, when,
+                                  pending));
+    env.cp.read(RegArmDraining, value);
+    if (value != 0)
+      ebc_tb_log::error($sformatf("ARM_DRAINING reads 0x%08h %s", value, when));
+    env.cp.read(RegStatus, value);
+    if (value[EBC_STATUS_ARM_REJECT_SHIFT])
+      ebc_tb_log::error($sformatf("STATUS.arm_reject is set %s", when));
+    env.cp.read_counter(RegCntArmReject, rejects);
+    env.compare_counter($sformatf("ARM_REJECT %s", when), rejects, env.cp.arms_refused);
   endtask
 
   // With every stream stopped, a relock cancels an arm that keeps stream 0 stopped and reports it
