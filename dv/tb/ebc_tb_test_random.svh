@@ -579,7 +579,7 @@ class ebc_tb_test_random;
     cfg.enable = env.cp.cfg[step.stream].enable;
     env.cp.write_stream(step.stream, cfg);
     env.cp.next_landing(8192, at);
-    at += 8192;
+    at = test.free_count(env, at + 8192, 8192);
     env.cp.arm(4'(1 << step.stream), '0, at, reason);
     expect_reason(reason, ebc_ref_commit::ReasonOk, "arm to cancel");
     env.cp.cancel(at, reason);
