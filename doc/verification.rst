@@ -522,9 +522,14 @@ coverage data, not from the test.
      - ``top_arm_past``
    * - ``change_cg.from_length``, ``to_length`` and their cross
      - 6, 6 and 36
-     - ``top_lengths``, ``top_lengths_b`` and ``top_random_d`` and ``_e``.
-       The CI seeds of the random tests hit a part of the 36 pairs, and the
-       long forms more.
+     - ``top_lengths``, ``top_lengths_b`` and ``top_lengths_c``.
+       ``top_lengths_c`` takes the 13 pairs that need a second arm of a
+       stream after the first has been released. A start is counted from the
+       length of the stopped bank and a stop keeps its length, so the starts
+       take the pairs from 8,192 points and the stops the pairs of one
+       length. The three pairs from 1,024 to 256 and 512 points and from
+       512 to 1,024 points come from ``top_reconfig`` and
+       ``top_arm_duplicate``.
    * - ``change_cg.enable``, start, stop and change
      - 3
      - ``top_fmt4`` for start and stop, ``top_reconfig`` for change
@@ -535,8 +540,8 @@ coverage data, not from the test.
        stream 3) for the second
    * - ``packet_cg.length`` and ``format_length``
      - 6 and 12
-     - ``top_lengths`` for every length in 8+8, ``top_random_d`` and ``_e``
-       for 4+4 at the lengths that their seeds draw
+     - ``top_lengths_c`` for all but 8+8 at 512 points, which ``top_lengths``
+       runs
    * - ``packet_cg`` flags refill, fill, delay and overflow, each set and clear
      - 8
      - ``top_counters``
@@ -547,8 +552,8 @@ coverage data, not from the test.
        backpressure, long stall
      - 5
      - ``top_random_d`` for the gap, the latency step and the long stall,
-       ``top_random_a`` to ``_c`` for the held beat and random backpressure
-       where their seeds draw them
+       ``top_stale_beat`` for the held beat and ``top_backpressure`` for
+       random backpressure and the long stall
    * - ``table_cg.refused``, gain, resampler and prototype
      - 3
      - ``top_table_refused``
@@ -568,7 +573,8 @@ coverage data, not from the test.
      - ``top_random_e``
    * - ``corner_cg.kind``, drops under output backpressure
      - 1
-     - ``top_random_d``, whose first backpressure step stalls for at least
+     - ``top_backpressure``, which fails when its stalls drop no chunk, and
+       ``top_random_d``, whose first backpressure step stalls for at least
        20,000 cycles. It samples the point when the chunks missing at the
        sink grow during the step.
    * - ``ingest_cg.playout_delay``, 8 (the smallest that the tracker can

@@ -105,7 +105,7 @@ class ebc_tb_test;
       "top_first_access": test_first_access();
       "top_stale_beat": test_stale_beat();
       "top_reconfig": test_reconfig();
-      "top_lengths", "top_lengths_b": test_lengths();
+      "top_lengths", "top_lengths_b", "top_lengths_c": test_lengths();
       "top_arm_past": test_arm_past();
       "top_arm_command": test_arm_command();
       "top_arm_duplicate": test_arm_duplicate();
@@ -996,6 +996,12 @@ class ebc_tb_test;
       first_length  = '{11, 12, 8, 9};
       second_length = '{12, 13, 10, 8};
     end
+
+    // Start from 1,024 and 4,096 points for the pairs that take second arms
+    if (name == "top_lengths_c") begin
+      first_length  = '{10, 12, 12, 10};
+      second_length = '{11, 8, 10, 13};
+    end
     bring_up_all();
     for (int s = 0; s < num_streams; s++) begin
       ebc_pkg::stream_cfg_t cfg;
@@ -1022,6 +1028,7 @@ class ebc_tb_test;
       expect_reason(reason, ebc_ref_commit::ReasonOk, $sformatf("length arm of stream %0d", s));
     end
     if (env.long_form && max_log2n == 13 && name == "top_lengths") walk_lengths(env, at);
+    if (max_log2n == 13 && name == "top_lengths_c") walk_rest(env, at);
     env.wait_count(at + 3 * 8192);
     env.finish(4, 8);
   endtask
@@ -1037,6 +1044,34 @@ class ebc_tb_test;
     walk[3] = '{13, 10, 9, 8, 11, 11, 13, 9};
     for (int round = 0; round < 8; round++) begin
       ebc_tb_log::info($sformatf("length walk, round %0d of 8", round + 1));
+      at = '0;
+      for (int s = 0; s < num_streams; s++) begin
+        ebc_pkg::stream_cfg_t cfg;
+        env.cp.wait_released(s);
+        cfg = env.cp.cfg[s];
+        cfg.log2n = ebc_pkg::log2n_t'(walk[s][round]);
+        cfg.out_fmt = (round + s) % 2 == 0 ? ebc_pkg::FmtC4 : ebc_pkg::FmtC8;
+        cfg.epoch = cfg.epoch + 16'h0010;
+        cfg.model_load = 1'b0;
+        if (at == 0) env.cp.next_landing(8192, at);
+        else at += 8192;
+        env.cp.change_stream(s, cfg, at, reason);
+        expect_reason(reason, ebc_ref_commit::ReasonOk, $sformatf("walk arm of stream %0d", s));
+      end
+    end
+  endtask
+
+  // Three more arms of every stream, which with the first arms take the 13 pairs that top_lengths
+  // and top_lengths_b leave to second arms, and 256 to 512 and 1,024 to 4,096 points
+  task walk_rest(ebc_tb_env env, inout longint unsigned at);
+    int unsigned walk[4][3];
+    int unsigned reason;
+    walk[0] = '{8, 12, 9};
+    walk[1] = '{11, 9, 11};
+    walk[2] = '{12, 11, 13};
+    walk[3] = '{8, 9, 13};
+    for (int round = 0; round < 3; round++) begin
+      ebc_tb_log::info($sformatf("length walk, round %0d of 3", round + 1));
       at = '0;
       for (int s = 0; s < num_streams; s++) begin
         ebc_pkg::stream_cfg_t cfg;
