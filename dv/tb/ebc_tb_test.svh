@@ -1202,7 +1202,7 @@ class ebc_tb_test;
     compare_counters(env, 1'b0, "at the end");
   endtask
 
-  // Write ARM_CMD with arm and cancel set under a short limit, and return 0 if it never completes
+  // Write ARM_CMD with arm and cancel set under a short limit, and clear completed on a time-out
   task arm_and_cancel(ebc_tb_env env, bit [3:0] streams, longint unsigned at, string when,
                       output bit completed);
     bit [31:0] unused;
