@@ -122,7 +122,8 @@ Test targets
        lands at its count, the other streams equal a run without it, the first
        valid new-mode frame within nine frames), every length with changes
        between the extremes in both directions, arms in the past, at a
-       duplicate count and across a reset of each domain, table writes refused
+       duplicate count and across a reset of each domain, an ARM_CMD write
+       with both arm and cancel set, table writes refused
        while a stream runs, relocks refused while a stream runs and accepted
        with every stream stopped and arms pending, which it cancels, and
        random tests on fixed seeds. Two of them load the whole resampler
@@ -526,9 +527,14 @@ coverage data, not from the test.
      - ``top_arm_past``
    * - ``change_cg.from_length``, ``to_length`` and their cross
      - 6, 6 and 36
-     - ``top_lengths``, ``top_lengths_b`` and ``top_random_d`` and ``_e``.
-       The CI seeds of the random tests hit a part of the 36 pairs, and the
-       long forms more.
+     - ``top_lengths``, ``top_lengths_b`` and ``top_lengths_c``.
+       ``top_lengths_c`` takes the 13 pairs that need a second arm of a
+       stream after the first has been released. A start is counted from the
+       length of the stopped bank and a stop keeps its length, so the starts
+       take the pairs from 8,192 points and the stops the pairs of one
+       length. The three pairs from 1,024 to 256 and 512 points and from
+       512 to 1,024 points come from ``top_reconfig`` and
+       ``top_arm_duplicate``.
    * - ``change_cg.enable``, start, stop and change
      - 3
      - ``top_fmt4`` for start and stop, ``top_reconfig`` for change
@@ -539,8 +545,8 @@ coverage data, not from the test.
        stream 3) for the second
    * - ``packet_cg.length`` and ``format_length``
      - 6 and 12
-     - ``top_lengths`` for every length in 8+8, ``top_random_d`` and ``_e``
-       for 4+4 at the lengths that their seeds draw
+     - ``top_lengths_c`` for all but 8+8 at 512 points, which ``top_lengths``
+       runs
    * - ``packet_cg`` flags refill, fill, delay and overflow, each set and clear
      - 8
      - ``top_counters``
@@ -551,8 +557,8 @@ coverage data, not from the test.
        backpressure, long stall
      - 5
      - ``top_random_d`` for the gap, the latency step and the long stall,
-       ``top_random_a`` to ``_c`` for the held beat and random backpressure
-       where their seeds draw them
+       ``top_stale_beat`` for the held beat and ``top_backpressure`` for
+       random backpressure and the long stall
    * - ``table_cg.refused``, gain, resampler and prototype
      - 3
      - ``top_table_refused``
@@ -572,7 +578,8 @@ coverage data, not from the test.
      - ``top_random_e``
    * - ``corner_cg.kind``, drops under output backpressure
      - 1
-     - ``top_random_d``, whose first backpressure step stalls for at least
+     - ``top_backpressure``, which fails when its stalls drop no chunk, and
+       ``top_random_d``, whose first backpressure step stalls for at least
        20,000 cycles. It samples the point when the chunks missing at the
        sink grow during the step.
    * - ``ingest_cg.playout_delay``, 8 (the smallest that the tracker can
@@ -597,6 +604,10 @@ coverage data, not from the test.
    * - ``lock_cg.loss_of_lock``, a loss of lock from a run of filled slots
      - 1
      - ``top_counters`` (a gap of 300 counts)
+
+``top_arm_command`` has no point of its own. It checks one transfer, which
+must return PSLVERR within 2,000 cycles and change nothing, and it fails
+otherwise.
 
 The change points are sampled when the testbench's estimate of the time base
 passes the landing count by 16 samples, with the arm still in the control

@@ -105,8 +105,9 @@ class ebc_tb_test;
       "top_first_access": test_first_access();
       "top_stale_beat": test_stale_beat();
       "top_reconfig": test_reconfig();
-      "top_lengths", "top_lengths_b": test_lengths();
+      "top_lengths", "top_lengths_b", "top_lengths_c": test_lengths();
       "top_arm_past": test_arm_past();
+      "top_arm_command": test_arm_command();
       "top_arm_duplicate": test_arm_duplicate();
       "top_arm_reset": test_arm_reset();
       "top_arm_copy": test_arm_copy();
@@ -339,6 +340,9 @@ class ebc_tb_test;
   localparam bit [15:0] RegCntIngestOverflow = 16'h010C;
   localparam bit [15:0] RegCntLossOfLock = 16'h0110;
   localparam bit [15:0] RegCntArmReject = 16'h0114;
+
+  // Cycles an ARM_CMD transfer may hold PREADY low in the arm command test
+  localparam int unsigned ArmCommandLimit = 2000;
   localparam bit [15:0] CntBlank = 16'h0014;
   localparam bit [15:0] CntTagMiss = 16'h0018;
   localparam bit [15:0] CntBeamSat = 16'h001C;
@@ -992,6 +996,12 @@ class ebc_tb_test;
       first_length  = '{11, 12, 8, 9};
       second_length = '{12, 13, 10, 8};
     end
+
+    // Start from 1,024 and 4,096 points for the pairs that take second arms
+    if (name == "top_lengths_c") begin
+      first_length  = '{10, 12, 12, 10};
+      second_length = '{11, 8, 10, 13};
+    end
     bring_up_all();
     for (int s = 0; s < num_streams; s++) begin
       ebc_pkg::stream_cfg_t cfg;
@@ -1018,6 +1028,7 @@ class ebc_tb_test;
       expect_reason(reason, ebc_ref_commit::ReasonOk, $sformatf("length arm of stream %0d", s));
     end
     if (env.long_form && max_log2n == 13 && name == "top_lengths") walk_lengths(env, at);
+    if (max_log2n == 13 && name == "top_lengths_c") walk_rest(env, at);
     env.wait_count(at + 3 * 8192);
     env.finish(4, 8);
   endtask
@@ -1033,6 +1044,34 @@ class ebc_tb_test;
     walk[3] = '{13, 10, 9, 8, 11, 11, 13, 9};
     for (int round = 0; round < 8; round++) begin
       ebc_tb_log::info($sformatf("length walk, round %0d of 8", round + 1));
+      at = '0;
+      for (int s = 0; s < num_streams; s++) begin
+        ebc_pkg::stream_cfg_t cfg;
+        env.cp.wait_released(s);
+        cfg = env.cp.cfg[s];
+        cfg.log2n = ebc_pkg::log2n_t'(walk[s][round]);
+        cfg.out_fmt = (round + s) % 2 == 0 ? ebc_pkg::FmtC4 : ebc_pkg::FmtC8;
+        cfg.epoch = cfg.epoch + 16'h0010;
+        cfg.model_load = 1'b0;
+        if (at == 0) env.cp.next_landing(8192, at);
+        else at += 8192;
+        env.cp.change_stream(s, cfg, at, reason);
+        expect_reason(reason, ebc_ref_commit::ReasonOk, $sformatf("walk arm of stream %0d", s));
+      end
+    end
+  endtask
+
+  // Three more arms of every stream, which with the first arms take the 13 pairs that top_lengths
+  // and top_lengths_b leave to second arms, and 256 to 512 and 1,024 to 4,096 points
+  task walk_rest(ebc_tb_env env, inout longint unsigned at);
+    int unsigned walk[4][3];
+    int unsigned reason;
+    walk[0] = '{8, 12, 9};
+    walk[1] = '{11, 9, 11};
+    walk[2] = '{12, 11, 13};
+    walk[3] = '{8, 9, 13};
+    for (int round = 0; round < 3; round++) begin
+      ebc_tb_log::info($sformatf("length walk, round %0d of 3", round + 1));
       at = '0;
       for (int s = 0; s < num_streams; s++) begin
         ebc_pkg::stream_cfg_t cfg;
@@ -1114,6 +1153,104 @@ class ebc_tb_test;
     env.wait_count(at + 10 * nmax());
     env.finish(chunks(12), 8);
     relock_cancels(env);
+  endtask
+
+  // ARM_CMD with both arm and cancel set is refused and changes nothing
+  task test_arm_command();
+    ebc_tb_env env;
+    longint unsigned start;
+    longint unsigned now;
+    longint unsigned at;
+    ebc_pkg::stream_cfg_t cfg;
+    int unsigned reason;
+    bit completed;
+    env = envs[0];
+    bring_up_all();
+    env.start_all(ebc_pkg::FmtC8, 16'h1A00, start);
+    env.cp.wait_released(0);
+
+    // Leave a known refusal in ARM_RESULT
+    env.cp.read_time(now);
+    env.cp.arm(4'b0001, '0, next_multiple(now, 1024) - 2048, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonPast, "arm in the past");
+    env.cp.write(RegStatus, EBC_STATUS_ARM_REJECT_MASK);
+
+    // Both bits at a count that an arm of stream 0 would take
+    cfg = env.cp.cfg[0];
+    cfg.epoch = 16'h1A80;
+    cfg.out_fmt = ebc_pkg::FmtC4;
+    cfg.model_load = 1'b0;
+    env.cp.write_stream(0, cfg);
+    env.cp.next_landing(1024, at);
+    at += 8192;
+    arm_and_cancel(env, 4'b0001, at, "with no arm pending", completed);
+    if (!completed) return;
+    check_unchanged(env, 32'(ebc_ref_commit::ReasonPast), 32'h0, "with no arm pending");
+    env.cp.check_shadow(0, "after ARM_CMD with both bits");
+
+    // The count is still free, so the arm of the same settings is taken
+    env.cp.arm(4'b0001, '0, at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "arm after the refused command");
+
+    // Both bits at the count of the pending arm must not cancel it
+    arm_and_cancel(env, 4'b0001, at, "with the arm pending", completed);
+    if (!completed) return;
+    check_unchanged(env, 32'(ebc_ref_commit::ReasonOk), 32'h1, "with the arm pending");
+    env.wait_count(at + 6 * nmax());
+    env.finish(chunks(8), 8);
+    predict_counters(env, 0, 0, 0);
+    compare_counters(env, 1'b0, "at the end");
+  endtask
+
+  // Write ARM_CMD with arm and cancel set under a short limit, and clear completed on a time-out
+  task arm_and_cancel(ebc_tb_env env, bit [3:0] streams, longint unsigned at, string when,
+                      output bit completed);
+    bit [31:0] unused;
+    bit error;
+    int unsigned limit;
+    longint unsigned cycles;
+    env.cp.drain_posted();
+    env.cp.write(RegArmTargets, {28'h0, streams});
+    env.cp.write(RegArmCountLo, at[31:0]);
+    env.cp.write(RegArmCountHi, at[63:32]);
+    ebc_tb_log::info($sformatf("ARM_CMD 0x3 for streams %b at %0d, %s", streams, at, when));
+    limit = env.cp.wait_limit;
+    cycles = env.cp.access_cycles;
+    env.cp.wait_limit = ArmCommandLimit;
+    env.cp.transfer(1'b1, RegArmCmd, 32'h3, 4'hF, unused, error);
+    env.cp.wait_limit = limit;
+    cycles = env.cp.access_cycles - cycles;
+    completed = cycles < ArmCommandLimit + 2;
+    if (!completed) begin
+      ebc_tb_log::error($sformatf(
+                        "ARM_CMD 0x3 %s had PREADY low for %0d cycles, the test stops", when,
+                        ArmCommandLimit));
+      return;
+    end
+    ebc_tb_log::info($sformatf("ARM_CMD 0x3 completed after %0d cycles", cycles));
+    if (!error) ebc_tb_log::error($sformatf("ARM_CMD 0x3 %s was answered without PSLVERR", when));
+  endtask
+
+  // Read what a refused command must leave as it was
+  task check_unchanged(ebc_tb_env env, bit [31:0] result, bit [31:0] pending, string when);
+    bit [31:0] value;
+    longint unsigned rejects;
+    env.cp.read(RegArmResult, value);
+    if (value != result)
+      ebc_tb_log::error($sformatf("ARM_RESULT reads 0x%08h %s, expected 0x%08h", value, when,
+                                  result));
+    env.cp.read(RegArmPending, value);
+    if (value != pending)
+      ebc_tb_log::error($sformatf("ARM_PENDING reads 0x%08h %s, expected 0x%08h", value, when,
+                                  pending));
+    env.cp.read(RegArmDraining, value);
+    if (value != 0)
+      ebc_tb_log::error($sformatf("ARM_DRAINING reads 0x%08h %s", value, when));
+    env.cp.read(RegStatus, value);
+    if (value[EBC_STATUS_ARM_REJECT_SHIFT])
+      ebc_tb_log::error($sformatf("STATUS.arm_reject is set %s", when));
+    env.cp.read_counter(RegCntArmReject, rejects);
+    env.compare_counter($sformatf("ARM_REJECT %s", when), rejects, env.cp.arms_refused);
   endtask
 
   // With every stream stopped, a relock cancels an arm that keeps stream 0 stopped and reports it
