@@ -378,6 +378,8 @@ the copy in the shadow bank.
        where the receiver is a middle or tail node of a beam on it.
        ``+ROUNDS=N`` repeats the link faults N times, and the long forms with
        four rounds are listed in ``dv/tests/cases/long_tests.txt``.
+       ``ring_faults_a`` takes exact arrival counts (``dv/tb/README.rst``,
+       Arrival counts), because its ingest reset keeps T.
    * - ``ring_random_d``
      - A constrained-random run on seed 59 with the beams, roles, directions,
        lengths and formats drawn as in ``ring_faults_a``, which resets every
@@ -408,35 +410,41 @@ the copy in the shadow bank.
      - Receive queue overflow on every link, on seed 60. Five beams run each
        way at 256 points, each over all four nodes, the east beams from one
        head and the west beams from another, so that the three nodes after
-       each head are members of every beam of that direction. Every member
-       waits 1,800 samples past the launch, and 600 more at each node after
-       the first, so that a lost unit is not yet due when the next unit of
-       its flow arrives. On each of the three links of each direction whose
-       receiver is such a member, the link model drops every packet that
-       starts within one unit period (896 cycles), then holds the packets of
-       the next two unit periods and lets them go together with the
-       following ones. Three units of every flow then arrive back to back
-       after a lost one, and each first packet starts a catch-up that adds a
-       generated unit to the row path, which is how the ring document's
-       Limits section says the queue overflows. With two units back to back
-       only some receivers overflowed. The log gives the queue full drops of
-       each burst. The links of the two directions take their bursts
-       side by side. The beams then move two nodes on in both directions by
-       one arm, and the bursts repeat, which covers all eight links. The
-       heads of the first layout are drawn by the seed. The old tail of a
-       direction sends that direction's units to its output packetizer, so
-       its output link carries a flow only from the switch unit of the move
-       on, and the in-order check of such a link starts there. Because the model
-       does not predict which queued packets are dropped, every unit from
-       the landing of the beams on is checked against the contributors it
-       claims, as in ``ring_seven_beams_256``, on every link and at every
-       tail. At the end every link must have counted at least one receive
-       queue full drop at its receiver, queue full and late drops together
-       at most the packets that arrived on the link, and no CRC, early,
-       mismatch or hop limit drop. On a node that ends no beam in a
+       each head are members of every beam of that direction. A member waits
+       3,000 samples past the launch, and 150 more at each node after the
+       first. On each of the three links of each direction whose receiver is
+       such a member, the link model drops every packet for about eight unit
+       periods. It holds the packets of the next unit of every flow until 50
+       samples past the ready count of the third unit after it, and then sends
+       them back to back, followed at one per cycle by skip packets of those
+       three units of every flow that it puts on the line itself, with the
+       chunk index of the flow's length. Each held packet starts a catch-up
+       that adds a generated unit to the row path while the skip packets fill
+       the header entries, which is how the ring document's Limits section
+       says the queue overflows. The log gives the queue full drops of each
+       burst. The links of the two directions take their bursts side by side.
+       The beams then move two nodes on in both directions by one arm, and the
+       bursts repeat, which covers all eight links. The heads of the first
+       layout are drawn by the seed. The old tail of a direction sends that
+       direction's units to its output packetizer, so its output link carries
+       a flow only from the switch unit of the move on, and the in-order check
+       of such a link starts there. With these deadlines a held packet can
+       arrive within a few samples of the deadline of a lost unit, so the test
+       knows T of every node by core cycle (``dv/tb/README.rst``, Arrival
+       counts) and the model decides every packet at its exact arrival count.
+       Because the model does not predict which queued packets are dropped,
+       every unit from the landing of the beams on is checked against the
+       contributors it claims, as in ``ring_seven_beams_256``, on every link
+       and at every tail. At the end every link must have counted at least one
+       receive queue full drop at its receiver, queue full and late drops
+       together at most the packets that arrived on the link, and no CRC,
+       early, mismatch or hop limit drop. On a node that ends no beam in a
        direction, the generated and skip counters of that direction must
-       equal the packets on its output link. The test has no long form,
-       because its bursts already reach every link.
+       equal the packets on its output link. No beam packet may be dropped
+       at an output, because the sinks hold TREADY high and the ring
+       document's Limits section drops them only under backpressure. The test
+       has no long form, because its bursts already reach every link. It
+       fails, as ``dv/known_failures.txt`` says.
    * - ``ring_late_across_arm``
      - A beam arm takes node 2 out of beam 0. Node 1's packet of the last unit
        before C is held on link 1E until node 2 has released the old bank, and
@@ -477,6 +485,14 @@ the copy in the shadow bank.
        CRC, node 1 must drop it as a CRC failure and catch up, CNT_DED of group
        9 at node 0 must equal the flits that differ from the model on the
        link, and ECC_CAPTURE must name the transmit queue and the last of them.
+   * - ``ring_unit_carry``
+     - The beams of ``ring_basic`` from a count base just below 2^37 samples
+       (``+COUNT_BASE=137438913472``), so that the unit count of every flow,
+       the timestamp divided by 512, crosses a multiple of 2^28. The beams land
+       16 units before count 2^37 and run 48 units past it. Every packet is
+       compared with the model, every counter at the end, and every tail must
+       send every flow's units at least 16 units past the crossing. The test
+       fails when the lock leaves no room for the 16 units before it.
    * - ``throughput``
      - The throughput target at 8,192 points in the ``ring13`` build, outside
        CI (``make test-throughput``).

@@ -52,6 +52,20 @@ class ebc_tb_exact_time;
   endfunction
 endclass
 
+// Time window of injected double-bit errors in RAM group 9 of one node, and the
+// units whose upstream packets reached its receive queue in that window
+class ebc_tb_ram_window;
+  longint unsigned from_time = '1;
+  longint unsigned to_time = '1;
+  bit units[int unsigned][longint unsigned];
+
+  // Take a packet whose last flit arrived up to 40 cycles after the window,
+  // because its earlier flits were written inside it
+  function bit covers(longint unsigned at);
+    return from_time != '1 && at >= from_time && (to_time == '1 || at <= to_time + 40 * 16);
+  endfunction
+endclass
+
 // One packet on one link, from the sender's first flit to the receiver
 class ebc_tb_flight;
   bit [511:0] flits[$];
@@ -117,6 +131,7 @@ class ebc_tb_link_agent;
   ebc_tb_exact_time exact;
   longint unsigned arrival_offset = 16;
   ebc_tb_flight exact_arrivals[$];
+  bit keep_arrivals = 1'b0;
 
   // While set, a sent packet that differs from the model may carry flits read
   // with a double-bit error from the transmit queue, and must go out with a bad CRC
@@ -124,6 +139,21 @@ class ebc_tb_link_agent;
   int unsigned tx_error_packets = 0;
   int unsigned tx_error_flits = 0;
   longint unsigned tx_error_last = 0;
+
+  // While set, a sent packet that differs from the model may also hold staging
+  // rows lost to a double-bit error (zero rows and the RAM error flag), and rows
+  // of a unit whose upstream packet was written to the receive queue in the
+  // window, which are unknown (ring specification, Row path). The packet as it
+  // left goes on to the next node's model.
+  bit ram_errors = 1'b0;
+  ebc_tb_ram_window rx_window;
+
+  // Window in which this link's arrivals are written to the receiver's queue with errors
+  ebc_tb_ram_window arrival_window;
+  int unsigned ram_packets = 0;
+  int unsigned ram_zero_rows = 0;
+  int unsigned ram_rx_rows = 0;
+  longint unsigned delivered_flits = 0;
 
   // Packets sent by their hop count and kind, and claimed units checked
   int unsigned sent_forwarded = 0;
@@ -202,11 +232,15 @@ class ebc_tb_link_agent;
   endfunction
 
   local function void arrive(ebc_tb_flight flight);
+    ebc_pkg::ring_hdr_t header;
     flight.arrived = 1'b1;
     flight.last_time = $time;
+    header = flight.flits[0];
+    if (arrival_window != null && arrival_window.covers($time) && header.stream < 4)
+      arrival_window.units[int'(header.beam) * 4 + int'(header.stream)][header.timestamp] = 1'b1;
     if (exact != null && exact.valid) begin
       flight.arrival_count = exact.count_at($time + arrival_offset);
-      exact_arrivals.push_back(flight);
+      if (keep_arrivals) exact_arrivals.push_back(flight);
     end else begin
       flight.arrival_count = envs[receiver].tracker.time_base_estimate();
     end
@@ -216,6 +250,7 @@ class ebc_tb_link_agent;
   // Receiver-side flits, assigned to packets in order
   local function void take_delivered();
     if (vif.out_valid !== 1'b1) return;
+    delivered_flits++;
     foreach (flights[i]) begin
       if (flights[i].emerged < flights[i].delivered) begin
         flights[i].emerged++;
@@ -274,6 +309,10 @@ class ebc_tb_link_agent;
       check_parts(header, want);
       return;
     end
+    if (ram_errors && !want.compare(flight.flits, why) && ram_error_packet(flight, want)) begin
+      check_parts(header, want);
+      return;
+    end
     if (!want.compare(flight.flits, why)) begin
       mismatched++;
       ebc_tb_log::error($sformatf("%s: beam %0d stream %0d unit %0d differs: %s", name, header.beam,
@@ -314,6 +353,94 @@ class ebc_tb_link_agent;
     if (~state == flight.flits[0][511:480])
       ebc_tb_log::error($sformatf("%s: beam %0d stream %0d unit %0d left with a good CRC after a transmit-queue error",
                                   name, want.beam, want.stream, want.timestamp));
+    return 1'b1;
+  endfunction
+
+  // A packet that left with words read with a double-bit error from RAM group 9.
+  // A failing CRC marks a transmit-queue error, and the next node drops it. With a
+  // good CRC the header is the model's apart from the RAM error flag (and the
+  // saturated flag after a receive-queue error), and every row that differs is
+  // zero, or belongs to a unit whose upstream packet was written in the window.
+  local function bit ram_error_packet(ebc_tb_flight flight, ebc_ref_ring_packet want);
+    ebc_pkg::ring_hdr_t seen;
+    ebc_pkg::ring_hdr_t expected;
+    ebc_ref_ring_packet delivered;
+    bit [31:0] state;
+    bit [7:0] free_flags;
+    bit rx_hit;
+    int unsigned flow;
+    int unsigned zero_rows;
+    int unsigned rx_rows;
+    if (flight.flits.size() != want.flits.size()) return 1'b0;
+    seen = flight.flits[0];
+    expected = want.flits[0];
+    flow = want.beam * 4 + want.stream;
+    rx_hit = rx_window != null && rx_window.units.exists(flow) &&
+        rx_window.units[flow].exists(want.timestamp);
+
+    // Check the CRC over the flits as sent
+    state = ebc_ref_ring_math::crc_bits(32'hFFFF_FFFF, flight.flits[0], 480);
+    for (int f = 1; f < flight.flits.size(); f++)
+      state = ebc_ref_ring_math::crc_bits(state, flight.flits[f], 512);
+    if (~state != seen.crc) begin
+      int unsigned differ;
+      if (seen.kind != expected.kind || seen.beam != expected.beam ||
+          seen.stream != expected.stream || seen.timestamp != expected.timestamp)
+        return 1'b0;
+      // Count a header that differs in more than the flags that a row error sets
+      differ = 0;
+      for (int f = 0; f < flight.flits.size(); f++) begin
+        bit same;
+        if (f == 0) begin
+          ebc_pkg::ring_hdr_t masked;
+          masked = flight.flits[0];
+          masked.flags = (masked.flags & 8'hAF) | (expected.flags & 8'h50);
+          same = masked[479:0] == want.flits[0][479:0];
+        end else begin
+          same = flight.flits[f] == want.flits[f];
+        end
+        if (same) continue;
+        differ++;
+        tx_error_last = flight.position + f;
+      end
+      tx_error_packets++;
+      tx_error_flits += differ;
+      flight.tx_error = 1'b1;
+      ebc_tb_log::info($sformatf("%s: beam %0d stream %0d unit %0d sent with a failing CRC and %0d words that differ from the model",
+                                 name, want.beam, want.stream, want.timestamp, differ));
+      return 1'b1;
+    end
+
+    // Compare the header without the flags that the errors may set
+    free_flags = 8'h10 | (rx_hit ? 8'h40 : 8'h00);
+    if (seen.flags[ebc_pkg::RingFlagRamError] !== 1'b1) return 1'b0;
+    if ((seen.flags & ~free_flags) != (expected.flags & ~free_flags)) return 1'b0;
+    seen.flags = expected.flags;
+    seen.crc = expected.crc;
+    if (seen != expected) return 1'b0;
+
+    // Every row that differs is a lost staging row or a row of a hit unit
+    zero_rows = 0;
+    rx_rows = 0;
+    for (int f = 1; f < flight.flits.size(); f++) begin
+      if (flight.flits[f] == want.flits[f]) continue;
+      if (flight.flits[f] == '0) zero_rows++;
+      else if (rx_hit) rx_rows++;
+      else return 1'b0;
+    end
+    ram_packets++;
+    ram_zero_rows += zero_rows;
+    ram_rx_rows += rx_rows;
+
+    // The next node takes the packet as it left
+    delivered = packet_of(flight.flits);
+    delivered.parts = want.parts;
+    delivered.source_node = want.source_node;
+    delivered.action = {want.action, ", RAM error"};
+    flight.model = delivered;
+    ebc_tb_log::info($sformatf("%s: beam %0d stream %0d unit %0d sent with the RAM error flag, %0d zero rows and %0d other rows that differ from the model%s",
+                               name, want.beam, want.stream, want.timestamp, zero_rows, rx_rows,
+                               rx_hit ? ", its upstream packet written in the window" : ""));
     return 1'b1;
   endfunction
 
@@ -519,8 +646,10 @@ class ebc_tb_ring;
   longint unsigned last_arm = 0;
   longint unsigned end_unit = '1;
 
-  // Compare the ring counters with the model at the end
+  // Compare the ring counters with the model at the end. A stream's beam
+  // saturations may exceed the model's by its slack, for rows whose sums are unknown.
   bit check_counts = 1'b1;
+  longint unsigned sat_slack[4][4];
   ebc_tb_ring_coverage coverage;
 
   // Settings of every beam on every node once its last arm is released
@@ -533,6 +662,7 @@ class ebc_tb_ring;
     this.max_log2n = max_log2n;
     ring = new(num_nodes, num_streams, max_log2n);
     coverage = new();
+    foreach (sat_slack[n, s]) sat_slack[n][s] = 0;
     foreach (envs[n]) begin
       envs[n].model.ring = ring.nodes[n];
       for (int b = 0; b < ebc_pkg::NumBeams; b++) begin
@@ -904,8 +1034,13 @@ class ebc_tb_ring;
         envs[n].compare_counter($sformatf("stream %0d tag misses", s), value,
                                 ring.nodes[n].tag_misses[s]);
         cp.read_counter(RegStreamRingCntBase + StreamCntStride * 16'(s) + 16'h8, value);
-        envs[n].compare_counter($sformatf("stream %0d beam saturations", s), value,
-                                ring.nodes[n].beam_sats[s]);
+        if (sat_slack[n][s] == 0)
+          envs[n].compare_counter($sformatf("stream %0d beam saturations", s), value,
+                                  ring.nodes[n].beam_sats[s]);
+        else if (value < ring.nodes[n].beam_sats[s] ||
+                 value > ring.nodes[n].beam_sats[s] + sat_slack[n][s])
+          ebc_tb_log::error($sformatf("node%0d: stream %0d counted %0d beam saturations, the model %0d with %0d unknown rows",
+                                      n, s, value, ring.nodes[n].beam_sats[s], sat_slack[n][s]));
       end
     end
   endtask

@@ -119,7 +119,7 @@ class ebc_tb_test;
       "ring_basic", "ring_skew_ded_crc", "ring_late", "ring_stopped_member", "ring_link_outage", "ring_nonmember", "ring_five_beams_256", "ring_membership",
           "ring_length_membership", "ring_middle_reset", "ring_six_beams_256",
           "ring_seven_beams_256", "ring_tail_ram_error", "ring_middle_reset_midpacket",
-          "ring_outage_five_beams", "throughput":
+          "ring_outage_five_beams", "ring_unit_carry", "throughput":
       ebc_tb_test_ring::run_named(name, seed, envs, num_streams, max_log2n);
       "ring_random_a", "ring_random_b", "ring_random_c":
       ebc_tb_test_ring_random::run_random(name, seed, envs, num_streams, max_log2n);

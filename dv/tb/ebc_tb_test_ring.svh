@@ -1,6 +1,8 @@
 // Four-node ring tests
 
 class ebc_tb_test_ring;
+  localparam longint unsigned CorePeriod = 16;
+
   string name;
   longint unsigned seed;
   ebc_tb_env envs[$];
@@ -25,6 +27,7 @@ class ebc_tb_test_ring;
 
   longint unsigned starts[$];
   longint unsigned beams_at;
+  longint unsigned land_after = 0;
   int unsigned stream_epoch = 16'h0C00;
   int unsigned log2n;
 
@@ -90,6 +93,7 @@ class ebc_tb_test_ring;
       "ring_tail_ram_error": test_tail_ram_error();
       "ring_middle_reset_midpacket": test_middle_reset_midpacket();
       "ring_outage_five_beams": test_outage_five_beams();
+      "ring_unit_carry": test_unit_carry();
       "throughput": test_throughput();
       default: ebc_tb_log::error($sformatf("no ring test named %s", name));
     endcase
@@ -240,7 +244,7 @@ class ebc_tb_test_ring;
       if (at > latest) latest = at;
     end
     check_plan();
-    ring.land_beams(plan, planned, latest, beams_at);
+    ring.land_beams(plan, planned, latest > land_after ? latest : land_after, beams_at);
     ebc_tb_log::info($sformatf("streams start by %0d, beams land at %0d", latest, beams_at));
   endtask
 
@@ -286,6 +290,71 @@ class ebc_tb_test_ring;
     wait_all(ring.ring.nodes[0].ready(beams_at + 512 * units) + 6000);
   endtask
 
+  // Read T of a node at several slot phases. The slot phase is known from the
+  // core reset, so the reads decide in which cycle of the transfer TIME_LO
+  // samples T, and from then on T is known for every cycle.
+  task calibrate(int unsigned node, output ebc_tb_exact_time clock);
+    longint unsigned starts[$];
+    longint unsigned values[$];
+    int unsigned fits;
+    int unsigned offset;
+    clock = new();
+    clock.origin = envs[node].core_release_time + 2 * CorePeriod;
+    for (int i = 0; i < 14; i++) begin
+      bit [31:0] low;
+      bit [31:0] high;
+      bit error;
+      @(posedge envs[node].nif.clk_core);
+      while (clock.cycle_of($time) % 7 != i % 7) @(posedge envs[node].nif.clk_core);
+      starts.push_back($time);
+      envs[node].cp.transfer(1'b0, RegTimeLo, 32'h0, 4'h0, low, error);
+      envs[node].cp.read(RegTimeHi, high);
+      values.push_back({high, low});
+    end
+
+    // Keep the sampling cycle that explains every read
+    fits = 0;
+    offset = 0;
+    for (int o = 0; o < 4; o++) begin
+      longint unsigned anchor;
+      bit fit;
+      anchor = values[0] - ebc_tb_exact_time::slots_before(clock.cycle_of(starts[0]) + o);
+      fit = 1'b1;
+      foreach (values[i])
+        if (values[i] != anchor + ebc_tb_exact_time::slots_before(clock.cycle_of(starts[i]) + o))
+          fit = 1'b0;
+      if (!fit) continue;
+      fits++;
+      offset = o;
+      clock.anchor = anchor;
+    end
+    if (fits != 1) begin
+      ebc_tb_log::error($sformatf("node%0d: %0d sampling cycles explain the 14 reads of TIME_LO, so T is not known by cycle",
+                                  node, fits));
+      return;
+    end
+    clock.valid = 1'b1;
+    ebc_tb_log::info($sformatf("node%0d: TIME_LO samples T in cycle %0d of its transfer, T %0d now, tracker estimate %0d",
+                               node, offset, clock.count_at($time),
+                               envs[node].tracker.time_base_estimate()));
+  endtask
+
+  // Know T of every node by core cycle, and hand the model exact arrival
+  // counts, so that it decides every packet at its arrival count as the ring
+  // specification does (Receive) and needs no margin around a deadline. A
+  // core reset of a node makes its clock invalid.
+  task exact_arrivals();
+    for (int n = 0; n < num_nodes; n++) begin
+      ebc_tb_exact_time clock;
+      calibrate(n, clock);
+      if (!clock.valid) continue;
+      ring.exact[n] = clock;
+      for (int d = 0; d < 2; d++) ring.agent(ring.ring.upstream(n, d), d).exact = clock;
+      ring.ring.nodes[n].margin = 0;
+      ring.ring.nodes[n].early_margin = 0;
+    end
+  endtask
+
   task test_basic();
     bring_up();
 
@@ -304,6 +373,58 @@ class ebc_tb_test_ring;
     start();
     wait_units(span(9, 24));
     finish(0);
+  endtask
+
+  // The run starts from a count base just below 2^37 samples (+COUNT_BASE), so
+  // that the unit count of every flow, the timestamp over 512, crosses a
+  // multiple of 2^28 while the beams of ring_basic run
+  task test_unit_carry();
+    localparam longint unsigned Crossing = longint'(1) << 37;
+    localparam int unsigned UnitsBefore = 16;
+    localparam int unsigned UnitsAfter = 16;
+    bring_up();
+    if (ring.now(0) + 2 * StartGrid > Crossing - 512 * UnitsBefore || ring.now(0) > Crossing) begin
+      ebc_tb_log::error($sformatf("node0: count %0d at the lock leaves no room before the crossing at %0d",
+                                  ring.now(0), Crossing));
+      return;
+    end
+
+    // Land the beams UnitsBefore units ahead of the crossing
+    add_beam(0, "HMMT", 0, 0, 150);
+    add_beam(1, "THMM", 0, 1, 200);
+    add_beam(2, "T-HM", 0, 0, 336);
+    add_beam(3, "-HT-", 0, 0, 472);
+    add_beam(4, "M-TH", 0, 1, 608);
+    add_beam(5, "TMMH", 1, 0, 150);
+    add_beam(6, "HTMM", 1, 0, 200);
+    add_beam(7, "MHT-", 1, 1, 336);
+    add_beam(8, "-TH-", 1, 0, 472);
+    add_beam(9, "MH-T", 1, 0, 608);
+    make_plan(16'h2300);
+    land_after = Crossing - 512 * UnitsBefore - 1;
+    start();
+    if (beams_at != Crossing - 512 * UnitsBefore)
+      ebc_tb_log::error($sformatf("beams landed at %0d, not %0d units before the crossing at %0d",
+                                  beams_at, UnitsBefore, Crossing));
+    ebc_tb_log::info($sformatf("ring: unit %0d (timestamp %0d) is the first of a multiple of 2^28 units",
+                               Crossing / 512, Crossing));
+    wait_all(ring.ring.nodes[0].ready(Crossing + 512 * UnitsAfter) + 6000);
+    finish(0);
+
+    // Every tail sent every flow's units on both sides of the crossing
+    for (int b = 0; b < ebc_pkg::NumBeams; b++) begin
+      int tail;
+      tail = -1;
+      for (int n = 0; n < num_nodes; n++) if (roles[b][n] == "T") tail = n;
+      if (tail < 0) continue;
+      for (int s = 0; s < num_streams; s++) begin
+        ebc_tb_scoreboard board;
+        board = envs[tail].scoreboard;
+        if (!board.beam_any[b*4+s] || board.beam_last[b*4+s] < Crossing + 512 * UnitsAfter)
+          ebc_tb_log::error($sformatf("node%0d: beam %0d stream %0d sent no unit %0d units past the crossing",
+                                      tail, b, s, UnitsAfter));
+      end
+    end
   endtask
 
   task test_skew_ded_crc();

@@ -508,6 +508,9 @@ class ebc_tb_test_ring_faults extends ebc_tb_test_ring_random;
     process::self().srandom(int'(seed));
     bring_up();
 
+    // The ingest reset keeps T, so the arrival counts stay exact through it
+    if (with_ingest_reset) exact_arrivals();
+
     // Draw the beams and streams as the random test does, with the length change in
     // the arm that changes the membership
     draw_beams();

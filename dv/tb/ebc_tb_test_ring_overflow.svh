@@ -76,13 +76,15 @@ class ebc_tb_test_ring_overflow extends ebc_tb_test_ring;
   // Skip packet of a flow with the settings and hop count of the sender's own packets
   function ebc_ref_ring_packet follow_skip(ebc_pkg::ring_hdr_t header, longint unsigned unit);
     ebc_ref_ring_packet packet;
+    longint unsigned n;
+    n = longint'(1) << header.log2n;
     packet = new();
     packet.kind = 1;
     packet.beam = header.beam;
     packet.stream = header.stream;
     packet.timestamp = unit;
     packet.log2n = header.log2n;
-    packet.chunk = int'((unit % nmax()) / 512);
+    packet.chunk = n >= 512 ? int'((unit % n) / 512) : 0;
     packet.beam_epoch = header.beam_epoch;
     packet.stream_epoch = header.stream_epoch;
     packet.contributors = 0;
@@ -233,6 +235,7 @@ class ebc_tb_test_ring_overflow extends ebc_tb_test_ring;
     int unsigned first[2];
     int unsigned second[2];
     bring_up();
+    exact_arrivals();
     log2n = 8;
 
     // Wait close to the delay limit at every member. The held unit arrives about 1,600
@@ -327,6 +330,21 @@ class ebc_tb_test_ring_overflow extends ebc_tb_test_ring;
         if (index != full_index && index != late_index && count != 0)
           ebc_tb_log::error($sformatf("node%0d: %s counted %0d", receiver, fault_name(int'(index)),
                                       count));
+      end
+    end
+
+    // The sinks hold TREADY high, and the ring document (Limits) has the output
+    // drop a beam packet only under backpressure, so that a unit whose packet a
+    // receive queue dropped still leaves its tail once
+    foreach (envs[n]) begin
+      for (int link = 0; link < 2; link++) begin
+        longint unsigned dropped;
+        dropped = values[n][per_link * link + ebc_pkg::NumDropCauses + 1];
+        ebc_tb_log::info($sformatf("node%0d: link %0d counted %0d beam packets dropped at the output",
+                                   n, link, dropped));
+        if (dropped != 0)
+          ebc_tb_log::error($sformatf("node%0d: link %0d dropped %0d beam packets at the output without backpressure",
+                                      n, link, dropped));
       end
     end
 

@@ -1,8 +1,6 @@
 // Four-node tests of the ring rules
 
 class ebc_tb_test_ring_rules extends ebc_tb_test_ring;
-  localparam longint unsigned CorePeriod = 16;
-
   // Wait of a due unit for its job (ring specification, Limits), and the row path's
   // 82 cycles to the last flit of the packet plus one packet ahead in the transmit queue
   localparam longint unsigned WaitBound = 1715;
@@ -106,55 +104,6 @@ class ebc_tb_test_ring_rules extends ebc_tb_test_ring;
     return packet;
   endfunction
 
-  // Read T of a node at several slot phases. The slot phase is known from the
-  // core reset, so the reads decide in which cycle of the transfer TIME_LO
-  // samples T, and from then on T is known for every cycle.
-  task calibrate(int unsigned node, output ebc_tb_exact_time clock);
-    longint unsigned starts[$];
-    longint unsigned values[$];
-    int unsigned fits;
-    int unsigned offset;
-    clock = new();
-    clock.origin = envs[node].core_release_time + 2 * CorePeriod;
-    for (int i = 0; i < 14; i++) begin
-      bit [31:0] low;
-      bit [31:0] high;
-      bit error;
-      @(posedge envs[node].nif.clk_core);
-      while (clock.cycle_of($time) % 7 != i % 7) @(posedge envs[node].nif.clk_core);
-      starts.push_back($time);
-      envs[node].cp.transfer(1'b0, RegTimeLo, 32'h0, 4'h0, low, error);
-      envs[node].cp.read(RegTimeHi, high);
-      values.push_back({high, low});
-    end
-
-    // Keep the sampling cycle that explains every read
-    fits = 0;
-    offset = 0;
-    for (int o = 0; o < 4; o++) begin
-      longint unsigned anchor;
-      bit fit;
-      anchor = values[0] - ebc_tb_exact_time::slots_before(clock.cycle_of(starts[0]) + o);
-      fit = 1'b1;
-      foreach (values[i])
-        if (values[i] != anchor + ebc_tb_exact_time::slots_before(clock.cycle_of(starts[i]) + o))
-          fit = 1'b0;
-      if (!fit) continue;
-      fits++;
-      offset = o;
-      clock.anchor = anchor;
-    end
-    if (fits != 1) begin
-      ebc_tb_log::error($sformatf("node%0d: %0d sampling cycles explain the 14 reads of TIME_LO, so T is not known by cycle",
-                                  node, fits));
-      return;
-    end
-    clock.valid = 1'b1;
-    ebc_tb_log::info($sformatf("node%0d: TIME_LO samples T in cycle %0d of its transfer, T %0d now, tracker estimate %0d",
-                               node, offset, clock.count_at($time),
-                               envs[node].tracker.time_base_estimate()));
-  endtask
-
   // A packet of the last unit before a beam arm's count reaches a node that the
   // arm takes out of the beam after the old bank is released. Lateness comes
   // from the unit and T before any bank is read, so it is dropped as late.
@@ -223,6 +172,7 @@ class ebc_tb_test_ring_rules extends ebc_tb_test_ring;
       ebc_tb_link_agent agent;
       agent = ring.agent(ring.ring.upstream(1, d), d);
       agent.exact = clock;
+      agent.keep_arrivals = 1'b1;
     end
 
     // Node 1 is decided on exact arrival counts, so the model needs no margin there

@@ -157,6 +157,7 @@ module ebc_tb_top #(
 
     // Start the counts high so that the upper word of every count is used
     count_base = 64'h0000_0123_4567_0000 + (mix64(seed) & 64'hFFFF);
+    void'($value$plusargs("COUNT_BASE=%d", count_base));
     for (int i = 0; i < NumNodes; i++) begin
       ebc_tb_env env;
       env = new(i, NumStreams, MaxLog2N, mix64(seed + 64'(i)), count_base - 64'(3 * i),
