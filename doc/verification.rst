@@ -445,6 +445,45 @@ the copy in the shadow bank.
        document's Limits section drops them only under backpressure. The test
        has no long form, because its bursts already reach every link. It
        fails, as ``dv/known_failures.txt`` says.
+   * - ``ring_random_f``
+     - RAM errors in group 9 on seed 69, with the beams, roles, directions,
+       lengths and formats drawn as in ``ring_faults_a``. The seed picks a node
+       that passes some beam on (middle or passing node) and ends none, so
+       that every error it makes leaves it on a link. Two units after the
+       beams land, single-bit errors are injected into every word written to
+       group 9 of that node for 1,000 cycles, which covers the receive
+       queues, staging buffers and transmit queues of both engines. They are
+       corrected, so every packet must match the model and CNT_DED must stay.
+       CNT_SEC is bounded from below by the flits sent from 80 cycles into the
+       window to its end, up to 15, and from above by the flits received in
+       the window and twice the flits sent in it and for 200 cycles after it,
+       with 320 more for its first 80 cycles. Then double-bit errors (code
+       word bits 300 and 420) are injected for 240 cycles. The ring document
+       fixes the outcome in each RAM, apart from the sum of a row read with a
+       receive-queue error, and the test accepts a packet that differs from
+       the model only in these ways. A packet with a transmit-queue error
+       leaves whole with a failing CRC, and the next node must
+       drop it as a CRC failure and catch up as the model predicts. A packet
+       with a good CRC must carry the RAM error flag and otherwise the model's
+       header, and every row that differs must be zero (a staging-buffer
+       error), unless the unit's upstream packet reached the node's receive
+       queue in the window. Such a row was read with a receive-queue error and
+       its sum is unknown, and the saturated flag and the stream's beam
+       saturation count may then differ too. Every packet that left goes on
+       to the next node's model as it left, so every later packet and beam
+       packet is predicted. The RAM group keeps at most 15 events of a kind
+       (interface specification, Counted events), so CNT_DED of group 9 is
+       bounded from below by the words that differ on the links, up to 15,
+       and from above by the flits received in the window plus 32 rows and
+       the flits of each packet that left with an error. CNT_SEC must stay,
+       ECC_CAPTURE must name group 9, an engine and one of its three RAMs,
+       and every RAM must have shown an error on a link. Every other counter
+       of every node is compared with the model at the end. The arrival counts
+       are exact, as in ``ring_random_e``. The specification does not give
+       the layout of the code word, so the test requires the kind, beam,
+       stream and timestamp of a packet with a failing CRC to be the model's,
+       which holds while bits 300 and 420 fall in the reserved bits of a
+       header.
    * - ``ring_late_across_arm``
      - A beam arm takes node 2 out of beam 0. Node 1's packet of the last unit
        before C is held on link 1E until node 2 has released the old bank, and
@@ -670,7 +709,8 @@ test reads them back. The test named for a point is one that hits it.
      - ``ring_faults_a`` (single), ``ring_skew_ded_crc`` (double)
    * - ``ram_cg.group_kind``, group 9
      - Single-bit and double-bit errors
-     - ``ring_faults_a`` (single), ``ring_tail_ram_error`` (double)
+     - ``ring_faults_a`` (single), ``ring_tail_ram_error`` (double),
+       ``ring_random_f`` (both)
 
 The links that a seed's beams use, and the lengths that its streams run,
 are drawn, so which bins of ``link_cause`` and ``role_dir_length`` a seed
