@@ -679,7 +679,8 @@ test reads them back. The test named for a point is one that hits it.
      - Test that hits it
    * - ``drop_cg.link_cause``, CRC, hop limit and mismatch
      - Each of the 8 input links
-     - ``ring_faults_a``, ``ring_faults_b`` (every link that the seed's beams use)
+     - ``ring_faults_a``, ``ring_faults_b`` (every link that the seed's beams use),
+       ``ring_random_f`` (CRC on the two links out of its node)
    * - ``drop_cg.link_cause``, late and early
      - Each of the 8 input links
      - ``ring_faults_a``, ``ring_faults_b`` (links whose receiver is a middle or tail node of a beam on them)
@@ -688,7 +689,8 @@ test reads them back. The test named for a point is one that hits it.
      - ``ring_random_e``
    * - ``layout_cg.role_dir_length``
      - Head, middle and tail, east and west, 256, 512 and 1,024 points
-     - ``ring_random_a`` to ``_c``, ``ring_faults_a``, ``ring_faults_b`` (drawn per seed)
+     - ``ring_random_a`` to ``_c``, ``ring_random_f``, ``ring_faults_a``,
+       ``ring_faults_b`` (drawn per seed), ``ring_unit_carry`` (1,024 points)
    * - ``rewrite_cg.header_field``
      - Each of the 12 header rewrites of the link model
      - ``ring_faults_a``, ``ring_faults_b``
