@@ -473,6 +473,10 @@ class ebc_tb_link_agent;
       return;
     end
     want.seal();
+    if (trace)
+      ebc_tb_log::info($sformatf("%s: cycle %0d sent beam %0d stream %0d unit %0d kind %0d, %0d contributors, %0d hops, claimed",
+                                 name, flight.closed_cycle, header.beam, header.stream,
+                                 header.timestamp, header.kind, header.contributors, header.hops));
     if (!want.compare(flight.flits, why)) begin
       claim_differ++;
       ebc_tb_log::error($sformatf("%s: beam %0d stream %0d unit %0d differs from its claim: %s",
