@@ -384,6 +384,8 @@ the copy in the shadow bank.
        where the receiver is a middle or tail node of a beam on it.
        ``+ROUNDS=N`` repeats the link faults N times, and the long forms with
        four rounds are listed in ``dv/tests/cases/long_tests.txt``.
+       ``ring_faults_a`` takes exact arrival counts (``dv/tb/README.rst``,
+       Arrival counts), because its ingest reset keeps T.
    * - ``ring_random_d``
      - A constrained-random run on seed 59 with the beams, roles, directions,
        lengths and formats drawn as in ``ring_faults_a``, which resets every
@@ -414,35 +416,80 @@ the copy in the shadow bank.
      - Receive queue overflow on every link, on seed 60. Five beams run each
        way at 256 points, each over all four nodes, the east beams from one
        head and the west beams from another, so that the three nodes after
-       each head are members of every beam of that direction. Every member
-       waits 1,800 samples past the launch, and 600 more at each node after
-       the first, so that a lost unit is not yet due when the next unit of
-       its flow arrives. On each of the three links of each direction whose
-       receiver is such a member, the link model drops every packet that
-       starts within one unit period (896 cycles), then holds the packets of
-       the next two unit periods and lets them go together with the
-       following ones. Three units of every flow then arrive back to back
-       after a lost one, and each first packet starts a catch-up that adds a
-       generated unit to the row path, which is how the ring document's
-       Limits section says the queue overflows. With two units back to back
-       only some receivers overflowed. The log gives the queue full drops of
-       each burst. The links of the two directions take their bursts
-       side by side. The beams then move two nodes on in both directions by
-       one arm, and the bursts repeat, which covers all eight links. The
-       heads of the first layout are drawn by the seed. The old tail of a
-       direction sends that direction's units to its output packetizer, so
-       its output link carries a flow only from the switch unit of the move
-       on, and the in-order check of such a link starts there. Because the model
-       does not predict which queued packets are dropped, every unit from
-       the landing of the beams on is checked against the contributors it
-       claims, as in ``ring_seven_beams_256``, on every link and at every
-       tail. At the end every link must have counted at least one receive
-       queue full drop at its receiver, queue full and late drops together
-       at most the packets that arrived on the link, and no CRC, early,
-       mismatch or hop limit drop. On a node that ends no beam in a
+       each head are members of every beam of that direction. A member waits
+       3,000 samples past the launch, and 150 more at each node after the
+       first. On each of the three links of each direction whose receiver is
+       such a member, the link model drops every packet for about eight unit
+       periods. It holds the packets of the next unit of every flow until 50
+       samples past the ready count of the third unit after it, and then sends
+       them back to back, followed at one per cycle by skip packets of those
+       three units of every flow that it puts on the line itself, with the
+       chunk index of the flow's length. Each held packet starts a catch-up
+       that adds a generated unit to the row path while the skip packets fill
+       the header entries, which is how the ring document's Limits section
+       says the queue overflows. The log gives the queue full drops of each
+       burst. The links of the two directions take their bursts side by side.
+       The beams then move two nodes on in both directions by one arm, and the
+       bursts repeat, which covers all eight links. The heads of the first
+       layout are drawn by the seed. The old tail of a direction sends that
+       direction's units to its output packetizer, so its output link carries
+       a flow only from the switch unit of the move on, and the in-order check
+       of such a link starts there. With these deadlines a held packet can
+       arrive within a few samples of the deadline of a lost unit, so the test
+       knows T of every node by core cycle (``dv/tb/README.rst``, Arrival
+       counts) and the model decides every packet at its exact arrival count.
+       Because the model does not predict which queued packets are dropped,
+       every unit from the landing of the beams on is checked against the
+       contributors it claims, as in ``ring_seven_beams_256``, on every link
+       and at every tail. At the end every link must have counted at least one
+       receive queue full drop at its receiver, queue full and late drops
+       together at most the packets that arrived on the link, and no CRC,
+       early, mismatch or hop limit drop. On a node that ends no beam in a
        direction, the generated and skip counters of that direction must
-       equal the packets on its output link. The test has no long form,
-       because its bursts already reach every link.
+       equal the packets on its output link. No beam packet may be dropped
+       at an output, because the sinks hold TREADY high and the ring
+       document's Limits section drops them only under backpressure. The test
+       has no long form, because its bursts already reach every link. It
+       fails, as ``dv/known_failures.txt`` says.
+   * - ``ring_random_f``
+     - RAM errors in group 9 on seed 69, with the beams, roles, directions,
+       lengths and formats drawn as in ``ring_faults_a``. The seed picks a node
+       that passes some beam on (middle or passing node) and ends none, so
+       that every error it makes leaves it on a link. Two units after the
+       beams land, single-bit errors are injected into every word written to
+       group 9 of that node for 1,000 cycles, which covers the receive
+       queues, staging buffers and transmit queues of both engines. They are
+       corrected, so every packet must match the model and CNT_DED must stay.
+       CNT_SEC is bounded from below by the flits sent from 80 cycles into the
+       window to its end, up to 15, and from above by the flits received in
+       the window and twice the flits sent in it and for 200 cycles after it,
+       with 320 more for its first 80 cycles. Then double-bit errors (code
+       word bits 300 and 420) are injected for 240 cycles. The ring document
+       fixes the outcome in each RAM, apart from the sum of a row read with a
+       receive-queue error, and the test accepts a packet that differs from
+       the model only in these ways. A packet with a transmit-queue error
+       leaves whole with a failing CRC, and the next node must
+       drop it as a CRC failure and catch up as the model predicts. A packet
+       with a good CRC must carry the RAM error flag and otherwise the model's
+       header, and every row that differs must be zero (a staging-buffer
+       error), unless the unit's upstream packet reached the node's receive
+       queue in the window. Such a row was read with a receive-queue error and
+       its sum is unknown, and the saturated flag and the stream's beam
+       saturation count may then differ too. Every packet that left goes on
+       to the next node's model as it left, so every later packet and beam
+       packet is predicted. The RAM group keeps at most 15 events of a kind
+       (interface specification, Counted events), so CNT_DED of group 9 is
+       bounded from below by the words that differ on the links, up to 15,
+       and from above by the flits received in the window plus 32 rows and
+       the flits of each packet that left with an error. CNT_SEC must stay,
+       ECC_CAPTURE must name group 9, an engine and one of its three RAMs,
+       and every RAM must have shown an error on a link. Every other counter
+       of every node is compared with the model at the end. The arrival counts
+       are exact, as in ``ring_random_e``. The specification does not give
+       the layout of the code word, so the test requires the kind, beam,
+       stream and timestamp of a packet with a failing CRC to be the model's,
+       which holds while bits 300 and 420 fall in the reserved bits of a
+       header.
    * - ``ring_late_across_arm``
      - A beam arm takes node 2 out of beam 0. Node 1's packet of the last unit
        before C is held on link 1E until node 2 has released the old bank, and
@@ -483,6 +530,14 @@ the copy in the shadow bank.
        CRC, node 1 must drop it as a CRC failure and catch up, CNT_DED of group
        9 at node 0 must equal the flits that differ from the model on the
        link, and ECC_CAPTURE must name the transmit queue and the last of them.
+   * - ``ring_unit_carry``
+     - The beams of ``ring_basic`` from a count base just below 2^37 samples
+       (``+COUNT_BASE=137438913472``), so that the unit count of every flow,
+       the timestamp divided by 512, crosses a multiple of 2^28. The beams land
+       16 units before count 2^37 and run 48 units past it. Every packet is
+       compared with the model, every counter at the end, and every tail must
+       send every flow's units at least 16 units past the crossing. The test
+       fails when the lock leaves no room for the 16 units before it.
    * - ``throughput``
      - The throughput target at 8,192 points in the ``ring13`` build, outside
        CI (``make test-throughput``).
@@ -640,7 +695,8 @@ test reads them back. The test named for a point is one that hits it.
      - Test that hits it
    * - ``drop_cg.link_cause``, CRC, hop limit and mismatch
      - Each of the 8 input links
-     - ``ring_faults_a``, ``ring_faults_b`` (every link that the seed's beams use)
+     - ``ring_faults_a``, ``ring_faults_b`` (every link that the seed's beams use),
+       ``ring_random_f`` (CRC on the two links out of its node)
    * - ``drop_cg.link_cause``, late and early
      - Each of the 8 input links
      - ``ring_faults_a``, ``ring_faults_b`` (links whose receiver is a middle or tail node of a beam on them)
@@ -649,7 +705,8 @@ test reads them back. The test named for a point is one that hits it.
      - ``ring_random_e``
    * - ``layout_cg.role_dir_length``
      - Head, middle and tail, east and west, 256, 512 and 1,024 points
-     - ``ring_random_a`` to ``_c``, ``ring_faults_a``, ``ring_faults_b`` (drawn per seed)
+     - ``ring_random_a`` to ``_c``, ``ring_random_f``, ``ring_faults_a``,
+       ``ring_faults_b`` (drawn per seed), ``ring_unit_carry`` (1,024 points)
    * - ``rewrite_cg.header_field``
      - Each of the 12 header rewrites of the link model
      - ``ring_faults_a``, ``ring_faults_b``
@@ -670,7 +727,8 @@ test reads them back. The test named for a point is one that hits it.
      - ``ring_faults_a`` (single), ``ring_skew_ded_crc`` (double)
    * - ``ram_cg.group_kind``, group 9
      - Single-bit and double-bit errors
-     - ``ring_faults_a`` (single), ``ring_tail_ram_error`` (double)
+     - ``ring_faults_a`` (single), ``ring_tail_ram_error`` (double),
+       ``ring_random_f`` (both)
 
 The links that a seed's beams use, and the lengths that its streams run,
 are drawn, so which bins of ``link_cause`` and ``role_dir_length`` a seed

@@ -120,7 +120,7 @@ class ebc_tb_test;
       "ring_basic", "ring_skew_ded_crc", "ring_late", "ring_stopped_member", "ring_link_outage", "ring_nonmember", "ring_five_beams_256", "ring_membership",
           "ring_length_membership", "ring_middle_reset", "ring_six_beams_256",
           "ring_seven_beams_256", "ring_tail_ram_error", "ring_middle_reset_midpacket",
-          "ring_outage_five_beams", "throughput":
+          "ring_outage_five_beams", "ring_unit_carry", "throughput":
       ebc_tb_test_ring::run_named(name, seed, envs, num_streams, max_log2n);
       "ring_random_a", "ring_random_b", "ring_random_c":
       ebc_tb_test_ring_random::run_random(name, seed, envs, num_streams, max_log2n);
@@ -129,6 +129,7 @@ class ebc_tb_test;
       "ring_random_d": ebc_tb_test_ring_reach::run_reach(name, seed, envs, num_streams, max_log2n);
       "ring_random_e":
       ebc_tb_test_ring_overflow::run_overflow(name, seed, envs, num_streams, max_log2n);
+      "ring_random_f": ebc_tb_test_ring_ram::run_ram(name, seed, envs, num_streams, max_log2n);
       "ring_late_across_arm", "ring_arrival_instant", "ring_hold_dropped",
           "ring_outage_longest_deadline", "ring_tx_ded":
       ebc_tb_test_ring_rules::run_rules(name, seed, envs, num_streams, max_log2n);
