@@ -3,7 +3,8 @@
 module ebc_tb_top #(
   parameter int unsigned NumNodes = 1,
   parameter int unsigned NumStreams = 4,
-  parameter int unsigned MaxLog2N = 10
+  parameter int unsigned MaxLog2N = 10,
+  parameter int unsigned SkewRows = 1024
 );
   import ebc_tb_pkg::*;
 
@@ -50,7 +51,8 @@ module ebc_tb_top #(
 
     ebc_top #(
       .NumStreams(NumStreams),
-      .MaxLog2N  (MaxLog2N)
+      .MaxLog2N  (MaxLog2N),
+      .SkewRows  (SkewRows)
     ) u_dut (
       .clk_core_i       (clk_core),
       .rst_core_ni      (node_if.rst_core_n),

@@ -2,6 +2,7 @@
 
 TB_BUILD := $(BUILD)/tb
 TB_LIST := dv/tests/cases/top_tests.txt
+TB_REDUCED_LIST := dv/tests/cases/reduced_tests.txt
 TB_LONG_LIST := dv/tests/cases/long_tests.txt
 TB_VFLAGS := $(VFLAGS_SIM) --timescale 1ns/1ns
 TB_RTL ?= -f rtl/ebc_default.f
@@ -21,15 +22,19 @@ TB_PARAMS_tb13 := -GNumNodes=1 -GNumStreams=4 -GMaxLog2N=13
 TB_PARAMS_ring := -GNumNodes=4 -GNumStreams=4 -GMaxLog2N=10
 TB_PARAMS_ring13 := -GNumNodes=4 -GNumStreams=4 -GMaxLog2N=13
 
+# One node with the top parameters of the reduced build's file list, outside CI
+TB_PARAMS_reduced := -GNumNodes=1 $(filter -G%,$(shell cat rtl/ebc_reduced.f))
+
 # Names of the tests of one list whose build matches a pattern
 tb_names = $(shell awk '!/^\#/ && NF >= 3 && $$2 $(2) { print $$1 }' $(1))
 TB_TOP_NAMES := $(call tb_names,$(TB_LIST),!~ /^ring/)
 TB_RING_NAMES := $(call tb_names,$(TB_LIST),~ /^ring/)
 TB_LONG_NAMES := $(call tb_names,$(TB_LONG_LIST),~ /./)
+TB_REDUCED_NAMES := $(call tb_names,$(TB_REDUCED_LIST),~ /./)
 
 TOP_TESTS += test-ring test-top
 
-.PHONY: test-top test-ring test-long test-throughput
+.PHONY: test-top test-ring test-long test-throughput test-reduced
 
 # Turn the plain defines of the register header into SystemVerilog parameters
 $(TB_BUILD)/gen/ebc_regs.svh: sw/ebc_regs.h
@@ -81,9 +86,19 @@ endef
 $(foreach name,$(TB_LONG_NAMES), \
   $(eval $(call TB_LONG_RULE,$(name),$(call tb_build,$(name),$(TB_LONG_LIST)))))
 
+# Tests on the reduced build's parameters, outside CI
+define TB_REDUCED_RULE
+.PHONY: tb-reduced-$(1)
+tb-reduced-$(1): $(TB_BUILD)/$(2)/sim
+	@dv/tb/run_tests.sh $(TB_BUILD) $(TB_REDUCED_LIST) $(1) $(BUILD)/cov_reduced
+endef
+$(foreach name,$(TB_REDUCED_NAMES), \
+  $(eval $(call TB_REDUCED_RULE,$(name),$(call tb_build,$(name),$(TB_REDUCED_LIST)))))
+
 test-top: $(addprefix tb-run-,$(TB_TOP_NAMES))
 test-ring: $(addprefix tb-run-,$(TB_RING_NAMES))
 test-long: $(addprefix tb-long-,$(TB_LONG_NAMES))
+test-reduced: $(addprefix tb-reduced-,$(TB_REDUCED_NAMES))
 
 # Four nodes at 8,192 points with a wall-clock limit of four hours
 test-throughput: tb-long-throughput
