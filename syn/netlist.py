@@ -21,8 +21,8 @@ def netlist_modules(text):
     return names
 
 
-def gate(source, target, top):
-    """Prefix every module of the netlist, so that it can sit beside the RTL."""
+def gate(source, target, top, prefix):
+    """Prefix every module of the netlist, so that it can sit beside the RTL and other netlists."""
     text = Path(source).read_text()
     names = netlist_modules(text)
     if top not in names:
@@ -30,11 +30,11 @@ def gate(source, target, top):
     for name in names:
         if name.startswith("\\"):
             pattern = re.escape(name) + r"(?=\s)"
-            text = re.sub(pattern, lambda _: "\\gate_" + name[1:], text)
+            text = re.sub(pattern, lambda _: "\\" + prefix + name[1:], text)
         else:
-            text = re.sub(rf"(?<![\w$\\]){re.escape(name)}(?![\w$])", "gate_" + name, text)
+            text = re.sub(rf"(?<![\w$\\]){re.escape(name)}(?![\w$])", prefix + name, text)
     Path(target).write_text(text)
-    print(f"netlist: {len(names)} modules of {source} renamed with the prefix gate_")
+    print(f"netlist: {len(names)} modules of {source} renamed with the prefix {prefix}")
 
 
 def split_top_level(text, separator):
@@ -90,7 +90,7 @@ def declared_name(declaration):
     return match.group(1)
 
 
-def wrap(rtl_file, module, out_dir, settings):
+def wrap(rtl_file, module, out_dir, prefix, settings):
     """Write the RTL renamed, and a wrapper that picks the netlist for the synthesized parameters."""
     text = Path(rtl_file).read_text()
     parameters, ports, start, end = header(text, module)
@@ -118,7 +118,7 @@ def wrap(rtl_file, module, out_dir, settings):
         "  // Take the netlist where the parameters are the synthesized ones",
         f"  if ({condition}) begin : g_gate",
         f"    initial $display(\"netlist: %m runs the gate-level netlist of {module}\");",
-        f"    gate_{module} u_gate (",
+        f"    {prefix}{module} u_gate (",
         connections,
         "    );",
         "  end else begin : g_rtl",
@@ -218,10 +218,10 @@ def main():
     if len(sys.argv) < 2:
         fail("usage: netlist.py gate|wrap|xtb ...")
     command, arguments = sys.argv[1], sys.argv[2:]
-    if command == "gate" and len(arguments) == 3:
+    if command == "gate" and len(arguments) == 4:
         gate(*arguments)
-    elif command == "wrap" and len(arguments) >= 3:
-        wrap(arguments[0], arguments[1], arguments[2], arguments[3:])
+    elif command == "wrap" and len(arguments) >= 4:
+        wrap(arguments[0], arguments[1], arguments[2], arguments[3], arguments[4:])
     elif command == "xtb" and len(arguments) == 4:
         xtb(*arguments)
     else:
