@@ -4,6 +4,7 @@ NETLIST_BUILD ?= reduced
 NETLIST_UNIT ?= top
 NETLIST_TEST ?= top_basic
 NETLIST_KNOWN ?= valid|ready|last|sop|pslverr|irq|init_done
+NETLIST_KNOWN_BITS ?=
 NETLIST_FILE ?=
 IVERILOG ?= iverilog
 VVP ?= vvp
@@ -52,7 +53,8 @@ netlist-xcheck:
 	  echo "TEST netlist_xcheck_$$module FAIL"; exit 1; }; \
 	rm -rf $$dir; mkdir -p $$dir; \
 	$(PYTHON) syn/netlist.py gate $$file $$dir/gate.v $$module gate_ && \
-	$(PYTHON) syn/netlist.py xtb $$file $$module '$(NETLIST_KNOWN)' $$dir/tb_xcheck.v && \
+	$(PYTHON) syn/netlist.py xtb $$file $$module '$(NETLIST_KNOWN)' $$dir/tb_xcheck.v \
+	  '$(NETLIST_KNOWN_BITS)' && \
 	echo "netlist: compiling $$module in Icarus, log in $$dir/xcheck.log" && \
 	$(IVERILOG) -g2012 -o $$dir/xcheck.vvp -s tb_xcheck $$dir/tb_xcheck.v $$dir/gate.v \
 	  $(NETLIST_CELLS) $(NETLIST_MACROS) > $$dir/xcheck.log 2>&1 && \

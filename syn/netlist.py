@@ -151,12 +151,23 @@ def port_widths(text, module):
     return ports
 
 
-def xtb(netlist, module, pattern, target):
+def xtb(netlist, module, pattern, target, slices=""):
     """Write an Icarus testbench that resets the netlist from unknown state."""
     text = Path(netlist).read_text()
     ports = port_widths(text, module)
     checked = [(name, width) for direction, width, name in ports
-               if direction == "output" and re.search(pattern, name)]
+               if direction == "output" and pattern and re.search(pattern, name)]
+
+    # Add bit ranges of outputs whose other bits are data, such as a valid flag in a struct
+    outputs = {name: width for direction, width, name in ports if direction == "output"}
+    for item in slices.split():
+        match = re.fullmatch(r"(\w+)\[(\d+):(\d+)\]", item)
+        if not match or match.group(1) not in outputs:
+            fail(f"'{item}' is not a bit range of an output of {module}")
+        high, low = int(match.group(2)), int(match.group(3))
+        if high < low or high >= outputs[match.group(1)]:
+            fail(f"'{item}' is outside {match.group(1)}")
+        checked.append((item, high - low + 1))
     if not checked:
         fail(f"no output of {module} matches '{pattern}'")
     clocks = [name for _, _, name in ports if name in CLOCKS]
@@ -222,7 +233,7 @@ def main():
         gate(*arguments)
     elif command == "wrap" and len(arguments) >= 4:
         wrap(arguments[0], arguments[1], arguments[2], arguments[3], arguments[4:])
-    elif command == "xtb" and len(arguments) == 4:
+    elif command == "xtb" and len(arguments) in (4, 5):
         xtb(*arguments)
     else:
         fail(f"bad arguments for {command}")
