@@ -557,7 +557,8 @@ module ebc_packetizer #(
   );
 
   assign stage_ready = m_axis_tvalid_o && m_axis_tready_i;
-  assign m_axis_tlast_o = stage_head[OutWidth];
+  // Hold TLAST low without a beat, because the stage's words are not reset
+  assign m_axis_tlast_o = m_axis_tvalid_o && stage_head[OutWidth];
   assign m_axis_tdata_o = stage_head[OutWidth-1:0];
 
   assign init_done_o = ram_init_done && beam_init_done && spec_init_done;
