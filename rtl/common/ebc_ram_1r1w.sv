@@ -4,6 +4,8 @@ module ebc_ram_1r1w #(
     parameter int unsigned DataWidth = 32,
     parameter int unsigned Depth = 1024,
     parameter ebc_pkg::ram_group_e Group = ebc_pkg::RamWindow,
+    parameter bit RegisterWrite = 1'b0,
+    parameter bit ReadAhead = 1'b0,
     localparam int unsigned AddrWidth = $clog2(Depth),
     localparam int unsigned CodeWidth = ebc_secded_pkg::code_width(DataWidth)
 ) (
@@ -34,6 +36,9 @@ module ebc_ram_1r1w #(
   logic [DataWidth-1:0] data_dec;
   logic                 sec_dec;
   logic                 ded_dec;
+  logic                 read_request;
+  logic                 read;
+  logic [AddrWidth-1:0] read_addr;
 
   // Clear every word after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -72,15 +77,43 @@ module ebc_ram_1r1w #(
     end
   end
 
+  // Follow a read given ahead into its cycle. The array reads during the
+  // clear as well, but nothing samples that data.
+  if (ReadAhead) begin : g_read_ahead
+    logic                 rd_en_q;
+    logic [AddrWidth-1:0] rd_addr_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rd_en_q   <= 1'b0;
+        rd_addr_q <= '0;
+      end else begin
+        rd_en_q   <= rd_en_i;
+        rd_addr_q <= rd_addr_i;
+      end
+    end
+
+    assign read_request = rd_en_q;
+    assign read_addr = rd_addr_q;
+  end else begin : g_read_port
+    assign read_request = rd_en_i;
+    assign read_addr = rd_addr_i;
+  end
+
+  assign read = read_request && !init_q;
+
   ebc_ram_array_1r1w #(
-      .Width(CodeWidth),
-      .Depth(Depth)
+      .Width        (CodeWidth),
+      .Depth        (Depth),
+      .RegisterWrite(RegisterWrite),
+      .ReadAhead    (ReadAhead)
   ) u_array (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (array_we),
       .wr_addr_i(array_waddr),
       .wr_data_i(code_write ^ code_flip),
-      .rd_en_i  (rd_en_i && !init_q),
+      .rd_en_i  (ReadAhead ? rd_en_i : read),
       .rd_addr_i(rd_addr_i),
       .rd_data_o(code_read)
   );
@@ -92,8 +125,8 @@ module ebc_ram_1r1w #(
   ) u_read (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .read_i      (rd_en_i && !init_q),
-      .addr_i      (rd_addr_i),
+      .read_i      (read),
+      .addr_i      (read_addr),
       .code_i      (code_read),
       .check_i     (1'b0),
       .check_addr_i('0),
@@ -109,7 +142,7 @@ module ebc_ram_1r1w #(
   logic unused_decode;
   assign unused_decode = ^{data_dec, sec_dec, ded_dec};
 
-  `EBC_ASSERT(no_read_during_init_a, !(init_q && rd_en_i), clk_i, rst_ni)
+  `EBC_ASSERT(no_read_during_init_a, !(init_q && read_request), clk_i, rst_ni)
   `EBC_ASSERT(no_write_during_init_a, !(init_q && wr_en_i), clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(wr_en_known_a, wr_en_i, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(rd_en_known_a, rd_en_i, clk_i, rst_ni)

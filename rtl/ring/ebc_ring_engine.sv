@@ -112,6 +112,7 @@ module ebc_ring_engine #(
   logic                             s5_table_same_q;
   logic                             s5_after_same_q;
   logic                             s5_behind_q;
+  logic                             s5_hop_limit_q;
   logic                             commit_q;
   logic                             s5_stale;
 
@@ -440,6 +441,12 @@ module ebc_ring_engine #(
     s5_behind_q <= valid_q[Stages] && s5_q.beam == s4_q.beam && s5_q.stream == s4_q.stream;
   end
 
+  // Compare the hops with the hop limit a stage early, so that no path runs
+  // from cfg_i to the drop events
+  always_ff @(posedge clk_i) begin
+    s5_hop_limit_q <= s4_q.fields.hops >= cfg_i.hop_limit;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       commit_q <= 1'b0;
@@ -506,7 +513,7 @@ module ebc_ring_engine #(
           job.fields.contributors = s5_cfg_q.present_n ? 8'd1 : 8'd0;
           job.fields.flags[RingFlagBlank] = !s5_cfg_q.present_n;
         end
-      end else if (s5_q.fields.hops >= cfg_i.hop_limit) begin
+      end else if (s5_hop_limit_q) begin
         drop_o[DropHops] = 1'b1;
       end else if (s5_q.bad) begin
         drop_o[DropMismatch] = 1'b1;

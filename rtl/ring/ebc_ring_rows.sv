@@ -244,12 +244,16 @@ module ebc_ring_rows #(
     end
   end
 
-  assign rx_rd_en_o = meta_q[ReadDelay].valid && meta_q[ReadDelay].up_rows;
-  assign rx_rd_slot_o = meta_q[ReadDelay].slot;
-  assign rx_rd_row_o = meta_q[ReadDelay].row;
+  // Give the receive queue each read one cycle ahead, so that it can
+  // register the address per bank
+  assign rx_rd_en_o = meta_q[ReadDelay-1].valid && meta_q[ReadDelay-1].up_rows;
+  assign rx_rd_slot_o = meta_q[ReadDelay-1].slot;
+  assign rx_rd_row_o = meta_q[ReadDelay-1].row;
+
   // Free the receive slot with its last read. A new packet can only take the
   // slot later and writes its rows after this read, so no row is lost.
-  assign rows_release_o = rx_rd_en_o && meta_q[ReadDelay].last;
+  assign rows_release_o = meta_q[ReadDelay].valid && meta_q[ReadDelay].up_rows &&
+      meta_q[ReadDelay].last;
   assign rows_release_slot_o = meta_q[ReadDelay].slot;
 
   // Join the local and upstream rows

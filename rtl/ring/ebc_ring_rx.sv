@@ -455,16 +455,20 @@ module ebc_ring_rx #(
   assign drop_crc_o = cut || check_bad;
   assign drop_full_o = is_header && !take;
 
-  // Store the payload rows
+  // Store the payload rows. The row path gives each read one cycle ahead,
+  // and the RAM registers both ports per bank, because its 16 or 32 banks
+  // are too many tiles for one register to drive.
   assign rd_slot = slot_index_t'(rd_slot_i);
   assign ram_wr = is_row;
   assign ram_wr_addr = {slot_q, row_q};
   assign ram_rd_addr = {rd_slot, rd_row_i};
 
   ebc_ram_1r1w #(
-      .DataWidth(RowBits),
-      .Depth    (Depth),
-      .Group    (RamTxQueue)
+      .DataWidth    (RowBits),
+      .Depth        (Depth),
+      .Group        (RamTxQueue),
+      .RegisterWrite(1'b1),
+      .ReadAhead    (1'b1)
   ) u_ram (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

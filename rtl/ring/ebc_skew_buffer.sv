@@ -26,7 +26,8 @@ module ebc_skew_buffer #(
 
   localparam int unsigned MaxLength = 1 << MaxLog2N;
   localparam int unsigned RowWidth = $clog2(SkewRows);
-  localparam int unsigned TagLsb = RowWidth + $clog2(RowSamples);
+  localparam int unsigned RowLsb = $clog2(RowSamples);
+  localparam int unsigned TagLsb = RowWidth + RowLsb;
   localparam int unsigned TagWidth = CountWidth - TagLsb;
   localparam int unsigned ChunkLsb = $clog2(ChunkSamples);
   localparam int unsigned SlotWidth = TagLsb - ChunkLsb;
@@ -313,8 +314,7 @@ module ebc_skew_buffer #(
   ecc_event_t [NumLinks-1:0] ram_err;
 
   for (genvar e = 0; e < NumLinks; e++) begin : g_copy
-    logic                        req1_q;
-    addr_t                       addr1_q;
+    addr_t                       read_addr;
     tag_t                        tag_q       [1:RamLatency+1];
     logic       [RamLatency+1:1] valid_q;
     logic                        ram_valid;
@@ -328,19 +328,12 @@ module ebc_skew_buffer #(
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        req1_q  <= 1'b0;
-        addr1_q <= '0;
         valid_q <= '0;
         for (int unsigned stage = 1; stage <= RamLatency + 1; stage++) begin
           tag_q[stage] <= '0;
         end
       end else begin
-        req1_q <= rd_req_i[e].valid;
-        addr1_q <= addr_t'(32'(rd_req_i[e].stream) * SkewRows +
-                           32'(rd_req_i[e].count[TagLsb-1:$clog2(
-            RowSamples
-        )]));
-        valid_q <= {valid_q[RamLatency:1], rd_req_i[e].valid};
+        valid_q  <= {valid_q[RamLatency:1], rd_req_i[e].valid};
         tag_q[1] <= rd_req_i[e].count[CountWidth-1:TagLsb];
         for (int unsigned stage = 2; stage <= RamLatency + 1; stage++) begin
           tag_q[stage] <= tag_q[stage-1];
@@ -348,10 +341,18 @@ module ebc_skew_buffer #(
       end
     end
 
+    // Give the RAM each read one cycle ahead and let it register both ports
+    // per bank, because one register cannot drive the address pins of all
+    // its tiles
+    assign read_addr = addr_t'(32'(rd_req_i[e].stream) * SkewRows +
+                               32'(rd_req_i[e].count[TagLsb-1:RowLsb]));
+
     ebc_ram_1r1w #(
-        .DataWidth(WordWidth),
-        .Depth    (Depth),
-        .Group    (RamSkew)
+        .DataWidth    (WordWidth),
+        .Depth        (Depth),
+        .Group        (RamSkew),
+        .RegisterWrite(1'b1),
+        .ReadAhead    (1'b1)
     ) u_ram (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -360,8 +361,8 @@ module ebc_skew_buffer #(
         .wr_en_i    (write_en_q),
         .wr_addr_i  (write_addr_q),
         .wr_data_i  (write_word_q),
-        .rd_en_i    (req1_q && ram_ready),
-        .rd_addr_i  (addr1_q),
+        .rd_en_i    (rd_req_i[e].valid && ram_ready),
+        .rd_addr_i  (read_addr),
         .rd_valid_o (ram_valid),
         .rd_data_o  (ram_data),
         .err_o      (ram_err[e])
@@ -398,7 +399,7 @@ module ebc_skew_buffer #(
         };
 
     logic unused_read;
-    assign unused_read = ^{rd_req_i[e].count[$clog2(RowSamples)-1:0], word.flags};
+    assign unused_read = ^{rd_req_i[e].count[RowLsb-1:0], word.flags};
 
     `EBC_ASSERT(read_in_step_a, !ram_valid || valid_q[RamLatency+1], clk_i, rst_ni)
   end

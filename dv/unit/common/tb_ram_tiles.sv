@@ -46,15 +46,30 @@ module tb_ram_tiles;
       128,
       256
   };
-  localparam int unsigned NumCases = NumOnePort + NumReadWrite;
+  // One-read one-write arrays with the write registered per bank, the read
+  // given ahead, or both, as the ring's receive queues and skew buffer use them
+  localparam int unsigned NumOption = 7;
+  localparam int unsigned OptionWidth[NumOption] = '{523, 523, 289, 291, 515, 48, 48};
+  localparam int unsigned OptionDepth[NumOption] = '{2048, 4096, 4096, 512, 128, 256, 1024};
+  localparam bit OptionWrite[NumOption] = '{1, 1, 1, 1, 1, 1, 0};
+  localparam bit OptionAhead[NumOption] = '{1, 1, 1, 1, 1, 0, 1};
+  localparam int unsigned NumCases = NumOnePort + NumReadWrite + NumOption;
   localparam int unsigned WatchdogCycles = 200000;
 
   logic                clk;
+  logic                rst_n;
   logic [NumCases-1:0] done;
   logic [NumCases-1:0] pass;
 
   initial clk = 1'b0;
   always #8 clk = ~clk;
+
+  // Start the reset high, so that every flop sees its edge
+  initial begin
+    rst_n = 1'b1;
+    #20 rst_n = 1'b0;
+    #40 rst_n = 1'b1;
+  end
 
   for (genvar index = 0; index < NumOnePort; index++) begin : g_one_port
     tb_ram_tiles_case #(
@@ -64,6 +79,7 @@ module tb_ram_tiles;
         .Cycles (4 * OnePortDepth[index] > 20000 ? 4 * OnePortDepth[index] : 20000)
     ) u_case (
         .clk_i (clk),
+        .rst_ni(rst_n),
         .done_o(done[index]),
         .pass_o(pass[index])
     );
@@ -77,16 +93,34 @@ module tb_ram_tiles;
         .Cycles (4 * ReadWriteDepth[index] > 20000 ? 4 * ReadWriteDepth[index] : 20000)
     ) u_case (
         .clk_i (clk),
+        .rst_ni(rst_n),
         .done_o(done[NumOnePort+index]),
         .pass_o(pass[NumOnePort+index])
+    );
+  end
+
+  for (genvar index = 0; index < NumOption; index++) begin : g_option
+    tb_ram_tiles_case #(
+        .OnePort      (1'b0),
+        .Width        (OptionWidth[index]),
+        .Depth        (OptionDepth[index]),
+        .Cycles       (4 * OptionDepth[index] > 20000 ? 4 * OptionDepth[index] : 20000),
+        .RegisterWrite(OptionWrite[index]),
+        .ReadAhead    (OptionAhead[index])
+    ) u_case (
+        .clk_i (clk),
+        .rst_ni(rst_n),
+        .done_o(done[NumOnePort+NumReadWrite+index]),
+        .pass_o(pass[NumOnePort+NumReadWrite+index])
     );
   end
 
   // Wait for every case and report
   initial begin
     int unsigned cycle;
-    $display("tiles: %0d one-port and %0d one-read one-write arrays against flop arrays",
-             NumOnePort, NumReadWrite);
+    $display(
+        "tiles: %0d one-port, %0d one-read one-write and %0d registered one-read one-write arrays against flop arrays",
+        NumOnePort, NumReadWrite, NumOption);
     cycle = 0;
     while (done !== '1 && cycle < WatchdogCycles) begin
       @(posedge clk);
