@@ -626,6 +626,18 @@ double-bit error with the address. Both use the same read stage
 (``ebc_ram_ecc_read``), which decodes the word, reports the error and
 registers the result. After reset every word is cleared to zero, one word per
 cycle, and the RAM takes no request until ``init_done_o`` is set.
+
+``ebc_ram_1r1w`` has two options for a RAM that is tiled from many macros.
+Both are off unless the instance sets them, and neither changes what the
+ports return. With ``RegisterWrite`` every bank of tiles keeps its own copy of
+the write enable and word address, loaded only by a write to that bank, and the
+write data is registered once. The tiles therefore take each write one cycle
+late, and a read of the word written in the cycle before is answered from a
+forwarding register. With ``ReadAhead`` you give each read one cycle before it
+is made, and every bank registers its own copy of the read address, so the
+data arrives three cycles after ``rd_en_i``. A read of the word written in the
+same cycle still returns the old word. The receive queues and the skew buffer
+of the ring use both options.
 A one-port RAM serves at most 7 accesses per 4 samples. A background
 scrubber walks the long-lived tables (resampler coefficients, prototype and
 gains) in free RAM cycles, writes back corrected words and reports double-bit

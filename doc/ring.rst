@@ -122,7 +122,12 @@ every flit is ignored and not counted until every RAM of the node has been
 cleared, which is when LOCK.ram_ready becomes 1. A flit that arrives in the
 first cycle in which the node's RAMs are all clear is taken. Payload rows are
 stored without their 8 reserved bits, so a forwarded packet carries zeros
-there and in the reserved bits of its header.
+there and in the reserved bits of its header. The payload RAM of a queue holds
+32 rows per data slot (4,096 rows in 32 banks of tiles in the default build,
+2,048 in 16 banks in the reduced build). It registers each write per bank and
+takes each read from the row path one cycle ahead (see RAMs and error
+protection in the architecture document), because one register cannot drive
+the address pins of all its tiles.
 
 The arrival count A of a packet is the value of T in the cycle in which its
 CRC check passes, two cycles after its last flit is at the link input. Every
@@ -362,7 +367,8 @@ samples of time. The row of count n is at address ``(n / 16) mod SkewRows`` and
 stores ``n / (16 SkewRows)`` as its tag together with the OR of its frame
 flags. The channel stage writes a row every 28 cycles per stream. Each
 direction engine reads its own copy at up to one row per cycle. Both copies sit
-behind the SECDED RAM wrapper in RAM group 8. A read whose tag differs from the
+behind the SECDED RAM wrapper in RAM group 8, with the write registered per
+bank and each read given one cycle ahead, as in the receive queue. A read whose tag differs from the
 one expected for the unit is treated as a blank row.
 
 The rows of a unit whose local contribution is missing are never read, so an
@@ -466,9 +472,9 @@ decision order.
        T at or after ``ready(p)`` and at or after ``ready(p) + L``, and p at
        or after ``next``
    * - 4
-     - Compare T - ``next`` with that sum, and the epochs, log2n and chunk
-       with the local settings, and compare the ``next`` the candidate
-       carries with the flow table
+     - Compare T - ``next`` with that sum, the hop count with the hop limit,
+       and the epochs, log2n and chunk with the local settings, and compare
+       the ``next`` the candidate carries with the flow table
    * - 5
      - Decide or replay, write ``next``, free or keep the receive entry,
        queue the job
@@ -484,7 +490,9 @@ its flow in the pipeline carries ``next`` as the packet ahead will leave it if
 that one is accepted in sequence (its p + 512), or unchanged when the packet
 ahead is at the hop limit. Stage 5 checks the value against the flow
 table, and a packet whose value was wrong is replayed: nothing is counted or
-sent, and it is picked again. Every decision therefore sees ``next`` as the
+sent, and it is picked again. Stages 0 and 4 each read the hop limit
+(RING_CFG) in their own cycle, so a write of RING_CFG while packets are in the
+pipeline can cause such a replay but never a wrong decision. Every decision therefore sees ``next`` as the
 previous decision on its flow wrote it. The replay check comes first, ahead of
 every other check of a received packet that belongs to a flow. A candidate is
 also held back unless the job queue has room for it and every candidate ahead
@@ -544,6 +552,8 @@ data decision made in cycle d the row path works as follows.
      - Take the job and a free bank
    * - d + 2 to d + 33
      - Read the skew row of count t + 16 r, for row r
+   * - d + 3 to d + 34
+     - Ask the receive queue for the upstream row r
    * - d + 4 to d + 35
      - Read the upstream row r from the receive queue
    * - d + 7 to d + 38
