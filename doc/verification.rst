@@ -26,7 +26,11 @@ Test targets
    * - ``test-common``
      - SECDED RAM wrapper: clear after reset, random data, a single-bit error at
        every stored bit, double-bit errors, injection by group. Asynchronous
-       FIFO: order and fullness under random stalls on both sides.
+       FIFO: order and fullness under random stalls on both sides. Macro
+       tiling: every tiled array, and the ring's arrays with the write
+       registered per bank and the read given ahead, against the flop array
+       under random reads and writes, including reads of the word written in
+       the cycle of the read and in the cycle before.
    * - ``test-ingest``
      - Gap mid-frame, late burst, gateway latency step (loss of lock), early
        step, FIFO overflow, relock, largest and smallest playout delay, reset of
