@@ -151,21 +151,41 @@ zeros and is placed as zeros. The header of its packet is already in the
 bank by then, so the packet keeps one RAM error bit beside its size, and flag
 bit 4 is set in the header as the reader takes it out of the RAM.
 
-A bank holds 128 beats and at most 32 packets that wait for the reader.
 Packets of one engine leave in the order in which that engine delivered them.
 When both banks have a finished packet, the reader takes the engines in turn,
-and the order between the engines is otherwise free. The output drains one
-beat per cycle, so a run of skip headers on both engines at once fills the
-banks by about one header per cycle, and faster while antenna packets are
-being read. Such a run is absorbed up to the 32-packet limit of each bank
-(see the table under Output FIFO).
+and the order between the engines is otherwise free.
+
+A bank holds P packets that wait for the reader and 2P beats, where P is the
+receive queue depth of the build (``rx_queue_depth`` in ``ebc_ring_pkg``, see
+the ring specification, Limits). P is 128 in the default build and 64 in the
+reduced build and the four-node test build, so a bank has 256 or 128 beats.
+The ``SkewRows`` parameter of ``ebc_packetizer`` must match the ring for that
+reason.
+
+The bank is sized for the largest burst that a tail engine can hand over
+without backpressure. The engine delivers a packet for each decision that
+sends a unit, and the packets that it decides in one run have waited in its
+receive queue, which holds at most P. Skip headers of such a run come at up
+to one per cycle and data units at most one per 33 cycles, the rate of the
+row path. The worst case is P packets in one run while the antenna region and
+the other engine keep the reader busy, and the bank takes it even when none
+of it is read during the run. The beats of a burst are one per skip header
+and 15 per data unit in 8+8, so 2P beats hold P packets of which one in
+sixteen is a data unit. A run of skip headers on both engines at once fills
+the banks by about one header per cycle, and faster while antenna packets are
+being read (see the table under Output FIFO).
+
+A catch-up at the tail itself adds skip headers that have not waited in the
+receive queue, one per lost unit every 6 cycles while its packet holds the
+head of the queue. The bank holds those only as far as the reader keeps up
+with them.
 
 A beam packet is dropped whole and counted on ``beam_drop_o`` in these cases:
 
 * its header finds more than three entries in the engine's queue, or the
   queue full for a skip header, which cannot happen while the bank takes an
   entry in every cycle,
-* its reservation finds too little space in its engine's bank, or 32 packets
+* its reservation finds too little space in its engine's bank, or P packets
   of that engine already waiting there,
 * it is cut short by the next header, in which case that header is dropped too.
 
@@ -192,7 +212,7 @@ Output FIFO
 -----------
 
 The FIFO is an ``ebc_ram_1r1w`` of 256 words of 512 bits (523 stored bits with
-SECDED). Beam packets use two more ``ebc_ram_1r1w`` of 128 words, one bank
+SECDED). Beam packets use two more ``ebc_ram_1r1w`` of 2P words, one bank
 per engine, each with its own write port and pointers, so they never hold up
 an antenna reservation.
 Dump packets use a third ``ebc_ram_1r1w`` of 128 x ``NumStreams`` words
@@ -245,6 +265,12 @@ TREADY low. With TREADY high, packets leave back to back at one beat per cycle.
        antenna packets of a chunk boundary are read, TREADY high
      - 32 per engine, three times, no drops
      - ``make test-packetizer``, case ``beam_skip_both``
+   * - Burst of P = 128 units on one engine (runs of 15 skip headers, each
+       followed by a data unit in 8+8) beside back-to-back data units on the
+       other engine, once while the antenna packets of a chunk boundary are
+       read and once with TREADY low for the whole burst
+     - no drops
+     - ``make test-packetizer``, case ``beam_burst``
 
 The TREADY-low figure follows from the reservation. Once TREADY falls, the
 FIFO still takes the reservations of three chunk boundaries (180 beats) on top
@@ -270,9 +296,10 @@ Errors
 ------
 
 A single-bit error in a FIFO word is corrected. A double-bit error is reported
-on ``ecc_o`` with its address, and the word is sent as read. Addresses 256 to
-383 belong to the bank of engine 0, 384 to 511 to the bank of engine 1, and
-addresses from 512 up to the dump RAM. When several RAMs report in one cycle,
+on ``ecc_o`` with its address, and the word is sent as read. The bank of
+engine 0 starts at address 256, the bank of engine 1 at 256 + 2P and the dump
+RAM at 256 + 4P. That is 256, 512 and 768 in the default build, and 256, 384
+and 512 in the reduced build. When several RAMs report in one cycle,
 the antenna RAM's address is given first, then the beam banks' in engine
 order. The packet has already started, so it cannot be flagged.
 
@@ -346,6 +373,11 @@ and the number received must equal the number sent.
        between back-to-back data units, no drops
    * - ``beam_cut``
      - A header that cuts a packet short, exactly two drops on that engine
+   * - ``beam_burst``
+     - One engine with P = 128 units in runs of 15 skip headers and a data
+       unit, the other engine with data units back to back, first while the
+       antenna packets of a chunk boundary are read and then with TREADY low
+       for the whole burst, no drops, every packet in order
    * - ``spec_mixed``
      - Dump packets of four streams at 256 to 8,192 points with random gaps,
        next to four antenna streams and both beam engines, TREADY high, no

@@ -52,7 +52,7 @@ EBC_MODULE_channel := ebc_channel
 EBC_PARAMS_channel := Stream=0 MaxLog2N=$(EBC_MaxLog2N)
 EBC_MODULE_packetizer := ebc_packetizer
 EBC_PARAMS_packetizer := NumStreams=$(EBC_NumStreams) MaxLog2N=$(EBC_MaxLog2N) \
-  SpectrometerEnable=$(EBC_SpectrometerEnable)
+  SkewRows=$(EBC_SkewRows) SpectrometerEnable=$(EBC_SpectrometerEnable)
 EBC_MODULE_spectrometer := ebc_spectrometer
 EBC_PARAMS_spectrometer := NumStreams=$(EBC_NumStreams) MaxLog2N=$(EBC_MaxLog2N)
 EBC_MODULE_ring := ebc_ring
@@ -93,6 +93,10 @@ EBC_MODULE_pfb_cfg := ebc_chan_cfg
 EBC_PARAMS_pfb_cfg := PayloadWidth=47
 
 # The packetizer passes widths of its 256-beat output FIFO
+# and, to each beam bank, the receive queue depth of the build (doc/ring.rst)
+ebc_beam_packets_default := 128
+ebc_beam_packets_correlator := 128
+ebc_beam_packets_reduced := 64
 ebc_spectrum_slots_1 := 7
 ebc_spectrum_slots_2 := 8
 ebc_spectrum_slots_4 := 9
@@ -104,7 +108,7 @@ EBC_MODULE_packetizer_region := ebc_packetizer_region
 EBC_PARAMS_packetizer_region := NumStreams=$(EBC_NumStreams) SlotWidth=8 SizeWidth=4 WordBits=16 \
   HalfWords=1 DescriptorDepth=32
 EBC_MODULE_packetizer_beams := ebc_packetizer_beams
-EBC_PARAMS_packetizer_beams := NumLinks=2 SlotWidth=8 SizeWidth=4
+EBC_PARAMS_packetizer_beams := NumLinks=2 Packets=$(ebc_beam_packets_$(EBC_BUILD)) SizeWidth=4
 EBC_BLACKBOXES_packetizer_beams := ebc_packetizer_beam
 EBC_MODULE_packetizer_beam := ebc_packetizer_beam
 EBC_PARAMS_packetizer_beam := QueueDepth=6 AdmitLevel=3

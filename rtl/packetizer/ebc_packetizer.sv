@@ -3,6 +3,7 @@
 module ebc_packetizer #(
     parameter int unsigned NumStreams         = 4,
     parameter int unsigned MaxLog2N           = 13,
+    parameter int unsigned SkewRows           = 1024,
     parameter bit          SpectrometerEnable = 1'b1
 ) (
     input  logic                                         clk_i,
@@ -44,6 +45,11 @@ module ebc_packetizer #(
   localparam int unsigned ChunkShift = $clog2(ChunkSamples);
   localparam int unsigned SpecSlotWidth = $clog2(128 * NumStreams);
   localparam int unsigned ReadSizeWidth = 6;
+
+  // A tail engine can hand over as many packets at once as its receive queue
+  // holds, so each beam bank takes that many packets and twice as many beats
+  localparam int unsigned BeamPackets = ebc_ring_pkg::rx_queue_depth(MaxLog2N, SkewRows);
+  localparam int unsigned BeamBankBeats = 2 * BeamPackets;
 
   // The header timestamp is rebuilt from T just after the chunk's last
   // channel, which arrives about InputLatency + 512 samples after the chunk's
@@ -365,7 +371,7 @@ module ebc_packetizer #(
 
   ebc_packetizer_beams #(
       .NumLinks (NumLinks),
-      .SlotWidth(SlotWidth),
+      .Packets  (BeamPackets),
       .SizeWidth(SizeWidth)
   ) u_beams (
       .clk_i       (clk_i),
@@ -427,16 +433,15 @@ module ebc_packetizer #(
     assign unused_spec = ^{spec_valid_i, spec_i, spec_desc_pop, spec_free};
   end
 
-  // Place the regions' addresses one above the other, the beam banks half a
-  // region each
+  // Place the regions' addresses one above the other
   always_comb begin
     region_ecc[0] = antenna_ecc;
     region_ecc[1] = beam_ecc[0];
     region_ecc[1].addr = beam_ecc[0].addr + 20'(OutFifoBeats);
     region_ecc[2] = beam_ecc[1];
-    region_ecc[2].addr = beam_ecc[1].addr + 20'(OutFifoBeats + OutFifoBeats / NumLinks);
+    region_ecc[2].addr = beam_ecc[1].addr + 20'(OutFifoBeats + BeamBankBeats);
     region_ecc[3] = spec_ecc;
-    region_ecc[3].addr = spec_ecc.addr + 20'(2 * OutFifoBeats);
+    region_ecc[3].addr = spec_ecc.addr + 20'(OutFifoBeats + NumLinks * BeamBankBeats);
   end
 
   ebc_ecc_merge #(

@@ -2,7 +2,7 @@
 
 module ebc_packetizer_beams #(
     parameter int unsigned NumLinks  = 2,
-    parameter int unsigned SlotWidth = 8,
+    parameter int unsigned Packets   = 64,
     parameter int unsigned SizeWidth = 4
 ) (
     input  logic                                 clk_i,
@@ -28,10 +28,10 @@ module ebc_packetizer_beams #(
   import ebc_pkg::*;
 
   localparam int unsigned LinkWidth = NumLinks > 1 ? $clog2(NumLinks) : 1;
-  localparam int unsigned BankSlotWidth = SlotWidth - LinkWidth;
+  localparam int unsigned BankSlotWidth = $clog2(2 * Packets);
   localparam int unsigned EntryDepth = 6;
   localparam int unsigned AdmitLevel = 3;
-  localparam int unsigned DescriptorDepth = 32;
+  localparam int unsigned DescriptorDepth = Packets;
   localparam int unsigned DescriptorWidth = SizeWidth + 2;
   localparam int unsigned PacketCountWidth = $clog2(DescriptorDepth + 1);
   localparam logic [SizeWidth-1:0] SizeC8 = SizeWidth'(AntennaBeatsC8 + 1);
@@ -334,6 +334,7 @@ module ebc_packetizer_beams #(
   assign init_done_o   = &bank_init_done;
 
   `EBC_ASSERT_INIT(two_engines_a, NumLinks == 2)
+  `EBC_ASSERT_INIT(bank_beats_a, (1 << BankSlotWidth) == 2 * Packets)
   `EBC_ASSERT_INIT(bank_holds_packet_a, (1 << BankSlotWidth) >= 32'(SizeC8))
   `EBC_ASSERT_NEVER(pop_empty_a, desc_pop_i && !desc_valid_o, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(error_header_unread_a, desc_pop_i && error_header_q, clk_i, rst_ni)

@@ -237,6 +237,7 @@ module ebc_top #(
   ebc_packetizer #(
       .NumStreams        (NumStreams),
       .MaxLog2N          (MaxLog2N),
+      .SkewRows          (SkewRows),
       .SpectrometerEnable(SpectrometerEnable)
   ) u_packetizer (
       .clk_i          (clk_core_i),

@@ -8,6 +8,10 @@ module tb_packetizer;
   localparam int unsigned MaxLog2N = 13;
   localparam int unsigned ChunkPeriodCycles = ChunkSamples * SlotCycles / SlotsPerPeriod;
 
+  // Packets that a tail engine can hand over at once, the receive queue of
+  // the default build in the ring specification (Limits)
+  localparam int unsigned BurstPackets = 128;
+
   // Channels of chunk ts leave the channel stage this many samples after ts
   localparam longint FeedLatency = longint'(ResamplerLatency) + 2 * (longint'(1) << MaxLog2N) + 23;
 
@@ -1143,6 +1147,65 @@ module tb_packetizer;
     end_case("beam_skip_alone", 1'b1, beam_seen == beam_made);
   endtask
 
+  // One engine hands over a whole receive queue of units at the rate of the
+  // ring's row path, runs of 15 skip headers each followed by a data unit,
+  // while the other engine sends data units back to back. The first round
+  // starts as the antenna packets of a chunk boundary are read. The second
+  // holds TREADY low for the whole burst, so the bank must take it unread.
+  task automatic case_beam_burst();
+    int  antenna_before;
+    bit  busy;
+    bit  burst_done;
+    begin_case("beam_burst");
+    set_streams(FmtC8, FmtC8, FmtC8, FmtC8, 13, 12, 11, 10);
+    ready_percent = 100;
+    beam_in_order = 1'b1;
+    busy = 1'b1;
+    fork
+      run_chunks(8);
+      begin
+        for (int round = 0; round < 2; round++) begin
+          wait (chan_valid[0] && chan[0].chunk_first);
+          wait (chan_valid[0] && chan[0].chunk_last);
+          repeat (12) @(posedge clk);
+          antenna_before = antenna_headers;
+          burst_done = 1'b0;
+          if (round == 0) begin
+            $display("  round 0: %0d units on engine 0, TREADY high", BurstPackets);
+          end else begin
+            $display("  round 1: %0d units on engine 0, TREADY low", BurstPackets);
+          end
+          ready_hold_low = round == 1;
+          fork
+            begin
+              for (int run = 0; run < BurstPackets / 16; run++) begin
+                for (int skip = 0; skip < 15; skip++) begin
+                  beam_packet(0, 1'b1, FmtC8, 0);
+                end
+                beam_packet(0, 1'b0, FmtC8, 0);
+              end
+              beam_idle(0, 1);
+              burst_done = 1'b1;
+            end
+            while (!burst_done) begin
+              beam_packet(1, 1'b0, FmtC8, 0);
+            end
+          join
+          beam_idle(1, 1);
+          ready_hold_low = 1'b0;
+          repeat (ChunkPeriodCycles) @(posedge clk);
+          $display("    %0d antenna packets left, beam drops %0d and %0d so far",
+                   antenna_headers - antenna_before, beam_drops[0], beam_drops[1]);
+          if (round == 0) begin
+            busy &= antenna_headers > antenna_before;
+          end
+        end
+      end
+    join
+    drain();
+    end_case("beam_burst", 1'b1, beam_seen == beam_made && busy);
+  endtask
+
   // A header that arrives before the packet in progress is complete voids
   // that packet and is itself dropped, the packet after it is whole
   task automatic case_beam_cut();
@@ -1281,6 +1344,7 @@ module tb_packetizer;
     if (case_on("beam_skip_alone")) case_beam_skip_alone();
     if (case_on("beam_lost_row")) case_beam_lost_row();
     if (case_on("beam_cut")) case_beam_cut();
+    if (case_on("beam_burst")) case_beam_burst();
     if (case_on("spec_mixed")) case_spec_mixed();
     if (case_on("spec_full")) case_spec_full();
 

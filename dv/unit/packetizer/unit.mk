@@ -7,7 +7,8 @@ PACKETIZER_BUILD := $(BUILD)/packetizer
 .PHONY: test-packetizer
 
 $(PACKETIZER_BUILD)/tb_packetizer: $(SIM_DEPS) $(wildcard dv/unit/packetizer/*.sv)
-	$(call verilate,$@,tb_packetizer,$(VFLAGS_SIM) -Idv/unit/common -f rtl/common.f -f rtl/packetizer.f \
+	$(call verilate,$@,tb_packetizer,$(VFLAGS_SIM) -Idv/unit/common -f rtl/common.f \
+	  rtl/ring/ebc_ring_pkg.sv -f rtl/packetizer.f \
 	  dv/unit/packetizer/tb_packetizer.sv)
 
 test-packetizer: $(PACKETIZER_BUILD)/tb_packetizer
