@@ -75,10 +75,11 @@ Ports
      - one per stream
      - Pulse for each dropped dump packet of that stream
 
-The parameters are ``NumStreams``, ``MaxLog2N`` and ``SpectrometerEnable``,
-which builds the dump region. ``MaxLog2N`` must match the
-channel stages, because the timestamp is rebuilt from the latency that it
-implies.
+The parameters are ``NumStreams``, ``MaxLog2N``, ``SkewRows`` and
+``SpectrometerEnable``, which builds the dump region. ``MaxLog2N`` must match
+the channel stages, because the timestamp is rebuilt from the latency that it
+implies. ``MaxLog2N`` and ``SkewRows`` must match the ring, because they set
+the size of the beam region (see Beam packets).
 
 Assembly
 --------
@@ -159,8 +160,6 @@ A bank holds P packets that wait for the reader and 2P beats, where P is the
 receive queue depth of the build (``rx_queue_depth`` in ``ebc_ring_pkg``, see
 the ring specification, Limits). P is 128 in the default build and 64 in the
 reduced build and the four-node test build, so a bank has 256 or 128 beats.
-The ``SkewRows`` parameter of ``ebc_packetizer`` must match the ring for that
-reason.
 
 The bank is sized for the largest burst that a tail engine can hand over
 without backpressure. The engine delivers a packet for each decision that
