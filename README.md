@@ -367,37 +367,46 @@ details in `dv/mutants/survivors.rst`):
   the faults of M05 and M70 placed again after the control unit was split,
   and each reads one element past a packed port, which gives X in
   four-state simulation and 0 in Verilator. M70 is the fault of M08.
-- M16, M21, M26, M27, M31, M40, M67, M80, M99 and M130 are proved equivalent
-  by yosys checks that run in `make mutants`, each in under a minute. All but
-  M16 and M99 give the same netlist on both sides (M130 faults the
-  simulation-only shadow of the transmit queue's order check). The solver
-  proves M16 and M99, M16 only on the cycles where the reorder output is
-  valid. For M40 a second proof by induction shows that the channel-order
-  assertion never sees the changed reset value.
-- M13 (a reset value of 1 for the polyphase front end's multiplier valid)
-  survives since the sample order checks of the polyphase front end and the
-  reorder look at running streams only, which a relock needs. The spurious
-  sample after reset reaches no output that its case compares, and no case
-  or proof shows whether it can.
-- M133 (the carry of a flow's next unit into its upper bits) survives every
-  case of `make test-ring-unit`, because no case runs a flow across a
-  multiple of 2^28 units. M134 (PSLVERR of an ARM_CMD write with both arm and
-  cancel set) survives `test-control`, because no control case makes that
-  write.
-- M05, M08, M09, M14, M22, M23, M24, M33, M41, M43, M45, M46, M48, M49, M50,
-  M58, M63, M70, M81, M91, M96 and H2 can no longer be placed, because their
-  lines were rewritten or moved to other files. Each fault runs again as a
-  new row on the line that now does its job, and the old rows stay in the
-  table.
+- M16, M21, M26, M27, M31, M40, M80, M99, M130 and M145 are proved
+  equivalent by yosys checks that run in `make mutants`, each in under a
+  minute. M130 faults the simulation-only shadow of the transmit queue's
+  order check. The solver proves M16 and M99, M16 only on the cycles where
+  the reorder output is valid. For M40 a second proof by induction shows that
+  the channel-order assertion never sees the changed reset value. M145 (a
+  logical shift in the rounding of `ebc_mac_sum`) is proved at the
+  resampler's and the pfb's sizes.
+- M140 (the phase-word decode of a beam bank widened with `||`) survives
+  `test-commit` and `test-control` in both configurations, because no case
+  reads or writes a beam word outside the phase words and checks the phase
+  words after it.
+- M156 (a reset value of ones for the valid pipeline inside `ebc_mac_sum`)
+  survives `exact_n1024`. That pipeline only qualifies the saturation flag,
+  which after reset rises only if the unreset product registers hold a
+  saturating sum. The fault of M13 on the valid that the pfb reads runs as
+  M161 and is killed.
+- M05, M08, M09, M11, M13, M14, M22, M23, M24, M33, M37, M38, M41, M43, M44, M45,
+  M46, M48, M49, M50, M56, M58, M59, M63, M65, M66, M67, M70, M72, M79, M81,
+  M84, M85, M91, M96 and H2 can no longer be placed, because their lines were
+  rewritten or moved to other files. Each fault runs again as a new row on
+  the line that now does its job, and the old rows stay in the table. M144,
+  one of these new rows, does not build, because its sum of a 16-bit and an
+  8-bit operand is a width warning that the unit build treats as an error,
+  so its fault runs as M148.
 
 Weaknesses found and not fixed:
 
 - Formal: the commit engine proof does not reach five or more commands or a
   target armed a third time, and its counts take 16 free bits.
-- Packetizer: each engine's bank of the beam region holds 128 beats and 32
-  packets, so a run of more than 32 skip headers back to back on one engine
-  while the antenna region is busy can still drop (counted), and one engine
-  alone has half the room under backpressure that the shared region had.
+- Packetizer: each beam bank holds P packets and 2P beats, where P is the
+  build's receive queue depth (128 in the default build, 64 in the reduced
+  and four-node test builds), so a burst of P packets at a tail fits unread
+  when at most one in sixteen is a data unit (`doc/packetizer.rst`). Skip
+  headers of the tail's own catch-up do not wait in the receive queue, so
+  the bank holds them only while the reader keeps up. No test loads the
+  output with dumps and bursts on both engines at once, the unit case
+  `beam_burst` runs at the default build's P only, and in the reduced build
+  one engine alone has half the room under backpressure that the shared
+  region had.
 - Ring: a unit held for a packet that arrived before its deadline waits for
   the receive-queue decisions ahead of that packet, which the deadline limit
   does not cover. The tag check blanks and counts any overwritten rows. With
@@ -406,13 +415,13 @@ Weaknesses found and not fixed:
   clear (`doc/ring.rst`, Limits).
 - Ring: a run of forwarded or mismatched packets of one flow replays every
   packet behind the first, so such runs through a node outside the beam go
-  about three times slower. No test measures this. The unit case
-  `deadline_crowd` no longer reaches the catch-ups it was written for,
-  because its packets now arrive past the late limit.
-- Ring: the reference model decides a packet that arrives within 8 samples
-  of a deadline as too close to call, which ends `ring_random_e` and the
-  long form of `ring_faults_a`. The engine decides by the arrival count, as
-  `ring_arrival_instant` shows at one count on each side.
+  about three times slower. No test measures this.
+- Ring: `ring_random_e`, `ring_faults_a` and the rule tests read the time
+  base of every node and give the reference model exact arrival counts.
+  `ring_random_a` to `_d` and `ring_faults_b` and `_c` still give it an
+  estimate, and it stops with timing too close to call for a packet that
+  arrives within 8 samples of a deadline. A core reset voids a node's
+  reading, which `ring_random_d` and `ring_faults_c` make.
 - Ring: `ring_hold_dropped` sends its dropped packets one every 3 cycles,
   because back to back they overflow the receive queue for other flows,
   which the model cannot predict. The unit case `hold_dropped` holds the
@@ -423,9 +432,13 @@ Weaknesses found and not fixed:
   early, mismatch or hop-limit drops, resets or skew-buffer errors.
   `ring_faults_a` to `_c` draw those and a core reset of one node.
   `ring_random_d` resets the ingest and the core of every node in traffic.
-  No ring test draws a double-bit error in the receive queue or staging
-  buffer other than `ring_tail_ram_error`, and `ring_tx_ded` flips only data
-  bits of a transmit-queue word.
+  `ring_random_f` injects single- and double-bit errors into the receive
+  queues, staging buffers and transmit queues (RAM group 9) of one node in
+  traffic, and bounds the error counters from both sides because of the
+  15-event backlog (interface specification, Counted events). A row whose
+  upstream packet entered the receive queue during the double-bit window is
+  accepted as unknown. `ring_unit_carry` runs the ring across a multiple of
+  2^28 units.
 - Scrubber: a double-bit error in one prototype tap hides a single-bit error
   in a lower tap of the same branch until the next pass.
 - Counters: saturation is reached only by forcing the count in the unit test
