@@ -196,14 +196,15 @@ does not install:
 
 | Target | What it runs | Last passed |
 |---|---|---|
-| `make test-throughput` (`tb-long-throughput`) | four nodes at 8,192 points with ten beams, 200,000 samples per stream | on the RTL before the changes named under Measured results |
-| `make test-long`, `make tb-long-<name>` | every long form of `dv/tests/cases/long_tests.txt`, among them the tb13 random tests with the whole resampler table (`+WIDE=1 +STEPS=60`) and the four-node fault tests with `+ROUNDS=4` | 38 of 44 passed on 22 December 2026, on the RTL before this release's ring, receive queue and relock changes (see Known issues); the ring rule tests' long forms not run |
+| `make test-throughput` (`tb-long-throughput`) | four nodes at 8,192 points with ten beams, 200,000 samples per stream | passed on this release's RTL before the beam banks were sized from the receive queue depth, see Measured results |
+| `make test-long`, `make tb-long-<name>` | every long form of `dv/tests/cases/long_tests.txt`, among them the tb13 random tests with the whole resampler table (`+WIDE=1 +STEPS=60`) and the four-node fault tests with `+ROUNDS=4` | all 52 passed on this release's RTL before the beam banks were sized from the receive queue depth (`make -j4 test-long`), see Known issues |
 | `make test-model-eval-long` | model evaluator over 10 s segments of two geometries and both delay limits | on the RTL of the figure under Measured results |
 | `make model` | the two Murphi models of the ring (Debian package rumur) | on this release's ring rules: `ring_msg` 1,443,941 states in 204 s, `ring_pipe` 3,212,088 states in 96 s |
-| `make synth`, `make synth-<unit>` | the OpenROAD flow's synthesis of every unit of a build (`SYNTH_BUILD`, default `default`) on ASAP7 from one config and SDC, static timing at the slow corner, and one table of the units | every unit of the reduced build synthesized, the ring failing timing, see Measured results |
-| `make pnr`, `make pnr-<unit>` | place and route of the reduced build's partitions, one flow run each, with setup and hold at the slow and fast corners | `scrub`, `ecc_merge`, `ingest`, `model_eval`, `rotator`, `channel` and `spectrometer` only |
+| `make synth`, `make synth-<unit>` | the OpenROAD flow's synthesis of every unit of a build (`SYNTH_BUILD`, default `default`) on ASAP7 from one config and SDC, static timing at the slow corner, and one table of the units | every unit of both builds passes, see Measured results |
+| `make pnr`, `make pnr-<unit>` | place and route of the reduced build's partitions, one flow run each, with setup and hold at the slow and fast corners | 17 partitions pass, the others not run or stopped, see Known issues |
 | `make mutants-eqy` | every equivalence proof of surviving deliberate test bugs with all of its controls (`make mutants` runs the proofs with two controls) | see `dv/mutants/survivors.rst` |
-| `make formal-faults` | each proof's harness on a copy with its deliberate test bug (`dv/formal/faults.tsv`), which must fail | not recorded |
+| `make formal-faults` | each proof's harness on a copy with its deliberate test bug (`dv/formal/faults.tsv`), which must fail; `FAULTS=<proof>:<label>` picks rows | every row caught (10 of 10), on the RTL of the multiply-add and packetizer changes |
+| `make test-reduced`, `make tb-reduced-<name>` | the single-node tests of `dv/tests/cases/reduced_tests.txt` (`top_basic`) on a harness with the reduced build's top parameters, which `make netlist-top-test` uses | `top_basic` passed on the RTL and with the netlists of 11 reduced units in place (`syn/README.rst`, Netlist checks) |
 | `make mutants-cases` | every named case of the deliberate test bugs on the unchanged tree, where each must pass | every case of the drawn rows, the top-level tests of the hand-placed rows not run (`dv/mutants/survivors.rst`) |
 
 ## Measured results
@@ -220,23 +221,23 @@ does not install:
 | Reconfiguration: a change of stream 1 from 1,024 to 256 points and from 8+8 to 4+4 lands at its armed count, the other streams stay identical to a run without the change (every chunk compared, 40 per stream), first valid new-mode frame | within nine frames | lands at the armed count, other streams identical, the eighth frame | `make test-top` (`top_reconfig`) |
 | Ingest beat to output header, constant per stream | fixed | 2,802 to 2,828 samples by stream at 1,024 points, 17,153 samples at 8,192 points, each constant over the run | `make test-top` |
 | Output against the reference model, single node | bit-exact | every packet equal in every passing single-node test, including arms, the interpolator crossing an integer inside a frame, random settings and spectrometer dumps | `make test-top` |
-| Throughput: four streams at 8,192 points, ten beams, four nodes, 204,800 samples per stream counted from the first valid frame | no blanked or flagged sample, every link under 75 % | no flagged antenna or beam packet, no fault counted, every packet equal to the model; link load 73.63 % to 73.68 % on the two most loaded links, 44.18 % to 58.94 % on the others | `make test-throughput` (outside CI, 3,383 s of simulation) |
+| Throughput: four streams at 8,192 points, ten beams, four nodes, 204,800 samples per stream counted from the first valid frame | no blanked or flagged sample, every link under 75 % | no flagged antenna or beam packet, no fault counted, 2,560 packets per node equal to the model; link load 73.68 % and 73.64 % on the two most loaded links, 44.17 % to 58.94 % on the others (link counters), on the RTL before the beam banks were sized from the receive queue depth | `make test-throughput` (outside CI, 2,593 s) |
 | Ring link load from the link counters, five beams in one direction at 256 points on the four-node harness | under 75 % (the throughput target's figure) | 73.61 % to 73.72 % on the three loaded links | `make test-ring` (`ring_five_beams_256`) |
 | Ring link load, six beams in one direction at 256 points | 88 % in the ring specification (Ring load), no drop | 88.32 % to 88.36 % on the three loaded links, no drop, every packet equal to the model | `make test-ring` (`ring_six_beams_256`) |
-| Slow-corner setup slack by unit after synthesis, default build, cell delays only, each unit port budgeted at 55 % of the period (`syn/README.rst`) | no negative slack at 437.5 MHz (core) and 250 MHz (ingest) | packetizer +203.0 ps (169,203 cells, 72 macros), spectrometer +19.7 ps (60,755, 224), model_eval +138.4 ps (28,523), channel +16.7 ps (14,074, 7), fft +55.8 ps (143,379, after the twiddle tables were cut to their stage's step), control +142.2 ps (128,137), resampler +277.9 ps (72,232, 9), pfb +65.5 ps (60,435, 60), rotator +314.0 ps (16,232), ingest +443.0 ps core and +1,075.3 ps ingest (10,145, 3), ecc_merge +695.8 ps (448), scrub +817.3 ps (140); ring -7,218.9 ps (1,029,458, 932), on the receive queue before its merge with the new deadline limit | `make synth-<unit>` (outside CI) |
-| The same for the reduced build | as above | spectrometer +372.8 ps (18,737 cells, 14 macros), control +302.9 ps (103,842), rotator +385.9 ps (16,316), fft +482.5 ps (93,595, 15), ingest +333.2 ps core (8,184, 3), ecc_merge +763.0 ps (364), scrub +817.3 ps (132), model_eval +167.5 ps (16,157), channel +313.5 ps (13,747, 1), skew buffer +441.6 ps (33,192, 40); ring -2,612.8 ps (747,472, 364) | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
-| Layout of the reduced build's partitions, every net routed, no router DRC, setup and hold at the slow (WC) and fast (BC) corners | no violation, no negative slack | `ecc_merge` (403 cells): 0 unrouted, 0 DRC, WC +616.7 / +23.8 ps, BC +821.9 / +19.1 ps; `scrub` (162 cells): 0, 0, WC +817.2 / +12.1 ps, BC +933.5 / +3.5 ps; `ingest` (8,106 cells, 3 macros): 0, 0, WC +260.8 / +8.6 ps, BC +671.8 / +8.7 ps; `model_eval` (16,784 cells): 0, 0, WC +90.0 / +2.6 ps, BC +596.7 / +7.0 ps; `rotator` (15,979 cells): 0, 0, WC +317.0 / +4.3 ps, BC +697.6 / +8.8 ps; `channel` (14,140 cells, 1 macro): 0, 0, WC +259.1 / +7.7 ps, BC +672.2 / +10.5 ps; `spectrometer` (20,515 cells, 14 macros, with the 20 ps hold margin): 0, 0, WC +266.7 / +25.3 ps, BC +684.2 / +14.1 ps; no other partition finished, and only the spectrometer was laid out with the hold margin | `make pnr-<partition>` (outside CI) |
-| Line and branch coverage of the default build's RTL (Verilator's line and branch points), per RTL folder and in total, and the test plan's cover points | at least 90 % of lines and 90 % of branches per unit and in total, every cover point hit | over the CI tests of one `.ci/run`: 98.7 % of lines (886 of 898) and 97.5 % of branches (1,278 of 1,311), every folder at or above 96.1 % of lines and 90.9 % of branches; every single-node cover bin hit but 13 length-change pairs that only the long form of `top_lengths` reaches (excluded with that reason); 4 ring bins without a sample in that run (the receive-queue-full drop on links 1E, 2W, 3E and 3W), so the target failed there. After `ring_random_e` was changed to hold two units per burst, its passing run (`make tb-run-ring_random_e`) gave that bin a sample on all eight links, and `make coverage` over the CI run's data with that run's file in place of the old one passed with every cover bin hit (the same line and branch figures); a whole CI run has not shown it yet | `make coverage` |
+| Slow-corner setup slack by unit after synthesis, default build, cell delays only, each unit port budgeted at 55 % of the period (`syn/README.rst`) | no negative slack at 437.5 MHz (core) and 250 MHz (ingest) | ring +101.5 ps (1,089,119 cells, 932 macros), packetizer +299.3 ps (177,545, 90), fft +55.8 ps (143,398, 127), control +280.6 ps (97,540), resampler +252.8 ps (74,207, 9), pfb +82.8 ps (61,523, 60), spectrometer +19.7 ps (60,847, 224), model_eval +138.4 ps (28,523), rotator +360.3 ps (16,139), channel +314.0 ps (14,031, 7), ingest +443.0 ps core and +1,075.3 ps ingest (10,145, 3), ecc_merge +695.8 ps (448), scrub +817.3 ps (140); no failing endpoint in any unit; the whole build at least 2,704,187 cells and 2,061 macros without the top's own logic (`make synth-table`) | `make synth-<unit>` (outside CI) |
+| The same for the reduced build | as above | ring +22.0 ps (761,997 cells, 364 macros), packetizer +469.6 ps (147,036, 54), fft +482.5 ps (93,468, 15), control +283.9 ps (81,333), resampler +252.8 ps (74,207, 9), pfb +85.9 ps (59,112, 111), spectrometer +433.8 ps (18,938, 14), model_eval +167.5 ps (16,157), rotator +360.3 ps (16,139), channel +313.5 ps (13,849, 1), ingest +333.2 ps core (8,184, 3), ecc_merge +763.0 ps (364), scrub +817.3 ps (132); the whole build at least 1,549,875 cells and 707 macros without the top's own logic (`make synth-table SYNTH_BUILD=reduced`) | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
+| Layout of the reduced build's partitions, every net routed, no router DRC, setup and hold at the slow (WC) and fast (BC) corners | no violation, no negative slack | 17 partitions pass, WC setup / hold and BC setup / hold in ps: `packetizer_beam` (24,957 cells) +129.7 / +26.0, +602.7 / +21.4; `spectrometer` (20,515, 14 macros) +266.7 / +25.3, +684.2 / +14.1; `packetizer_stage` (15,197) +274.3 / +31.8, +623.7 / +20.6; `fft_stage7` (10,602) +22.3 / +41.8, +553.6 / +23.4; `fft_stage8` (6,280) +92.3 / +30.7, +604.0 / +18.9; `control_beam_bank` (4,035) +428.6 / +31.3, +750.2 / +22.0; `fft_stage13` (2,655) +22.4 / +35.0, +563.3 / +23.5; `resampler_window` (2,603, 1 macro) +293.9 / +32.2, +693.9 / +21.0; `fft_stage12` (2,237) +80.5 / +35.9, +588.2 / +20.3; `control_table_port` (1,704) +568.6 / +25.9, +815.2 / +18.9; `pfb_cfg` (1,676) +331.2 / +34.3, +711.1 / +25.8; `ecc_merge` (403) +616.7 / +23.8, +821.9 / +19.1; `scrub` (144) +838.9 / +31.0, +937.4 / +25.3; and, before the 20 ps hold margin, `model_eval` (16,784) +90.0 / +2.6, +596.7 / +7.0, `rotator` (15,979) +317.0 / +4.3, +697.6 / +8.8, `channel` (14,140, 1 macro) +259.1 / +7.7, +672.2 / +10.5, `ingest` (8,106, 3 macros) +260.8 / +8.6, +671.8 / +8.7; the other partitions not laid out (Known issues) | `make pnr-<partition>` (outside CI) |
+| Line and branch coverage of the default build's RTL (Verilator's line and branch points), per RTL folder and in total, and the test plan's cover points | at least 90 % of lines and 90 % of branches per unit and in total, every cover point hit | over the CI tests of one `.ci/run` of this release: 98.6 % of lines (931 of 944) and 97.6 % of branches (1,369 of 1,403), every folder at or above 96.8 % of lines and 90.9 % of branches (the rotator's 20 of 22); every cover bin of the single-node and four-node covergroups hit, with `top_lengths_c` taking the 13 length-change pairs that were excluded before | `make coverage` |
 | Four-node ring against the reference model | bit-exact | every ring, beam and antenna packet equal in every passing four-node test | `make test-ring` |
 
-The throughput figures were measured on the RTL before the packetizer's beam
-path sent skip units as headers alone and before the receive queue grew to 16
-data slots. The ring link loads and the four-node bit-exact row were measured before
-this release's changes to the ring's pick order and delay limit. The unit
-synthesis figures were measured on copies of this
-release's RTL, some before the ring's pick order and limit changes, which do
-not touch those units. The other figures were measured
-on the RTL that CI runs.
+The throughput figures were measured on this release's RTL before its last
+change, which sized the beam banks of the packetizer from the receive queue
+depth. The link loads of `ring_five_beams_256` and `ring_six_beams_256` were
+measured on an earlier release, before the ring's pick order and delay limit
+changed, and were not taken again. The four-node bit-exact row and the
+coverage come from the CI run of this release, and the synthesis figures from
+the runs described in `syn/README.rst` (Results). The other figures were
+measured on the RTL that CI runs.
 
 ## Known issues
 
@@ -256,69 +257,68 @@ Features not built yet:
 
 Targets not met or not measured:
 
-- The ring synthesizes (`make synth-ring`) but misses timing in both builds.
-  The reduced ring has 747,472 cells and 364 macros, a worst slack of
-  -2,612.8 ps and 4,058 failing endpoints, almost all fan-out from the
-  receive queue's registers to the address and write-data pins of its 288
-  register-file macros, and 12 paths from `cfg_i` to `link_events_o` that
-  pass through the unit (-663.1 ps) (`make synth-ring SYNTH_BUILD=reduced`).
-  The default ring, synthesized on the receive queue before the merge with
-  the new deadline limit, had 1,029,458 cells, 932 macros and -7,218.9 ps,
-  with 17,230 of its failing endpoints in the skew buffer. The receive queue
-  was sized in depth for the catch-up after an outage (128 data slots in the
-  default build, 64 in the reduced and four-node test builds), which costs
-  those macros. Registered per-bank copies of the address and write data, or
-  a cheaper catch-up, are needed. The reduced skew buffer alone passes
-  (`make synth-skew SYNTH_BUILD=reduced`, 33,192 cells, 40 macros,
-  +441.6 ps). Timing is before placement, so it holds cell delays only, and
-  the glue of the top level between units is budgeted but not timed.
-- Layout (`make pnr`) has finished for `scrub`, `ecc_merge`, `ingest`,
-  `model_eval`, `rotator`, `channel` and `spectrometer`, and each passes. The
-  flow now repairs hold to a 20 ps margin in every partition. Only the
-  spectrometer was laid out again with it, and the other six keep their
-  figures from before the margin. A run of the spectrometer without the
-  margin, to show the check failing on the old layout, was stopped in
-  detailed routing when two detailed routes left no memory, so the check was
-  shown to fail on hand-made reports instead. The layout of the skew buffer
-  (`make pnr-skew`) was still in clock tree synthesis at the end of the work.
-  `pnr-pfb_cfg` stopped in pin placement (PPL-0024, its 1,138 pins do not fit
-  around a core at 40 % utilization), and its 15 % setting in `syn/config.mk`
-  was not run. `resampler_mac` (46,922 cells) and `packetizer_beams`
-  (75,485 cells with its two engines) are still over 40,000 cells, and the
-  multiply-add partitions, `resampler_coef`, `packetizer_region` and the
-  control submodules other than `table_port` miss their port budget
-  (`syn/README.rst`). `make pnr` still lists the whole resampler, pfb, FFT
-  and control units.
-- The whole default build has no area figure, and the reduced build's total
-  (`make synth-table SYNTH_BUILD=reduced`) is a lower bound of 803,087 cells
-  and 343 macros without the ring and the top's own logic.
+- Synthesis: every unit of both builds meets timing (see Measured results),
+  but three own-logic partitions of the reduced build miss their port
+  budget after the second round of fixes, on this release's RTL (`make
+  synth-<partition> SYNTH_BUILD=reduced`): `pfb_own` -167.5 ps (63
+  endpoints, the length from `pfb_cfg` through the branch, frame and bank
+  logic to the write enables of the history RAMs), `packetizer_own`
+  -612.4 ps (539 paths from the output stage's level to the regions'
+  `read_free_i`, input to output) and `control_own` -587.9 ps (48 paths from
+  input to output, joining the banks' write errors into their commits in the
+  same APB cycle). Each needs a register on one side of the partition port,
+  which for `control_own` moves PSLVERR by a cycle. Timing is before
+  placement, with cell delays only, and the glue of the top level between
+  units is budgeted but not timed.
+- Layout (`make pnr`): 17 partitions of the reduced build pass (every net
+  routed, no router DRC, no negative setup or hold slack at WC and BC),
+  listed under Measured results, and `make pnr-table` fails because the
+  others have no report. Of those 17, `packetizer_beam` was laid out on the
+  RTL before its engine took the enable and the RAM's init flag as two
+  ports, and `model_eval`, `rotator`, `channel` and `ingest` before the 20 ps
+  hold margin (their RTL is unchanged and their hold slack positive without
+  it). Not laid out: `fft_reorder`, `control_commit` and `fft_stage11`
+  (stopped when memory ran short), `control_stream_bank` and `fft_stage10`
+  (still running at the end of the work), `resampler_mac`,
+  `resampler_coef`, `pfb_mac`, `fft_stage4` to `_6` and `_9`, the four FFT
+  twiddle partitions, `packetizer_region`, `packetizer_beams`,
+  `packetizer_spectrum` and `control_counters` (not started), and the five
+  own-logic partitions, of which `fft_own` and `resampler_own` stop in pin
+  placement (PPL-0024, 3,945 pins around a core sized for 40 % utilization)
+  and the other three miss their port budget. The ring has no partitions,
+  and the reduced skew buffer spent more than four hours in clock tree
+  synthesis in an earlier run (`syn/README.rst`, Layout).
+- The whole default build is at least 2,704,187 cells and 2,061 macros
+  (355,710 um^2 of standard cells, 1,578,392 um^2 of macros) and the reduced
+  build at least 1,549,875 cells and 707 macros (207,043 um^2 of standard cells,
+  224,432 um^2 of macros) (`make synth-table`, `make synth-table
+  SYNTH_BUILD=reduced`), without the top's own logic outside its units.
 - The whole reduced netlist (`make synth-top SYNTH_BUILD=reduced`) has not
-  been synthesized from this RTL, so the netlist checks ran on units. `make
-  netlist-xcheck` passed on the reduced `channel`, `model_eval`,
-  `spectrometer`, `rotator`, `ecc_merge`, `fft`, `resampler` and `pfb`.
-  `make netlist-top-test` was not run. The top-level testbench sets only
-  `NumStreams` and `MaxLog2N`, so no instance of it can take the whole
-  reduced netlist yet.
+  been synthesized from this RTL. `make netlist-top-test NETLIST_BUILD=reduced`
+  ran `top_basic` on the reduced harness with the netlists of 11 of the 12
+  reduced units in place, a few units at a time, and every run passed (48
+  packets of both streams equal to the model). The packetizer's netlist was
+  not run in it, and the four largest netlists together stopped at 5.5 GB of
+  Verilator memory. The test uses the project's own models of the two ASAP7
+  flops (`syn/ebc_asap7_flops.sv`), because Verilator 5.052 gave a flop fed
+  straight from another flop the new value with the flow's models, which
+  Icarus did not. `make netlist-xcheck` passed on every reduced unit but the
+  ring and the packetizer, whose netlist left `m_axis_tlast_o` unknown
+  after reset while TVALID was low. TLAST is now held low without a beat,
+  and the check passes on the packetizer's netlist of this release with
+  TLAST among the known outputs (`make netlist-xcheck NETLIST_UNIT=packetizer
+  NETLIST_KNOWN='valid|last|init_done|drop|ecc_o'`).
 - CI aims at half an hour for `.ci/run` on the 8-core machine and at under
-  100 minutes on two cores (`taskset -c 0,1 .ci/run`). One run of this
-  release on a clean clone, on the 8-core machine with one layout beside it
-  at the lowest priority, took 1,766 s (29.4 minutes) for its parts side by
-  side: `make lint elab` 197 s, `make formal` 381 s, `make test` 919 s,
-  `make coverage` 4 s and `make mutants` 1,766 s. It ended with
-  `451 passed, 3 failed`, the three being two names of the hand-placed row H2
-  (which no longer places) and M13, both listed since and not run again as
-  a whole. The two-core aim is unmeasured. The run of the previous release,
-  on six cores of
-  this machine while four layouts ran beside it at the lowest priority,
-  ended with `415 passed, 0 failed` after 56.0 minutes (3,359 s):
-  `make lint elab` 1,017 s, `make formal` 942 s (the receive queue proof
-  included), `make test` 2,718 s, `make coverage` 5 s and `make mutants`
-  3,361 s (3,476 s of processor time in the copies), side by side. The run
-  before the changes below took 102.7 minutes alone on the same cores
-  (`make test` 4,772 s, `make mutants` 5,925 s). The 8-core time was not
-  measured on this machine, and no two-core run was made, because at the
-  rate of this run it would take about three hours (six cores for 3,359 s,
-  if every core was busy).
+  100 minutes on two cores (`taskset -c 0,1 .ci/run`). The run of this
+  release on a clean clone of the final tree, on the 8-core machine with
+  three layouts, the long forms and two syntheses beside it at lower
+  priority, took 2,426 s (40.4 minutes) for its parts side by side: `make
+  lint elab` 246 s, `make formal` 534 s, `make test` 1,301 s, `make
+  coverage` 4 s and `make mutants` 2,426 s. It ended with `470 passed,
+  0 failed`, with 51 known failures, every one a deliberate test bug listed
+  in `dv/known_failures.txt`. The half-hour aim was therefore not shown on a
+  quiet machine, and the two-core aim is unmeasured. The run of the
+  previous release, with one layout beside it, took 1,766 s.
 - The changes behind that were measured one by one, in processor time,
   because the machine was shared (load average about 19):
 
@@ -340,25 +340,16 @@ Targets not met or not measured:
   repository.
 
 
-Tests that fail and stay in (listed in `dv/known_failures.txt` with their
-cases):
+No test case fails and stays in. `dv/known_failures.txt` lists only
+deliberate test bugs.
 
-- `ring_random_e`: its burst now drops every packet of a link for about 8
-  unit periods and then sends the next unit of every flow back to back with
-  skip packets of the following three units behind them. That overflows the
-  deeper receive queue on every burst link, but the reference model reports
-  timing too close to call for four flows at the nodes behind each burst,
-  because its deadlines (base 3,000, step 150) leave no margin after a
-  catch-up. The deadlines are still to be chosen.
-- The long forms (`make test-long`) were run once, on the RTL before this
-  release's ring, receive queue and relock changes, and 38 of 44 passed. Of
-  the six that failed, `top_random_d` and `_e` expected an arm at a count
-  that another pending arm held (a testbench fault fixed since, not rerun),
-  `ring_random_d`, `ring_tail_ram_error` and `ring_outage_five_beams` failed
-  as their CI forms did then (all three pass in their CI forms on the merged RTL, `make tb-run-<name>`), and `ring_faults_a`
-  stopped on the reference model's timing too close to call (flow 8 of node 1
-  arrived next to a deadline). The throughput run and the long forms of the
-  new ring rule tests were not run.
+The long forms (`make test-long`) ran once, on the RTL before the last RTL
+change of this release, which sized the beam banks from the receive queue
+depth and touches only the packetizer's beam region. All 52 passed
+(`make -j4 test-long`, about 70 minutes beside CI and the layouts), among
+them `throughput` in 2,593 s, `top_random_d` in 2,950 s, `top_random_e` in
+2,579 s and `ring_outage_longest_deadline` in 742 s. The run after that
+change was not made.
 
 Deliberate test bugs that are not killed (listed in `dv/known_failures.txt`,
 details in `dv/mutants/survivors.rst`):
