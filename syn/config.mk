@@ -212,10 +212,18 @@ export CORE_MARGIN ?= 2
 
 # Size the channel's core by hand, because its gain RAM macro (166.6 um tall)
 # did not fit in a square core at 40 % utilization. Spread pfb_cfg, because
-# its 1,138 pins did not fit around the core at 40 % (PPL-0024).
+# its 1,138 pins did not fit around the core at 40 % (PPL-0024). Size the
+# die of fft_own (3,945 pins, 379 um of perimeter asked) and resampler_own
+# (3,353 pins, 322 um asked) by their pins for the same reason.
 ifeq ($(EBC_UNIT),channel)
   export DIE_AREA ?= 0 0 220 220
   export CORE_AREA ?= 4 4 216 216
+else ifeq ($(EBC_UNIT),fft_own)
+  export DIE_AREA ?= 0 0 110 110
+  export CORE_AREA ?= 2 2 108 108
+else ifeq ($(EBC_UNIT),resampler_own)
+  export DIE_AREA ?= 0 0 95 95
+  export CORE_AREA ?= 2 2 93 93
 else ifeq ($(EBC_UNIT),pfb_cfg)
   export CORE_UTILIZATION ?= 15
 else
