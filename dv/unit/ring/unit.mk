@@ -37,5 +37,13 @@ test-ring-unit-reset: $(RING_UNIT_BUILD)/tb_ring
 	  exit 1; \
 	fi
 
+# Fail on a failing case too, because the simulator ends normally after one
 test-ring-unit-cases: $(RING_UNIT_BUILD)/tb_ring
-	$(RUN_SIM) $< +verilator+rand+reset+0 +verilator+seed+17 $(call cov_file,ring_unit) $(CASE_PLUSARG)
+	@$(RUN_SIM) $< +verilator+rand+reset+0 +verilator+seed+17 $(call cov_file,ring_unit) $(CASE_PLUSARG) \
+	  > $(RING_UNIT_BUILD)/cases.log 2>&1; status=$$?; \
+	cat $(RING_UNIT_BUILD)/cases.log; \
+	if [ $$status -ne 0 ] || grep -q '^TEST .* FAIL' $(RING_UNIT_BUILD)/cases.log \
+	  || ! grep -q '^TEST .* PASS' $(RING_UNIT_BUILD)/cases.log; then \
+	  echo "test-ring-unit: a case failed or none ran, log in $(RING_UNIT_BUILD)/cases.log"; \
+	  exit 1; \
+	fi
