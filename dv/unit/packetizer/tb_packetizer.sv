@@ -1,16 +1,25 @@
 // Output packetizer unit test
 
-module tb_packetizer;
+module tb_packetizer #(
+    parameter int unsigned NumStreams = 4,
+    parameter int unsigned MaxLog2N   = 13,
+    parameter int unsigned SkewRows   = 1024,
+
+    // Packets that a tail engine can hand over at once (P), the receive queue
+    // of the build in the ring specification (Limits)
+    parameter int unsigned BurstPackets = 128
+);
 
   import ebc_pkg::*;
 
-  localparam int unsigned NumStreams = 4;
-  localparam int unsigned MaxLog2N = 13;
   localparam int unsigned ChunkPeriodCycles = ChunkSamples * SlotCycles / SlotsPerPeriod;
 
-  // Packets that a tail engine can hand over at once, the receive queue of
-  // the default build in the ring specification (Limits)
-  localparam int unsigned BurstPackets = 128;
+  // Beam banks and dump RAM on the error address, after the 256-word antenna RAM
+  localparam int unsigned BankBeats = 2 * BurstPackets;
+  localparam int unsigned DumpBeats = 128 * NumStreams;
+  localparam int unsigned Bank0Base = OutFifoBeats;
+  localparam int unsigned Bank1Base = OutFifoBeats + BankBeats;
+  localparam int unsigned DumpBase = OutFifoBeats + 2 * BankBeats;
 
   // Channels of chunk ts leave the channel stage this many samples after ts
   localparam longint FeedLatency = longint'(ResamplerLatency) + 2 * (longint'(1) << MaxLog2N) + 23;
@@ -72,76 +81,143 @@ module tb_packetizer;
     endfunction
   endclass
 
-  logic                          clk;
-  logic                          rst_n;
-  timebase_t                     time_base;
-  count_t                        count;
-  int                            phase;
-  logic         [          15:0] node_id;
-  logic         [NumStreams-1:0] chan_valid;
-  chan_t        [NumStreams-1:0] chan;
-  logic                          tvalid;
-  logic                          tready;
-  logic         [         511:0] tdata;
-  logic                          tlast;
-  ecc_inject_t                   inject;
-  logic                          init_done;
-  ecc_event_t                    ecc;
-  logic         [NumStreams-1:0] drop;
-  tail_flit_t   [  NumLinks-1:0] tail;
-  logic         [  NumLinks-1:0] beam_drop;
-  logic         [NumStreams-1:0] spec_valid;
-  spec_out_t    [NumStreams-1:0] spec;
-  logic         [NumStreams-1:0] spec_drop;
+  // Regions of the output FIFO, in the order of the error addresses
+  typedef enum int {
+    RegionAntenna = 0,
+    RegionBank0   = 1,
+    RegionBank1   = 2,
+    RegionDump    = 3
+  } region_e;
 
-  packet_model                   model;
+  localparam int unsigned NumRegions = 4;
+
+  // One packet offered to a region, in the order of its reservations
+  typedef struct {
+    longint cycle;
+    int     stream;
+    longint stamp;
+    int     beats;
+    int     phase;
+    bit     received;
+  } offer_t;
+
+  // One beat that left the output
+  typedef struct {
+    longint cycle;
+    int     region;
+    bit     first;
+    bit     last;
+  } departure_t;
+
+  // Step of the stimulus that offered a packet, for the drop listing
+  int                           offer_phase     [NumRegions];
+
+  logic                         clk;
+  logic                         rst_n;
+  timebase_t                    time_base;
+  count_t                       count;
+  int                           phase;
+  logic        [          15:0] node_id;
+  logic        [NumStreams-1:0] chan_valid;
+  chan_t       [NumStreams-1:0] chan;
+  logic                         tvalid;
+  logic                         tready;
+  logic        [         511:0] tdata;
+  logic                         tlast;
+  ecc_inject_t                  inject;
+  logic                         init_done;
+  ecc_event_t                   ecc;
+  logic        [NumStreams-1:0] drop;
+  tail_flit_t  [  NumLinks-1:0] tail;
+  logic        [  NumLinks-1:0] beam_drop;
+  logic        [NumStreams-1:0] spec_valid;
+  spec_out_t   [NumStreams-1:0] spec;
+  logic        [NumStreams-1:0] spec_drop;
+
+  packet_model                  model;
+
+  // Drive the tail and dump inputs through one variable per engine and stream.
+  // The tasks of several engines or streams run in parallel, and their
+  // nonblocking writes to bits of one packed vector can undo each other.
+  tail_flit_t                   tail_drive      [  NumLinks];
+  logic                         spec_valid_drive[NumStreams];
+  spec_out_t                    spec_drive      [NumStreams];
+
+  always_comb begin
+    for (int engine = 0; engine < NumLinks; engine++) begin
+      tail[engine] = tail_drive[engine];
+    end
+    for (int s = 0; s < NumStreams; s++) begin
+      spec_valid[s] = spec_valid_drive[s];
+      spec[s] = spec_drive[s];
+    end
+  end
+
+  // Offers and departures per region, for the order and drop rules
+  offer_t     offers       [NumRegions] [$];
+  departure_t departures   [         $];
+  int         last_received[NumRegions];
+  region_e    out_region;
+
+  // Error events on ecc_o, and the output counted by TLAST alone
+  typedef struct {
+    bit ded;
+    int source;
+    int addr;
+  } ecc_seen_t;
+
+  ecc_seen_t            ecc_seen           [         $];
+  bit                   raw_output;
+  int                   raw_beats;
+  int                   raw_packets;
 
   // Stream settings of the feed
-  bit                            enable             [NumStreams];
-  out_fmt_e                      fmt                [NumStreams];
-  int                            log2n              [NumStreams];
-  int                            epoch              [NumStreams];
-  frame_flags_t                  flags_a            [NumStreams];
-  frame_flags_t                  flags_b            [NumStreams];
-  bit                            feeding;
-  bit                            stop_request;
-  bit                            clear_request;
-  int                            cut_stream;
-  int                            cut_after;
-  bit                            cut_pending;
-  bit                            cut_done;
-  bit                            pause_request;
-  bit                            pause_done;
-  int                            pause_at;
-  int                            pause_slots;
-  int                            pause_left;
-  longint                        feed_shift;
+  bit                   enable             [NumStreams];
+  out_fmt_e             fmt                [NumStreams];
+  int                   log2n              [NumStreams];
+  int                   epoch              [NumStreams];
+  frame_flags_t         flags_a            [NumStreams];
+  frame_flags_t         flags_b            [NumStreams];
+  bit                   feeding;
+  bit                   stop_request;
+  bit                   clear_request;
+  int                   cut_stream;
+  int                   cut_after;
+  bit                   cut_pending;
+  bit                   cut_done;
+  bit                   pause_request;
+  bit                   pause_done;
+  int                   pause_at;
+  int                   pause_slots;
+  int                   pause_left;
+  longint               feed_shift;
 
   // Output side
-  int                            ready_percent;
-  bit                            ready_hold_low;
-  packet_t                       received;
-  bit                            in_packet;
-  int                            beats_left;
-  int                            drops              [NumStreams];
-  int                            missing            [NumStreams];
-  int                            packets_seen       [NumStreams];
-  int                            case_errors;
-  int                            errors;
-  int                            sec_events;
-  logic         [         512:0] last_beat;
-  longint                        cycle;
-  longint                        last_channel_cycle;
-  longint                        latency_min;
-  longint                        latency_max;
-  bit                            last_stalled;
+  int                   ready_percent;
+  bit                   ready_hold_low;
+  packet_t              received;
+  bit                   in_packet;
+  int                   beats_left;
+  int                   drops              [NumStreams];
+  int                   missing            [NumStreams];
+  int                   packets_seen       [NumStreams];
+  int                   case_errors;
+  int                   errors;
+  int                   sec_events;
+  logic         [512:0] last_beat;
+  longint               cycle;
+  longint               last_channel_cycle;
+  longint               latency_min;
+  longint               latency_max;
+  bit                   last_stalled;
 
   initial clk = 1'b0;
   always #8 clk = ~clk;
 
   ebc_packetizer #(
       .NumStreams(NumStreams),
-      .MaxLog2N  (MaxLog2N)
+      .MaxLog2N  (MaxLog2N),
+      .SkewRows  (SkewRows)
   ) dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -255,6 +331,8 @@ module tb_packetizer;
           chan[s] <= channel;
           if (position == 0) begin
             model.start(s, timestamp, fmt[s], log2n[s], epoch[s], node_id);
+            log_offer(RegionAntenna, s, timestamp,
+                      (fmt[s] == FmtC8 ? AntennaBeatsC8 : AntennaBeatsC4) + 1);
           end
           model.add(s, position, channel);
           if (cut_pending && s == cut_stream && position == cut_after) begin
@@ -275,22 +353,36 @@ module tb_packetizer;
   end
 
   // Beam packets of the two tail engines, one timestamp per packet
-  packet_t beam_expected [NumLinks][$];
-  int      beam_missing  [NumLinks];
-  int      beam_drops    [NumLinks];
-  int      beam_seen;
-  int      beam_made;
-  longint  beam_stamp;
-  bit      beam_in_order;
-  bit      beam_clear_ram_flag;
-  int      antenna_headers;
+  packet_t beam_expected[NumLinks][$];
+  int beam_missing[NumLinks];
+  int beam_drops[NumLinks];
+  int beam_seen;
+  int beam_made;
+  longint beam_stamp;
+  bit beam_in_order;
+  bit beam_clear_ram_flag;
+  int antenna_headers;
+
+  // Sums next to the limits of 8+8 (shift 10) and 4+4 (shift 14)
+  logic signed [17:0] edge_sums[10] = '{
+      18'sd131071,
+      -18'sd131072,
+      18'sd130560,
+      18'sd130559,
+      -18'sd130560,
+      -18'sd130561,
+      18'sd122880,
+      18'sd122879,
+      -18'sd122880,
+      -18'sd122881
+  };
 
   // Round half up and saturate a partial sum to width bits
   function automatic logic [7:0] beam_requant(logic signed [17:0] value, int shift, int width);
     longint rounded;
     longint limit;
     rounded = (longint'(value) + (longint'(1) << (shift - 1))) >>> shift;
-    limit = (longint'(1) << (width - 1)) - 1;
+    limit   = (longint'(1) << (width - 1)) - 1;
     if (rounded > limit) rounded = limit;
     if (rounded < -limit) rounded = -limit;
     return 8'(rounded);
@@ -301,10 +393,10 @@ module tb_packetizer;
   // buffer error at the tail.
   task automatic beam_packet(int engine, bit skip, out_fmt_e beam_fmt, int gap_percent,
                              int rows = ChunkRows, int lost_row = -1);
-    ring_hdr_t    header;
-    packet_t      packet;
-    logic [511:0] flit;
-    int           beats;
+    ring_hdr_t         header;
+    packet_t           packet;
+    logic      [511:0] flit;
+    int                beats;
     beats = beam_fmt == FmtC8 ? AntennaBeatsC8 : AntennaBeatsC4;
     header = ring_hdr_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
     header.kind = skip ? 8'd1 : 8'd0;
@@ -345,7 +437,9 @@ module tb_packetizer;
       packet.payload.push_back('0);
     end
     @(posedge clk);
-    tail[engine] <= '{valid: 1'b1, sop: 1'b1, fmt: beam_fmt, data: 512'(header)};
+    tail_drive[engine] <= '{valid: 1'b1, sop: 1'b1, fmt: beam_fmt, data: 512'(header)};
+    log_offer(engine == 0 ? RegionBank0 : RegionBank1, engine, longint'(header.timestamp),
+              beats + 1);
     if (!skip) begin
       for (int row = 0; row < rows; row++) begin
         flit = '0;
@@ -355,6 +449,11 @@ module tb_packetizer;
           value = cplx18_t'({$urandom, $urandom});
           if ($urandom_range(7, 0) == 0) begin
             value.re = $urandom_range(1, 0) ? 18'sd131071 : -18'sd131071;
+          end
+
+          // Put sums at the rounding and saturation edges of both formats
+          if ($urandom_range(7, 0) == 0) begin
+            value.im = edge_sums[$urandom_range(9, 0)];
           end
           if (row == lost_row) begin
             continue;
@@ -375,12 +474,14 @@ module tb_packetizer;
         if (row == lost_row) begin
           flit[TailRowLostBit] = 1'b1;
         end
-        while ($urandom_range(99, 0) < gap_percent) begin
+        while ($urandom_range(
+            99, 0
+        ) < gap_percent) begin
           @(posedge clk);
-          tail[engine] <= '{valid: 1'b0, sop: 1'b0, fmt: beam_fmt, data: flit};
+          tail_drive[engine] <= '{valid: 1'b0, sop: 1'b0, fmt: beam_fmt, data: flit};
         end
         @(posedge clk);
-        tail[engine] <= '{valid: 1'b1, sop: 1'b0, fmt: beam_fmt, data: flit};
+        tail_drive[engine] <= '{valid: 1'b1, sop: 1'b0, fmt: beam_fmt, data: flit};
       end
     end
     beam_expected[engine].push_back(packet);
@@ -389,16 +490,15 @@ module tb_packetizer;
 
   task automatic beam_idle(int engine, int cycles);
     @(posedge clk);
-    tail[engine] <= '0;
+    tail_drive[engine] <= '0;
     repeat (cycles) @(posedge clk);
   endtask
 
   // A stream of units on one engine, a share of them skip units
-  task automatic beam_run(int engine, int packets, int skip_percent, int gap_percent,
-                          int idle_max);
+  task automatic beam_run(int engine, int packets, int skip_percent, int gap_percent, int idle_max);
     for (int packet = 0; packet < packets; packet++) begin
-      beam_packet(engine, $urandom_range(99, 0) < skip_percent,
-                  out_fmt_e'($urandom_range(3, 0) == 0), gap_percent);
+      beam_packet(engine, $urandom_range(99, 0) < skip_percent, out_fmt_e'($urandom_range(3, 0
+                  ) == 0), gap_percent);
       if (idle_max > 0 && $urandom_range(1, 0) == 0) begin
         beam_idle(engine, $urandom_range(idle_max, 1));
       end
@@ -407,9 +507,9 @@ module tb_packetizer;
   endtask
 
   // Spectrometer dumps, one stream of words per stream
-  packet_t spec_expected [NumStreams][$];
-  int      spec_missing  [NumStreams];
-  int      spec_drops    [NumStreams];
+  packet_t spec_expected[NumStreams] [$];
+  int      spec_missing [NumStreams];
+  int      spec_drops   [NumStreams];
   int      spec_seen;
   int      spec_made;
   longint  spec_stamp;
@@ -419,9 +519,9 @@ module tb_packetizer;
     int words;
     words = spec_log2n == 8 ? ChunkChannels / 2 : ChunkChannels;
     for (int j = 0; j < packets; j++) begin
-      spec_hdr_t  fields;
-      packet_t    packet;
-      bit         marked;
+      spec_hdr_t fields;
+      packet_t   packet;
+      bit        marked;
       fields = spec_hdr_t'({$urandom, $urandom, $urandom, $urandom});
       fields.timestamp = count_t'(spec_stamp + 8192 * stream);
       spec_stamp += 32768;
@@ -453,11 +553,16 @@ module tb_packetizer;
         marked |= value.word.incomplete;
         packet.payload[k/8][64*(k%8)+:64] = 64'(value.word);
         @(posedge clk);
-        spec_valid[stream] <= 1'b1;
-        spec[stream] <= value;
+        spec_valid_drive[stream] <= 1'b1;
+        spec_drive[stream] <= value;
+        if (k == 0) begin
+          log_offer(RegionDump, stream, longint'(fields.timestamp), words / SpecWordsPerBeat + 1);
+        end
         @(posedge clk);
-        spec_valid[stream] <= 1'b0;
-        while ($urandom_range(99, 0) < gap_percent) begin
+        spec_valid_drive[stream] <= 1'b0;
+        while ($urandom_range(
+            99, 0
+        ) < gap_percent) begin
           @(posedge clk);
         end
       end
@@ -488,6 +593,7 @@ module tb_packetizer;
       case_errors++;
       return;
     end
+    mark_received(RegionDump, stream, longint'(packet.header.timestamp));
     if (packet.header !== want.header) begin
       if (case_errors < 5) begin
         $display("  stream %0d dump header %h, want %h", stream, packet.header, want.header);
@@ -535,6 +641,8 @@ module tb_packetizer;
       case_errors++;
       return;
     end
+    mark_received(engine == 0 ? RegionBank0 : RegionBank1, engine,
+                  longint'(packet.header.timestamp));
     if (packet.header !== want.header) begin
       if (case_errors < 5) begin
         $display("  engine %0d beam header %h, want %h", engine, packet.header, want.header);
@@ -591,6 +699,7 @@ module tb_packetizer;
       case_errors++;
       return;
     end
+    mark_received(RegionAntenna, stream, longint'(packet.header.timestamp));
     if (packet.header !== want.header) begin
       if (case_errors < 5) begin
         $display("  stream %0d header %h, want %h", stream, packet.header, want.header);
@@ -643,9 +752,15 @@ module tb_packetizer;
       end
       last_stalled = tvalid && !tready;
       last_beat = {tlast, tdata};
-      if (tvalid && tready) begin
+      if (tvalid && tready && raw_output) begin
+        raw_beats++;
+        raw_packets += int'(tlast);
+      end else if (tvalid && tready) begin
         if (!in_packet) begin
           received.header = out_hdr_t'(tdata);
+          out_region = received.header.kind == PktSpectrum ? RegionDump :
+              received.header.kind != PktBeam ? RegionAntenna :
+              received.header.timestamp[9] ? RegionBank1 : RegionBank0;
           antenna_headers += int'(received.header.kind == PktAntenna);
           received.payload.delete();
           beats_left = int'(received.header.payload_beats);
@@ -662,6 +777,8 @@ module tb_packetizer;
             case_errors++;
           end
         end
+        departures.push_back('{cycle: cycle, region: out_region,
+                             first: received.payload.size() == 0, last: tlast});
         if (tlast) begin
           in_packet = 1'b0;
           check_packet(received);
@@ -677,6 +794,9 @@ module tb_packetizer;
         spec_drops[s] += int'(spec_drop[s]);
       end
       sec_events += int'(ecc.sec);
+      if (ecc.sec || ecc.ded) begin
+        ecc_seen.push_back('{ded: ecc.ded, source: int'(ecc.source), addr: int'(ecc.addr)});
+      end
     end
   end
 
@@ -695,7 +815,7 @@ module tb_packetizer;
     for (int engine = 0; engine < NumLinks; engine++) begin
       beam_expected[engine].delete();
       beam_missing[engine] = 0;
-      beam_drops[engine] = 0;
+      beam_drops[engine]   = 0;
     end
     beam_seen = 0;
     beam_made = 0;
@@ -704,10 +824,16 @@ module tb_packetizer;
     for (int s = 0; s < NumStreams; s++) begin
       spec_expected[s].delete();
       spec_missing[s] = 0;
-      spec_drops[s] = 0;
+      spec_drops[s]   = 0;
     end
     spec_seen = 0;
     spec_made = 0;
+    for (int region = 0; region < NumRegions; region++) begin
+      offers[region].delete();
+      last_received[region] = -1;
+    end
+    departures.delete();
+    ecc_seen.delete();
   endtask
 
   // Feed whole chunks, then drain the output
@@ -788,13 +914,166 @@ module tb_packetizer;
     end
   endtask
 
+
+  function automatic int total(int values[NumStreams]);
+    int sum;
+    sum = 0;
+    foreach (values[i]) sum += values[i];
+    return sum;
+  endfunction
+
+  function automatic string region_name(int region);
+    case (region)
+      RegionAntenna: return "antenna RAM";
+      RegionBank0: return "engine 0 bank";
+      RegionBank1: return "engine 1 bank";
+      default: return "dump RAM";
+    endcase
+  endfunction
+
+  // Note a packet in the order of its region's reservations
+  function automatic void log_offer(int region, int stream, longint stamp, int beats);
+    offers[region].push_back('{cycle: cycle, stream: stream, stamp: stamp, beats: beats,
+                             phase: offer_phase[region], received: 1'b0});
+  endfunction
+
+  // Mark a packet as left and check that its region releases packets in the
+  // order of their reservations. Dump first words of several streams in one
+  // cycle have no stated order, so dumps are compared by cycle with that slack.
+  function automatic void mark_received(int region, int stream, longint stamp);
+    int index;
+    index = -1;
+    foreach (offers[region][i]) begin
+      if (index < 0 && !offers[region][i].received && offers[region][i].stream == stream &&
+          offers[region][i].stamp == stamp) begin
+        index = i;
+      end
+    end
+    if (index < 0) begin
+      return;
+    end
+    offers[region][index].received = 1'b1;
+    if (last_received[region] >= 0) begin
+      offer_t previous;
+      previous = offers[region][last_received[region]];
+      if (region == RegionDump ? offers[region][index].cycle + NumStreams < previous.cycle :
+                                 index < last_received[region]) begin
+        $display("  %s: packet of stream %0d at %h left after a later reservation", region_name(
+                 region), stream, stamp);
+        case_errors++;
+      end
+    end
+    if (index > last_received[region]) begin
+      last_received[region] = index;
+    end
+  endfunction
+
+  // A packet may be dropped only if, when it was offered, its region had too
+  // little space or a full order queue. What has left the output is surely
+  // free, which bounds the space in use from above, taken two cycles early to
+  // allow for the sampling order. Beats read from the RAM but not yet sent are
+  // among the next few beats on the output, and so are the reads until the
+  // reservation a few cycles after the offer, which bounds it from below. A
+  // drop between the two bounds cannot be decided at the ports and is counted
+  // apart.
+  localparam int ReadWindow = 16;
+
+  int undecided_drops;
+
+  function automatic int check_drop_rules();
+    int illegal;
+    illegal = 0;
+    undecided_drops = 0;
+    for (int region = 0; region < NumRegions; region++) begin
+      int     capacity;
+      int     queue_limit;
+      longint accepted_beats;
+      int     accepted_packets;
+      capacity = region == RegionAntenna ? OutFifoBeats : region == RegionDump ? DumpBeats :
+          BankBeats;
+      queue_limit = region == RegionAntenna || region == RegionDump ? 2 * NumStreams : BurstPackets;
+      accepted_beats = 0;
+      accepted_packets = 0;
+      foreach (offers[region][i]) begin
+        offer_t offer;
+        int     beats_sent;
+        int     packets_sent;
+        int     packets_started;
+        int     beats_soon;
+        int     packets_soon;
+        int     window;
+        longint in_use_high;
+        longint in_use_low;
+        int     waiting_high;
+        int     waiting_low;
+        offer = offers[region][i];
+        if (offer.received) begin
+          accepted_beats += offer.beats;
+          accepted_packets++;
+          continue;
+        end
+
+        // Count what left this region by the offer and in the window after it
+        beats_sent = 0;
+        packets_sent = 0;
+        packets_started = 0;
+        beats_soon = 0;
+        packets_soon = 0;
+        window = 0;
+        foreach (departures[j]) begin
+          if (departures[j].cycle <= offer.cycle - 2) begin
+            if (departures[j].region == region) begin
+              beats_sent++;
+              packets_sent += int'(departures[j].last);
+              packets_started += int'(departures[j].first);
+            end
+          end else if (window < ReadWindow) begin
+            window++;
+            if (departures[j].region == region) begin
+              beats_soon++;
+              packets_soon += int'(departures[j].first);
+            end
+          end
+        end
+        in_use_high  = accepted_beats - beats_sent;
+        in_use_low   = in_use_high - beats_soon;
+        waiting_high = accepted_packets - packets_sent;
+        waiting_low  = accepted_packets - packets_started - packets_soon;
+        if ($test$plusargs("list_drops")) begin
+          $display("  %s: step %0d packet of %0d beats dropped", region_name(region), offer.phase,
+                   offer.beats);
+          $display("    %0d to %0d beats and %0d to %0d packets in use", in_use_low, in_use_high,
+                   waiting_low, waiting_high);
+        end
+        if (in_use_high + offer.beats <= capacity && waiting_high < queue_limit) begin
+          illegal++;
+          if (illegal <= 8) begin
+            $display("  %s: packet of stream %0d at %h dropped with at most %0d of %0d beats",
+                     region_name(region), offer.stream, offer.stamp, in_use_high, capacity);
+            $display("    and %0d of %0d packets in use, %0d beats needed", waiting_high,
+                     queue_limit, offer.beats);
+          end
+        end else if (in_use_low + offer.beats <= capacity && waiting_low < queue_limit) begin
+          undecided_drops++;
+        end
+      end
+    end
+    return illegal;
+  endfunction
+
   task automatic set_streams(out_fmt_e f0, out_fmt_e f1, out_fmt_e f2, out_fmt_e f3, int n0, int n1,
                              int n2, int n3);
-    fmt   = '{f0, f1, f2, f3};
-    log2n = '{n0, n1, n2, n3};
+    out_fmt_e formats[4];
+    int       lengths[4];
+    formats = '{f0, f1, f2, f3};
+    lengths = '{n0, n1, n2, n3};
+
+    // Keep the first streams of a smaller build, at most its own length
     for (int s = 0; s < NumStreams; s++) begin
+      fmt[s] = formats[s%4];
+      log2n[s] = lengths[s%4] < MaxLog2N ? lengths[s%4] : MaxLog2N;
       enable[s] = 1'b1;
-      epoch[s]  = $urandom_range(65535, 0);
+      epoch[s] = $urandom_range(65535, 0);
     end
   endtask
 
@@ -871,14 +1150,14 @@ module tb_packetizer;
       end
     join
     drain();
-    end_case("long_stall", 1'b0, drops[0] + drops[1] + drops[2] + drops[3] > 0);
+    end_case("long_stall", 1'b0, total(drops) > 0);
   endtask
 
   task automatic case_cut_chunk();
     begin_case("cut_chunk");
     set_streams(FmtC8, FmtC8, FmtC8, FmtC4, 13, 13, 13, 13);
     ready_percent = 100;
-    cut_stream = 2;
+    cut_stream = NumStreams > 2 ? 2 : 1;
     cut_after = 200;
     cut_done = 1'b0;
     fork
@@ -892,7 +1171,7 @@ module tb_packetizer;
 
     // The cut chunk never completes, so it is owed as one drop
     missing[cut_stream] += int'(cut_done);
-    end_case("cut_chunk", 1'b0, cut_done && drops[2] == 1 && drops[0] + drops[1] + drops[3] == 0);
+    end_case("cut_chunk", 1'b0, cut_done && drops[cut_stream] == 1 && total(drops) == 1);
   endtask
 
   task automatic case_single_bit();
@@ -1053,7 +1332,7 @@ module tb_packetizer;
     run = 32;
     void'($value$plusargs("skip_run=%d", run));
     rounds = 3;
-    busy = 1'b1;
+    busy   = 1'b1;
     fork
       run_chunks(5);
       begin
@@ -1153,9 +1432,9 @@ module tb_packetizer;
   // starts as the antenna packets of a chunk boundary are read. The second
   // holds TREADY low for the whole burst, so the bank must take it unread.
   task automatic case_beam_burst();
-    int  antenna_before;
-    bit  busy;
-    bit  burst_done;
+    int antenna_before;
+    bit busy;
+    bit burst_done;
     begin_case("beam_burst");
     set_streams(FmtC8, FmtC8, FmtC8, FmtC8, 13, 12, 11, 10);
     ready_percent = 100;
@@ -1282,8 +1561,249 @@ module tb_packetizer;
       end
     join
     drain();
-    end_case("spec_full", 1'b0,
-             spec_drops[0] + spec_drops[1] + spec_drops[2] + spec_drops[3] > 0 && spec_seen > 0);
+    end_case("spec_full", 1'b0, total(spec_drops) > 0 && spec_seen > 0);
+  endtask
+
+
+  int dumps_running;
+
+  // Dumps of one stream at the shortest integration (8,192 samples of
+  // frames), whose last frame is dumped at the channel rate
+  task automatic spec_integrations(int stream, int spec_log2n, int integrations);
+    int packets;
+    int busy_cycles;
+    packets = spec_log2n <= 9 ? 1 : 1 << (spec_log2n - 9);
+    busy_cycles = 7 * (1 << spec_log2n) / 4;
+    for (int integration = 0; integration < integrations; integration++) begin
+      spec_packets(stream, spec_log2n, packets, 0);
+      repeat (ChunkPeriodCycles * 16 - busy_cycles) @(posedge clk);
+    end
+  endtask
+
+  // Bursts on one engine: a receive queue of units in runs of 15 skip
+  // headers and a data unit, then data units back to back, then skip headers
+  // back to back, then a random mix
+  task automatic beam_bursts(int engine);
+    int region;
+    region = engine == 0 ? RegionBank0 : RegionBank1;
+    offer_phase[region] = 1;
+    for (int run = 0; run < BurstPackets / 16; run++) begin
+      for (int skip = 0; skip < 15; skip++) begin
+        beam_packet(engine, 1'b1, FmtC8, 0);
+      end
+      beam_packet(engine, 1'b0, out_fmt_e'(run % 4 == 3), 0);
+    end
+    beam_idle(engine, $urandom_range(400, 100));
+    offer_phase[region] = 2;
+    beam_run(engine, 40, 0, 0, 0);
+    beam_idle(engine, $urandom_range(400, 100));
+    offer_phase[region] = 3;
+    beam_run(engine, 48, 100, 0, 0);
+    beam_idle(engine, $urandom_range(200, 50));
+    offer_phase[region] = 4;
+    beam_run(engine, 80, 40, 5, 30);
+    offer_phase[region] = 0;
+  endtask
+
+  // Everything at once under random backpressure: antenna chunks, dumps of
+  // every stream at the shortest integration and bursts on both engines. A
+  // packet that leaves must be exact and in its region's order, and a packet
+  // that does not must be counted and allowed by the drop rules.
+  task automatic case_mixed_load();
+    int illegal;
+    begin_case("mixed_load");
+    set_streams(FmtC8, FmtC8, FmtC4, FmtC8, 13, 12, 11, 10);
+    ready_percent = 75;
+    fork
+      run_chunks(40);
+      begin
+        repeat (ChunkPeriodCycles / 3) @(posedge clk);
+        fork
+          beam_bursts(0);
+          beam_bursts(1);
+        join
+      end
+      begin
+        repeat (ChunkPeriodCycles / 5) @(posedge clk);
+        dumps_running = NumStreams;
+        for (int s = 0; s < NumStreams; s++) begin
+          fork
+            automatic int stream = s;
+            begin
+              spec_integrations(stream, log2n[stream], 2);
+              dumps_running--;
+            end
+          join_none
+        end
+        wait (dumps_running == 0);
+      end
+    join
+    drain();
+    illegal = check_drop_rules();
+
+    // Every bank takes a run of P packets unread, so the first step drops nothing
+    for (int engine = 0; engine < NumLinks; engine++) begin
+      foreach (offers[RegionBank0+engine][i]) begin
+        if (offers[RegionBank0+engine][i].phase == 1 && !offers[RegionBank0+engine][i].received)
+            begin
+          $display("  engine %0d: packet at %h of the first burst dropped", engine,
+                   offers[RegionBank0+engine][i].stamp);
+          illegal++;
+        end
+      end
+    end
+    $display("  %0d drops outside the drop rules, %0d too close to a limit to decide", illegal,
+             undecided_drops);
+    end_case("mixed_load", 1'b0, illegal == 0 && beam_seen > 0 && spec_seen > 0 && total(
+             packets_seen) > 0);
+  endtask
+
+
+  // Write pointers of the regions since the last reset, in beats
+  int ram_pointer[NumRegions];
+
+  // Traffic into one region only, or into all of them at once
+  task automatic ram_traffic(int region, bit all_regions);
+    fork
+      if (all_regions || region == RegionAntenna) begin
+        for (int s = 0; s < NumStreams; s++) begin
+          enable[s] = s == 0;
+        end
+        run_chunks(3);
+      end
+      if (all_regions || region == RegionBank0 || region == RegionBank1) begin
+        for (int engine = 0; engine < NumLinks; engine++) begin
+          if (all_regions || region == RegionBank0 + engine) begin
+            beam_packet(engine, 1'b0, FmtC8, 0);
+            beam_packet(engine, 1'b1, FmtC8, 0);
+            beam_packet(engine, 1'b0, FmtC4, 0);
+            beam_packet(engine, 1'b1, FmtC4, 0);
+            beam_idle(engine, 1);
+          end
+        end
+      end
+      if (all_regions || region == RegionDump) begin
+        spec_packets(0, MaxLog2N, 1, 0);
+        spec_packets(0, 8, 1, 0);
+      end
+    join
+    repeat (100) @(posedge clk);
+  endtask
+
+  // Inject errors into every word written during the traffic, then expect one
+  // event for each word read, at the word's address in its RAM
+  task automatic ram_error_step(int region, bit all_regions, bit double_bit);
+    int    expected[         $];
+    int    seen    [         $];
+    int    words;
+    int    packets;
+    int    first   [NumRegions];
+    bit    kind_ok;
+    string label;
+    label = all_regions ? "every RAM" : region_name(region);
+    $display("  %s, %s errors", label, double_bit ? "double-bit" : "single-bit");
+    for (int r = 0; r < NumRegions; r++) begin
+      first[r] = offers[r].size();
+    end
+    ecc_seen.delete();
+    raw_output = double_bit;
+    raw_beats = 0;
+    raw_packets = 0;
+    inject = '{
+        enable: 1'b1,
+        group: RamOutFifo,
+        double_bit: double_bit,
+        bit_a: double_bit ? 10'd300 : 10'd100,
+        bit_b: 10'd310
+    };
+    ram_traffic(region, all_regions);
+    inject = '0;
+    repeat (1000) @(posedge clk);
+
+    // Addresses of every word the offered packets were written to
+    words   = 0;
+    packets = 0;
+    for (int r = 0; r < NumRegions; r++) begin
+      int base;
+      int size;
+      base = r == RegionAntenna ? 0 : r == RegionBank0 ? Bank0Base : r == RegionBank1 ?
+          Bank1Base : DumpBase;
+      size = r == RegionAntenna ? OutFifoBeats : r == RegionDump ? DumpBeats : BankBeats;
+      for (int i = first[r]; i < offers[r].size(); i++) begin
+        for (int beat = 0; beat < offers[r][i].beats; beat++) begin
+          expected.push_back(base + (ram_pointer[r] + beat) % size);
+        end
+        ram_pointer[r] = (ram_pointer[r] + offers[r][i].beats) % size;
+        words += offers[r][i].beats;
+        packets++;
+      end
+    end
+
+    // Compare the events as sets, because reports of one cycle are serialized
+    kind_ok = 1'b1;
+    foreach (ecc_seen[i]) begin
+      seen.push_back(ecc_seen[i].addr);
+      kind_ok &= ecc_seen[i].ded == double_bit && ecc_seen[i].source == 0;
+    end
+    expected.sort();
+    seen.sort();
+    $display("    %0d words in %0d packets, %0d events", words, packets, seen.size());
+    if (!kind_ok) begin
+      $display("    an event has the wrong kind or a source other than 0");
+      case_errors++;
+    end
+    if (seen != expected) begin
+      case_errors++;
+      for (int i = 0; i < 6 && i < expected.size(); i++) begin
+        $display("    address %0d expected, %0d seen", expected[i], i < seen.size() ? seen[i] : -1);
+      end
+    end
+
+    // Words with a double-bit error are sent as read, so only the framing is checked
+    if (double_bit) begin
+      if (raw_beats != words || raw_packets != packets) begin
+        $display("    %0d beats in %0d packets left, %0d in %0d expected", raw_beats, raw_packets,
+                 words, packets);
+        case_errors++;
+      end
+      for (int s = 0; s < NumStreams; s++) begin
+        model.made[s] -= model.expected[s].size();
+        model.expected[s].delete();
+        spec_made -= spec_expected[s].size();
+        spec_expected[s].delete();
+      end
+      for (int engine = 0; engine < NumLinks; engine++) begin
+        beam_made -= beam_expected[engine].size();
+        beam_expected[engine].delete();
+      end
+    end
+    raw_output = 1'b0;
+  endtask
+
+  // Single- and double-bit errors in each RAM of the output FIFO after a
+  // reset, so that every write pointer starts at word 0
+  task automatic case_ram_errors();
+    begin_case("ram_errors");
+    set_streams(FmtC8, FmtC8, FmtC8, FmtC8, 13, 12, 11, 10);
+    ready_percent = 100;
+    beam_in_order = 1'b1;
+    $display("  banks at %0d and %0d, dump RAM at %0d", Bank0Base, Bank1Base, DumpBase);
+    rst_n <= 1'b0;
+    repeat (20) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    wait (init_done);
+    repeat (DumpBeats) @(posedge clk);
+    for (int r = 0; r < NumRegions; r++) begin
+      ram_pointer[r] = 0;
+    end
+    for (int r = 0; r < NumRegions; r++) begin
+      ram_error_step(r, 1'b0, 1'b0);
+      ram_error_step(r, 1'b0, 1'b1);
+    end
+    ram_error_step(RegionAntenna, 1'b1, 1'b0);
+    drain();
+    end_case("ram_errors", 1'b1, beam_seen == beam_made && spec_seen == spec_made);
   endtask
 
   `include "tb_case.svh"
@@ -1307,12 +1827,17 @@ module tb_packetizer;
     tready = 1'b0;
     chan_valid = '0;
     chan = '0;
-    tail = '0;
-    spec_valid = '0;
-    spec = '0;
+    for (int engine = 0; engine < NumLinks; engine++) begin
+      tail_drive[engine] = '0;
+    end
+    for (int s = 0; s < NumStreams; s++) begin
+      spec_valid_drive[s] = 1'b0;
+      spec_drive[s] = '0;
+    end
     beam_stamp = 64'h0000_0123_4560_0000;
     spec_stamp = 64'h0000_0456_7800_0000;
     inject = '0;
+    raw_output = 1'b0;
     node_id = 16'hbeef;
     antenna_headers = 0;
     in_packet = 1'b0;
@@ -1327,6 +1852,15 @@ module tb_packetizer;
     wait (init_done);
     @(posedge clk);
     $display("output FIFO cleared, %0d streams", NumStreams);
+
+    // Check that the ring package gives the build's stated receive queue depth
+    $display("beam banks of %0d packets, %0d beats each", BurstPackets, BankBeats);
+    if (ebc_ring_pkg::rx_queue_depth(MaxLog2N, SkewRows) != BurstPackets) begin
+      $display("  receive queue depth %0d in the ring package", ebc_ring_pkg::rx_queue_depth(
+               MaxLog2N, SkewRows));
+      $display("TEST packetizer_queue_depth FAIL");
+      errors++;
+    end
 
     if (case_on("plain")) case_plain();
     if (case_on("formats")) case_formats();
@@ -1345,8 +1879,10 @@ module tb_packetizer;
     if (case_on("beam_lost_row")) case_beam_lost_row();
     if (case_on("beam_cut")) case_beam_cut();
     if (case_on("beam_burst")) case_beam_burst();
-    if (case_on("spec_mixed")) case_spec_mixed();
-    if (case_on("spec_full")) case_spec_full();
+    if (NumStreams == 4 && case_on("spec_mixed")) case_spec_mixed();
+    if (NumStreams == 4 && case_on("spec_full")) case_spec_full();
+    if (case_on("mixed_load")) case_mixed_load();
+    if (case_on("ram_errors")) case_ram_errors();
 
     case_check("packetizer");
     if (errors != 0) begin
