@@ -264,12 +264,18 @@ TREADY low. With TREADY high, packets leave back to back at one beat per cycle.
        antenna packets of a chunk boundary are read, TREADY high
      - 32 per engine, three times, no drops
      - ``make test-packetizer``, case ``beam_skip_both``
-   * - Burst of P = 128 units on one engine (runs of 15 skip headers, each
+   * - Burst of P units on one engine (runs of 15 skip headers, each
        followed by a data unit in 8+8) beside back-to-back data units on the
        other engine, once while the antenna packets of a chunk boundary are
        read and once with TREADY low for the whole burst
-     - no drops
-     - ``make test-packetizer``, case ``beam_burst``
+     - no drops at P = 128 and at P = 64
+     - ``make test-packetizer`` and ``make test-packetizer-reduced``, case
+       ``beam_burst``
+   * - Bursts of P units on both engines at once next to four antenna streams
+       and dumps of four streams at the shortest integration, TREADY high in
+       75% of cycles
+     - no drops in the bursts
+     - ``make test-packetizer``, case ``mixed_load``
 
 The TREADY-low figure follows from the reservation. Once TREADY falls, the
 FIFO still takes the reservations of three chunk boundaries (180 beats) on top
@@ -314,8 +320,14 @@ dump RAM is clear as well. Each stream then starts on its next
 Verification
 ------------
 
-``make test-packetizer`` runs ``dv/unit/packetizer`` with four streams. A model
-class in the testbench builds each expected packet from the channels it feeds.
+``make test-packetizer`` runs ``dv/unit/packetizer`` with the parameters of the
+default build (four streams, ``MaxLog2N`` 13 and P = 128).
+``make test-packetizer-reduced`` runs it with those of the reduced build (two
+streams, ``MaxLog2N`` 10, ``SkewRows`` 256 and P = 64), where streams take at
+most 1,024 points and the cases ``spec_mixed`` and ``spec_full``, which need four
+streams, are left out. Both first check that the ring package gives the
+build's P. A model class in the testbench builds each expected packet from
+the channels it feeds.
 Every packet on the output must be whole, correctly framed by TLAST, and equal to
 the next expected packet of its stream. An expected packet that never appears
 must be matched by exactly one ``drop_o`` pulse of its stream. The testbench
@@ -324,6 +336,20 @@ the same way per engine against packets that the testbench builds from the
 flits it sends, with its own requantization. In the beam cases that allow no
 drop, every packet must also be the next one of its engine's expected list,
 and the number received must equal the number sent.
+
+In ``mixed_load`` the testbench also checks the order and drop rules. Packets
+of the antenna region must leave in the order of their reservations, those of
+each beam bank in the order of their engine, and dumps in the order of their
+first words, give or take ``NumStreams`` cycles, because the order of dumps
+that start together is not stated. For every dropped packet the testbench
+bounds the space and the order queue entries in use when the packet was
+offered. Beats and packets that have left the output are free, which gives
+the upper bound. Beats read but not yet sent, and the reads until the
+reservation, are among the next 16 beats on the output, which gives the lower
+bound. A drop with room to spare at the upper bound fails the case. A drop
+between the bounds cannot be decided at the ports, and the case prints how
+many there were. No packet of the first burst of either engine may be
+dropped.
 
 .. list-table::
    :header-rows: 1
@@ -373,10 +399,10 @@ and the number received must equal the number sent.
    * - ``beam_cut``
      - A header that cuts a packet short, exactly two drops on that engine
    * - ``beam_burst``
-     - One engine with P = 128 units in runs of 15 skip headers and a data
-       unit, the other engine with data units back to back, first while the
-       antenna packets of a chunk boundary are read and then with TREADY low
-       for the whole burst, no drops, every packet in order
+     - One engine with P units in runs of 15 skip headers and a data unit,
+       the other engine with data units back to back, first while the antenna
+       packets of a chunk boundary are read and then with TREADY low for the
+       whole burst, no drops, every packet in order
    * - ``spec_mixed``
      - Dump packets of four streams at 256 to 8,192 points with random gaps,
        next to four antenna streams and both beam engines, TREADY high, no
@@ -384,3 +410,19 @@ and the number received must equal the number sent.
    * - ``spec_full``
      - TREADY low for 5,000 cycles while four streams dump back to back, dump
        drops counted exactly, nothing cut or interleaved
+   * - ``mixed_load``
+     - TREADY high in 75% of cycles for 40 chunks of four antenna streams,
+       two integrations of dumps of every stream at the shortest integration
+       (8,192 samples) and its own length, and on both engines at once a burst
+       of P units in runs of 15 skip headers and a data unit, 40 data units
+       back to back, 48 skip headers back to back and 80 mixed units. Every
+       packet exact and in order, drops counted per stream and engine, and
+       every drop allowed by the drop rules as above
+   * - ``ram_errors``
+     - After a reset, single-bit and then double-bit errors injected into
+       the writes of each RAM in turn (antenna, engine 0 bank, engine 1 bank,
+       dump RAM), then single-bit errors into all four at once. One event per
+       word read, of the injected kind with instance 0, at the word's address
+       (base of its RAM plus its place from the reservations since the reset),
+       and intact packets for single-bit errors. Packets with double-bit
+       errors are checked only for their framing by TLAST

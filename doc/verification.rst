@@ -88,6 +88,12 @@ Test targets
        while antenna packets are read, a lost row flagged in the header, a
        cut packet and a full FIFO.
        Spectrometer dump packets mixed with both, and a full dump region.
+       All of them at once under random backpressure, with the order and
+       drop rules checked, and RAM errors in each output RAM checked for
+       their address.
+   * - ``test-packetizer-reduced``
+     - The packetizer testbench with the reduced build's parameters, so
+       that the beam banks hold P = 64 packets.
    * - ``test-spectrometer``
      - Spectrometer and output packetizer against a model of the
        integrations: lengths of 256 to 8,192 points, flagged frames and
