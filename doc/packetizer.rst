@@ -337,13 +337,14 @@ flits it sends, with its own requantization. In the beam cases that allow no
 drop, every packet must also be the next one of its engine's expected list,
 and the number received must equal the number sent.
 
-In ``mixed_load`` the testbench also checks the order and drop rules. Packets
-of the antenna region must leave in the order of their reservations, those of
-each beam bank in the order of their engine, and dumps in the order of their
-first words, give or take ``NumStreams`` cycles, because the order of dumps
-that start together is not stated. For every dropped packet the testbench
-bounds the space and the order queue entries in use when the packet was
-offered. Beats and packets that have left the output are free, which gives
+In every case the testbench also checks the order rules. Packets of the
+antenna region must leave in the order of their reservations, those of each
+beam bank in the order of their engine, and dumps in the order of their first
+words, give or take ``NumStreams`` cycles, because the order of dumps that
+start together is not stated. In ``long_stall``, ``beam_full``, ``spec_full``
+and ``mixed_load`` it checks every drop against the drop rules. For every
+dropped packet the testbench bounds the space and the order queue entries in
+use when the packet was offered. Beats and packets that have left the output are free, which gives
 the upper bound. Beats read but not yet sent, and the reads until the
 reservation, are among the next 16 beats on the output, which gives the lower
 bound. A drop with room to spare at the upper bound fails the case. A drop

@@ -1061,6 +1061,15 @@ module tb_packetizer #(
     return illegal;
   endfunction
 
+  // Check the drops of a case against the drop rules and report the result
+  function automatic bit drops_allowed();
+    int illegal;
+    illegal = check_drop_rules();
+    $display("  %0d drops outside the drop rules, %0d too close to a limit to decide", illegal,
+             undecided_drops);
+    return illegal == 0;
+  endfunction
+
   task automatic set_streams(out_fmt_e f0, out_fmt_e f1, out_fmt_e f2, out_fmt_e f3, int n0, int n1,
                              int n2, int n3);
     out_fmt_e formats[4];
@@ -1150,7 +1159,7 @@ module tb_packetizer #(
       end
     join
     drain();
-    end_case("long_stall", 1'b0, total(drops) > 0);
+    end_case("long_stall", 1'b0, total(drops) > 0 && drops_allowed());
   endtask
 
   task automatic case_cut_chunk();
@@ -1294,7 +1303,8 @@ module tb_packetizer #(
       end
     join
     drain();
-    end_case("beam_full", 1'b0, beam_drops[0] + beam_drops[1] > 0 && beam_seen > 0);
+    end_case("beam_full", 1'b0,
+             beam_drops[0] + beam_drops[1] > 0 && beam_seen > 0 && drops_allowed());
   endtask
 
   // Long runs of skip units from both engines, each sent as its header alone
@@ -1561,7 +1571,7 @@ module tb_packetizer #(
       end
     join
     drain();
-    end_case("spec_full", 1'b0, total(spec_drops) > 0 && spec_seen > 0);
+    end_case("spec_full", 1'b0, total(spec_drops) > 0 && spec_seen > 0 && drops_allowed());
   endtask
 
 
@@ -1639,7 +1649,7 @@ module tb_packetizer #(
       end
     join
     drain();
-    illegal = check_drop_rules();
+    illegal = int'(!drops_allowed());
 
     // Every bank takes a run of P packets unread, so the first step drops nothing
     for (int engine = 0; engine < NumLinks; engine++) begin
@@ -1652,8 +1662,6 @@ module tb_packetizer #(
         end
       end
     end
-    $display("  %0d drops outside the drop rules, %0d too close to a limit to decide", illegal,
-             undecided_drops);
     end_case("mixed_load", 1'b0, illegal == 0 && beam_seen > 0 && spec_seen > 0 && total(
              packets_seen) > 0);
   endtask
