@@ -1153,7 +1153,9 @@ module tb_packetizer #(
         repeat (3) begin
           repeat ($urandom_range(3000, 500)) @(posedge clk);
           ready_hold_low = 1'b1;
-          repeat ($urandom_range(12000, 6000)) @(posedge clk);
+
+          // Stretch the stall for fewer streams, so that the FIFO still overflows
+          repeat ($urandom_range(12000, 6000) * 4 / NumStreams) @(posedge clk);
           ready_hold_low = 1'b0;
         end
       end
