@@ -242,6 +242,14 @@ flagged sample is placed just before every change.
    * - Double-bit errors injected into one quarter frame of history
      - ``MaxLog2N = 10``
      - the seven frames that read it are flagged ``ecc``
+   * - Single-bit errors injected into the delay-line RAMs for a quarter
+       frame (``ecc_delay_n1024``)
+     - ``MaxLog2N = 10``
+     - exact, corrections reported by the FFT, no frame flagged ``ecc``
+   * - Single-bit errors injected into the reorder buffer for a quarter frame
+       (``ecc_reorder_n1024``)
+     - ``MaxLog2N = 10``
+     - exact, corrections reported by the FFT, no frame flagged ``ecc``
    * - Length change from 1,024 to 512 points at an armed count
      - ``MaxLog2N = 10``
      - exact, seven refill frames, latency unchanged
@@ -269,6 +277,6 @@ polyphase filter and ``numpy.fft`` on the same input and coefficients. The
 input quantization noise is the response of that filter to 1/12 LSB^2 per part
 and sample, computed from the coefficients.
 
-The testbench does not yet cover a stream stop, errors injected into the FFT
+The testbench does not yet cover a stream stop, double-bit errors in the FFT
 delay lines or the reorder buffer, table access while the stream runs, or a
 reset in mid-traffic.

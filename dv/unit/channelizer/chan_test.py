@@ -19,6 +19,8 @@ GAUSS_SIGMA = 32.0
 RECOMMENDED_SCHEDULE = 0x1555
 READBACKS = 24
 INJECT_BITS = (3, 20)
+# RAM group of an injection as the testbench codes it, and whether it inverts two bits
+INJECT_GROUPS = {"history": (0, 1), "delay": (1, 0), "reorder": (2, 0)}
 GAIN_LIMIT = 1024
 CHANNEL_PIPELINE = 12
 
@@ -34,6 +36,10 @@ CASES = {
     "exact_n512_max1024": dict(max_log2n=10, plan=[(9, 12)], kind="random", seed=13),
     "exact_n256_max1024": dict(max_log2n=10, plan=[(8, 12)], kind="random", seed=14),
     "ecc_history_n1024": dict(max_log2n=10, plan=[(10, 18)], kind="random", seed=17, inject=8),
+    "ecc_delay_n1024": dict(max_log2n=10, plan=[(10, 12)], kind="random", seed=22, inject=6,
+                            group="delay"),
+    "ecc_reorder_n1024": dict(max_log2n=10, plan=[(10, 12)], kind="random", seed=23, inject=6,
+                              group="reorder"),
     "resize_n1024_n512": dict(max_log2n=10, plan=[(10, 8), (9, 10)], kind="random", seed=18),
     "resize_n1024_n256_n1024": dict(max_log2n=10, plan=[(10, 8), (8, 8), (10, 9)], kind="random",
                                     seed=19),
@@ -139,7 +145,8 @@ def make_stimulus(case, rng, settings_rng):
             if number > 0:
                 flags[segment["at"] - first_count - 1 - int(rng.integers(0, 16))] |= int(rng.integers(1, 4))
 
-    # Corrupt history writes in the middle quarter of one frame
+    # Corrupt writes in the middle quarter of one frame, two bits of history
+    # words or one bit of FFT delay-line or reorder words
     inject = (-1, -1)
     if "inject" in case:
         points = 1 << segments[0]["log2n"]
@@ -154,6 +161,7 @@ def make_stimulus(case, rng, settings_rng):
     return {
         "segments": segments,
         "inject": inject,
+        "inject_group": INJECT_GROUPS[case.get("group", "history")],
         "max_log2n": case["max_log2n"],
         "scale": segments[0]["scale"],
         "start": START,
@@ -173,7 +181,8 @@ def write_stimulus(stim, folder):
     with open(os.path.join(folder, "cfg.txt"), "w", encoding="ascii") as handle:
         handle.write(f"{stim['first_count']} {len(stim['re'])} {LEAD} {len(stim['readback'])} "
                      f"{stim['inject'][0]} {stim['inject'][1]} {INJECT_BITS[0]} {INJECT_BITS[1]} "
-                     f"{len(stim['segments'])} {len(stim['banks']) * kept}\n")
+                     f"{len(stim['segments'])} {len(stim['banks']) * kept} "
+                     f"{stim['inject_group'][0]} {stim['inject_group'][1]}\n")
     with open(os.path.join(folder, "segments.txt"), "w", encoding="ascii") as handle:
         for segment in stim["segments"]:
             handle.write(f"{segment['arm']} {segment['at']} {segment['log2n']} {segment['scale']} "
@@ -231,9 +240,10 @@ def check(stim, case, out, log):
         return ["testbench did not reach its end"], None
     pfb_events, fft_events, chan_events = out["end"]
     injected = "inject" in case
-    if fft_events or chan_events or (pfb_events == 0) == injected:
+    history = injected and case.get("group", "history") == "history"
+    if chan_events or (pfb_events > 0) != history or (fft_events > 0) != (injected and not history):
         errors.append(f"RAM error events: pfb {pfb_events}, fft {fft_events}, channel {chan_events}")
-    log(f"check: {pfb_events} RAM error events in the polyphase front end")
+    log(f"check: {pfb_events} RAM error events in the polyphase front end, {fft_events} in the FFT")
 
     # Table read-back
     if len(out["readback"]) != len(stim["readback"]):
@@ -263,7 +273,7 @@ def check(stim, case, out, log):
     expected = chan_model.expected_frames(stim, stim["segments"])
 
     # Frames that read the corrupted history words, one to seven frames later
-    if injected:
+    if history:
         for want in expected[case["inject"] + 1:case["inject"] + 8]:
             want["flags"] |= 16
             want["corrupt"] = True

@@ -54,6 +54,8 @@ module tb_channelizer;
   longint            inject_last;
   int                inject_bit_a;
   int                inject_bit_b;
+  int                inject_group;
+  int                inject_double;
   int                segment_count;
   int                gain_count;
   segment_t          segments      [];
@@ -146,7 +148,7 @@ module tb_channelizer;
     if (handle == 0) $fatal(1, "tb_channelizer: cannot open cfg.txt");
     status = $fscanf(
         handle,
-        "%d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d",
         first_count,
         sample_count,
         lead,
@@ -156,9 +158,11 @@ module tb_channelizer;
         inject_bit_a,
         inject_bit_b,
         segment_count,
-        gain_count
+        gain_count,
+        inject_group,
+        inject_double
     );
-    if (status != 10) $fatal(1, "tb_channelizer: cfg.txt has %0d fields", status);
+    if (status != 12) $fatal(1, "tb_channelizer: cfg.txt has %0d fields", status);
     $fclose(handle);
 
     proto  = new[TableWords];
@@ -307,8 +311,8 @@ module tb_channelizer;
             first_count + longint'(next_sample) < inject_last) begin
           inject <= '{
               enable: 1'b1,
-              group: RamHistory,
-              double_bit: 1'b1,
+              group: inject_group == 2 ? RamReorder : inject_group == 1 ? RamFftDelay : RamHistory,
+              double_bit: inject_double != 0,
               bit_a: 10'(inject_bit_a),
               bit_b: 10'(inject_bit_b)
           };
