@@ -556,7 +556,9 @@
 
     function void lock(longint now);
       longint first;
-      first = ((now - ReadyOffset) / ChunkSamples + 1) * ChunkSamples;
+      // Start at unit 0 when no unit is ready yet
+      if (now < ReadyOffset) first = 0;
+      else first = ((now - ReadyOffset) / ChunkSamples + 1) * ChunkSamples;
       tracking = 1;
       foreach (next_unit[e, f]) next_unit[e][f] = first;
     endfunction
@@ -614,7 +616,7 @@
         drops[link][DropMismatch]++;
         return;
       end
-      if (now >= ready(up.ts) + BuildLimit) begin
+      if (tracking && now >= ready(up.ts) + BuildLimit) begin
         drops[link][DropLate]++;
         return;
       end
@@ -628,6 +630,11 @@
       end
       if (!((cfg.role == RoleMiddle || cfg.role == RoleTail) && int'(cfg.dir) == engine)) begin
         drops[link][DropMismatch]++;
+        return;
+      end
+      // No unit is ready before the lock
+      if (!tracking) begin
+        drops[link][DropEarly]++;
         return;
       end
       if (up.ts < next_unit[engine][flow]) begin

@@ -349,6 +349,7 @@ module tb_ring;
     chan = '0;
     if (!locked || !time_base.slot) return;
     q = count - ChanLatency;
+    if (q < 0) return;
     for (int s = 0; s < Streams; s++) begin
       scfg = model.stream_at(s, q);
       if (!scfg.enable) continue;
@@ -982,7 +983,7 @@ module tb_ring;
   class ring_cases;
 
     // Head, middle, tail and off in both directions, and a middle left alone
-    function void setup_roles(int unit_count);
+    function void setup_roles(int unit_count, int first_index = -1);
       set_beam(0, RoleHead, DirEast, 1600);
       set_beam(1, RoleMiddle, DirEast, 1600);
       set_beam(2, RoleTail, DirEast, 2600);
@@ -992,7 +993,7 @@ module tb_ring;
       set_beam(6, RoleTail, DirWest, 2600);
       set_beam(7, RoleOff, DirWest, 1600);
       set_beam(8, RoleMiddle, DirEast, 1600);
-      for (int index = -1; index < unit_count; index++) begin
+      for (int index = first_index; index < unit_count; index++) begin
         foreach (model.beams[b]) begin
           if (b == 1 || b == 5) send_unit(b, index, 300);
           if (b == 2 || b == 6) send_unit(b, index, 300 + 4 * Spacing);
@@ -1133,15 +1134,80 @@ module tb_ring;
       return ready_at(7) + 4000;
     endfunction
 
+    // Upstream sums near the limits in I (upward) and Q (downward) for
+    // units 2 and 3 of a middle flow, unit 4 of a tail flow and unit 3 of a
+    // west middle flow
     function longint test_saturation();
       ring_packet packet;
       setup_roles(6);
-      for (int index = 2; index < 4; index++) begin
-        packet = upstream(1, 2, unit_at(index));
-        packet.fill_near_limit(40);
-        send(1, ready_at(index) + 1000, packet);
+      for (int link = 0; link < 2; link++) begin
+        foreach (plan[link][k]) begin
+          packet = plan[link][k].packet;
+          if ((packet.beam == 1 && packet.stream == 2 &&
+               (packet.ts == unit_at(2) || packet.ts == unit_at(3))) ||
+              (packet.beam == 2 && packet.stream == 0 && packet.ts == unit_at(4)) ||
+              (packet.beam == 5 && packet.stream == 3 && packet.ts == unit_at(3)))
+            packet.fill_near_limit(40);
+        end
       end
       return ready_at(6) + 4000;
+    endfunction
+
+    // The time base locks at count 2,148, before unit 0 is ready, so every
+    // flow starts at unit 0
+    function longint test_low_count();
+      move_time(-FirstUnit);
+      setup_roles(8, 0);
+      return ready_at(8) + 4000;
+    endfunction
+
+    // Packets that arrive before the time base locks. Those of members are
+    // dropped as early, and one of a beam that is off is forwarded.
+    function longint test_unlocked();
+      setup_roles(4);
+      send(1, LockCount - 150, upstream(1, 1, unit_at(-1)));
+      send(1, LockCount - 150, upstream(3, 2, unit_at(-4)));
+      send(0, LockCount - 150, upstream(6, 3, unit_at(-1)));
+      return ready_at(4) + 4000;
+    endfunction
+
+    // Skip packets of a middle flow arrive one a sample from four counts
+    // before the lock to three after it, while the engine captures T and
+    // computes the first next of every flow. Their unit is not ready, so
+    // each is dropped as early, and the unit's own packet arrives later and
+    // is combined.
+    function longint test_lock_instant();
+      setup_roles(4);
+      for (int k = 0; k < 8; k++)
+        send(1, LockCount - 4 + k, upstream_skip(1, k % Streams, unit_at(-1)));
+      return ready_at(4) + 4000;
+    endfunction
+
+    // As unlocked, for units that are ready by the count the time base
+    // shows, as a count kept from before a relock can be. No unit is ready
+    // before the lock, so these are dropped as early too.
+    function longint test_unlocked_ready();
+      setup_roles(4);
+      send(1, LockCount - 150, upstream(1, 0, unit_at(-4)));
+      send(0, LockCount - 150, upstream(6, 3, unit_at(-4)));
+      return ready_at(4) + 4000;
+    endfunction
+
+    // Beams 0 to 3 stop sending after unit 1 and have a deadline of three
+    // units, so sixteen units are generated each time a unit becomes ready
+    // and fill the job queue. Beam 4 is off, so its unit falls due at the
+    // same count, and skip packets of that unit arrive one to four counts
+    // later. Each decision must pass the due unit before it forwards.
+    function longint test_pass_due();
+      for (int b = 0; b < 4; b++) set_beam(b, RoleMiddle, DirEast, 3 * ChunkSamples);
+      for (int index = -1; index < 2; index++) begin
+        for (int b = 0; b < 4; b++) send_unit(b, index, 300 + 4 * Spacing * b);
+      end
+      for (int index = 4; index < 9; index++) begin
+        for (int s = 0; s < Streams; s++)
+          send(1, ready_at(index) + 1 + s, upstream_skip(4, s, unit_at(index)));
+      end
+      return ready_at(9) + 3000;
     endfunction
 
     // Every flow of five beams loses units 2 to 21 upstream. The upstream
@@ -1415,6 +1481,22 @@ module tb_ring;
       return ready_at(8) + 3000;
     endfunction
 
+    // As late_catch_up, with the local data of units 2 and 3 of streams 1
+    // and 2 flagged, so that both generated units carry no contribution
+    function longint test_late_catch_up_blank();
+      for (int b = 0; b < 5; b++) set_beam(b, RoleMiddle, DirEast, b == 4 ? 1610 : 1600);
+      for (int index = -1; index < 8; index++) begin
+        for (int b = 0; b < 5; b++) begin
+          if (index < 2 || (b == 4 && index > 4)) send_unit(b, index, 300 + 4 * Spacing * b);
+        end
+      end
+      for (int s = 0; s < Streams; s++) send(1, ready_at(2) + 1611, upstream_skip(4, s, unit_at(4)));
+      frame_flags[1][unit_at(2)] = 1;
+      frame_flags[1][unit_at(3)] = 1;
+      frame_flags[2][unit_at(2)] = 1;
+      return ready_at(8) + 3000;
+    endfunction
+
     // Beam 0 loses units 2 to 10 upstream. From 200 samples before the
     // deadline of unit 2 until well after that of unit 7, skip packets of
     // stream 0 arrive at the hop limit one in every two samples, faster than
@@ -1671,6 +1753,12 @@ module tb_ring;
         30: stop = test_deadline_wait();
         31: stop = test_bad_flood();
         32: stop = test_outage_catch_up();
+        33: stop = test_low_count();
+        34: stop = test_unlocked();
+        35: stop = test_pass_due();
+        36: stop = test_late_catch_up_blank();
+        37: stop = test_lock_instant();
+        38: stop = test_unlocked_ready();
         default: stop = test_random_reset();
       endcase
       return stop;
@@ -1678,7 +1766,7 @@ module tb_ring;
   endclass
 
   // Cases in the order they run, after the reset from random flop contents
-  localparam int NumCases = 33;
+  localparam int NumCases = 39;
   localparam string CaseNames[NumCases] = '{
       "roles",
       "crc",
@@ -1712,7 +1800,13 @@ module tb_ring;
       "deadline_instant",
       "deadline_wait",
       "bad_flood",
-      "outage_catch_up"
+      "outage_catch_up",
+      "low_count",
+      "unlocked",
+      "pass_due",
+      "late_catch_up_blank",
+      "lock_instant",
+      "unlocked_ready"
   };
 
   // Check that a case reached the condition it was written for
@@ -1828,14 +1922,14 @@ module tb_ring;
         $display("TEST ring_deadline_crowd_reached PASS");
       end
     end
-    if (index >= 0 && CaseNames[index] == "late_catch_up") begin
+    if (index >= 0 && CaseNames[index].substr(0, 12) == "late_catch_up") begin
       $display("  %0d passes of a received packet generated a unit due at its arrival",
                due_catch_ups);
       if (due_catch_ups == 0) begin
-        $display("TEST ring_late_catch_up_reached FAIL");
+        $display("TEST ring_%s_reached FAIL", CaseNames[index]);
         failed_tests++;
       end else begin
-        $display("TEST ring_late_catch_up_reached PASS");
+        $display("TEST ring_%s_reached PASS", CaseNames[index]);
       end
     end
     if (index >= 0 && CaseNames[index] == "skew_sec_fill") begin
@@ -1885,6 +1979,26 @@ module tb_ring;
         failed_tests++;
       end else begin
         $display("TEST ring_transmit_ded_reached PASS");
+      end
+    end
+    if (index >= 0 && CaseNames[index] == "saturation") begin
+      $display("  saturated rows by stream: %0d %0d %0d %0d", model.saturations[0],
+               model.saturations[1], model.saturations[2], model.saturations[3]);
+      if (model.saturations[0] == 0 || model.saturations[2] == 0 || model.saturations[3] == 0) begin
+        $display("TEST ring_saturation_reached FAIL");
+        failed_tests++;
+      end else begin
+        $display("TEST ring_saturation_reached PASS");
+      end
+    end
+    if (index >= 0 && CaseNames[index] == "unlocked") begin
+      if (model.drops[1][DropEarly] < 1 || model.drops[0][DropEarly] < 1) begin
+        $display("  %0d and %0d early drops, not 1 and 1 of the packets before the lock",
+                 model.drops[1][DropEarly], model.drops[0][DropEarly]);
+        $display("TEST ring_unlocked_reached FAIL");
+        failed_tests++;
+      end else begin
+        $display("TEST ring_unlocked_reached PASS");
       end
     end
     if (index >= 0 && CaseNames[index] == "stage_ded") begin
