@@ -554,6 +554,11 @@
       flits[engine] += p.flit_count();
     endfunction
 
+    // Stop tracking until the next lock
+    function void relock();
+      tracking = 0;
+    endfunction
+
     function void lock(longint now);
       longint first;
       // Start at unit 0 when no unit is ready yet

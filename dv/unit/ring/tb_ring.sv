@@ -122,6 +122,8 @@ module tb_ring;
   longint                     cycle_index;
   longint                     count;
   bit                         locked;
+  longint                     relock_at;
+  longint                     relock_until;
   longint                     inject_on       [      $];
   longint                     inject_off      [      $];
   ram_group_e                 inject_group;
@@ -702,6 +704,18 @@ module tb_ring;
       locked = 1;
       model.lock(count);
     end
+
+    // Relock for a stretch of counts, as software does with every stream stopped
+    relock = 1'b0;
+    if (locked && count == relock_at && time_base.slot) begin
+      relock = 1'b1;
+      locked = 0;
+      model.relock();
+    end
+    if (!locked && count == relock_until && time_base.slot) begin
+      locked = 1;
+      model.lock(count);
+    end
     time_base.locked = locked;
     inject = '0;
     foreach (inject_on[k]) begin
@@ -833,6 +847,8 @@ module tb_ring;
     chan = '0;
     inject = '0;
     relock = 1'b0;
+    relock_at = -1;
+    relock_until = -1;
   endtask
 
   // Reset the node, wait for its RAM clear, then let time run
@@ -1181,6 +1197,26 @@ module tb_ring;
       for (int k = 0; k < 8; k++)
         send(1, LockCount - 4 + k, upstream_skip(1, k % Streams, unit_at(-1)));
       return ready_at(4) + 4000;
+    endfunction
+
+    // The streams stop at unit 6, and once the stop is released the node
+    // relocks between the packets of units 22 and 23. Skip packets of a
+    // later unit arrive while the time base is unlocked and are dropped as
+    // early. After the lock every flow starts at the first unit that is not
+    // ready, so unit 23 is neither generated nor taken, and its packets are
+    // late.
+    function longint test_relock();
+      setup_roles(26);
+      for (int s = 0; s < Streams; s++) begin
+        model.streams[s].pending = 1'b1;
+        model.streams[s].at = count_t'(unit_at(6));
+        model.streams[s].next.enable = 1'b0;
+      end
+      relock_at = ready_at(22) + 700;
+      relock_until = ready_at(22) + 740;
+      for (int s = 0; s < Streams; s++)
+        send(1, relock_at + 5 + s, upstream_skip(1, s, unit_at(26)));
+      return ready_at(26) + 4000;
     endfunction
 
     // As unlocked, for units that are ready by the count the time base
@@ -1759,6 +1795,7 @@ module tb_ring;
         36: stop = test_late_catch_up_blank();
         37: stop = test_lock_instant();
         38: stop = test_unlocked_ready();
+        39: stop = test_relock();
         default: stop = test_random_reset();
       endcase
       return stop;
@@ -1766,7 +1803,7 @@ module tb_ring;
   endclass
 
   // Cases in the order they run, after the reset from random flop contents
-  localparam int NumCases = 39;
+  localparam int NumCases = 40;
   localparam string CaseNames[NumCases] = '{
       "roles",
       "crc",
@@ -1806,7 +1843,8 @@ module tb_ring;
       "pass_due",
       "late_catch_up_blank",
       "lock_instant",
-      "unlocked_ready"
+      "unlocked_ready",
+      "relock"
   };
 
   // Check that a case reached the condition it was written for
@@ -1999,6 +2037,16 @@ module tb_ring;
         failed_tests++;
       end else begin
         $display("TEST ring_unlocked_reached PASS");
+      end
+    end
+    if (index >= 0 && CaseNames[index] == "relock") begin
+      if (model.drops[1][DropEarly] < Streams || model.drops[1][DropLate] == 0) begin
+        $display("  %0d early and %0d late drops east, expected the %0d skip packets early and unit 23 late",
+                 model.drops[1][DropEarly], model.drops[1][DropLate], Streams);
+        $display("TEST ring_relock_reached FAIL");
+        failed_tests++;
+      end else begin
+        $display("TEST ring_relock_reached PASS");
       end
     end
     if (index >= 0 && CaseNames[index] == "stage_ded") begin
