@@ -1960,8 +1960,9 @@ module tb_ring;
         $display("TEST ring_deadline_crowd_reached PASS");
       end
     end
-    if (index >= 0 && CaseNames[index].substr(0, 12) == "late_catch_up") begin
-      $display("  %0d passes of a received packet generated a unit due at its arrival",
+    if (index >= 0 && (CaseNames[index].substr(0, 12) == "late_catch_up" ||
+                       CaseNames[index] == "pass_due")) begin
+      $display("  %0d passes of a received packet took a unit due at its arrival",
                due_catch_ups);
       if (due_catch_ups == 0) begin
         $display("TEST ring_%s_reached FAIL", CaseNames[index]);
