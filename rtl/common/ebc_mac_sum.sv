@@ -155,4 +155,7 @@ module ebc_mac_sum #(
   `EBC_ASSERT_KNOWN(zero_known_a, zero_i, clk_i, rst_ni)
   `EBC_ASSERT(saturated_valid_a, saturated_o |-> $past(valid_q[Latency-2]), clk_i, rst_ni)
 
+  // Proved property, also run in simulation
+  `EBC_ASSERT(saturated_input_a, !saturated_o || $past(valid_i && rst_ni, Latency), clk_i, rst_ni)
+
 endmodule
