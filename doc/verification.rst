@@ -1013,8 +1013,8 @@ target with that proof has not been timed.
        none lost or repeated
      - ``ebc_ring_rx`` at 8 data slots and 16 header entries (``ring_rx``)
      - Induction, 1
-     - 288 s alone, 474 s beside another proof, 1,564 s (397 s of
-       processor time) at a load average of 19
+     - 12 s (13 s of processor time) by ``make formal-ring_rx`` at a load
+       average of about 10
      - ``slot_taken_twice_a``, ``cut_free_slot_a``, ``check_free_slot_a``,
        ``drop_twice_a``, ``head_order_a``, ``release_free_a``,
        ``queue_overflow_a``
@@ -1045,6 +1045,14 @@ target with that proof has not been timed.
      - Bounded, 19
      - 262 s
      - none, the packetizer tests compare every packet
+   * - Saturation is flagged only for a sum whose operands came with
+       ``valid_i`` seven cycles earlier, and never for a cycle before the last
+       reset
+     - ``ebc_mac_sum`` at the resampler's and the polyphase front end's
+       sizes (``mac_sum``)
+     - Induction, 8
+     - 1 s (2 s of processor time) by ``make formal-mac_sum``
+     - ``saturated_input_a``
 
 The asynchronous FIFO is proved with ``multiclock on``: both clocks are free
 inputs, so every order of the two clocks' edges is covered, and one proof step
@@ -1295,6 +1303,22 @@ path into the proof, so it stops at 19 cycles. That depth reaches the reads of
 the first one or two packets. ``abc pdr`` ran 9 minutes on the descriptor
 check without a result.
 
+The multiply-add proof instantiates ``ebc_mac_sum`` at the resampler's size
+(24 taps of 8 x 16 bits, rounded with the last add) and at the polyphase front
+end's size (8 taps of 16 x 18 bits), which ``syn/config.mk`` gives as
+``EBC_PARAMS_resampler_mac`` and ``EBC_PARAMS_pfb_mac``. Both take a sum 7
+cycles after its operands. Only the valid pipeline and the flag are reset, so
+the operand, product and adder registers start from free values and may hold a
+sum that saturates. The reset is held in the first cycle and is free after
+that. The harness keeps its own record of ``valid_i`` for the last 7 cycles,
+cleared by the reset, and the flag may be set only when the record shows a
+valid input 7 cycles earlier. The induction closes without further
+assertions. The front end reads the flag only together with the tree's own
+valid, and the resampler does not use it, so the unit tests cannot tell a flag
+raised for a cycle without a valid input. ``saturated_input_a`` checks the same
+rule in simulation, but it looks at the reset only in the cycle of the input,
+so it misses a reset that comes and goes inside the 7 cycles.
+
 Proofs not done
 ~~~~~~~~~~~~~~~
 
@@ -1369,6 +1393,10 @@ FAULTS=ring_tx_order:crc``.
      - A finished beat is written one place lower, over its header's place
      - 19
      - Caught in step 16 by a beat read of the chosen packet
+   * - ``mac_sum``
+     - The valid pipeline is set to all ones by the reset
+     - 8
+     - Caught in step 2 by the flag of the resampler's tree
 
 A bounded check with ``abc bmc3`` writes its trace through ``yosys-witness``,
 which stops with an error on an initial value that has no name in the witness
