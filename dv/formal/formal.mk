@@ -5,8 +5,9 @@ FORMAL_BUILD := $(BUILD)/formal
 
 # Limit each proof by the processor time of each of its processes (ulimit
 # -t), which a loaded machine does not stretch as it does wall-clock time,
-# with a wide wall-clock limit behind it. The receive queue's induction needs
-# 290 to 400 s of processor time, so it has a larger limit and starts first.
+# with a wide wall-clock limit behind it. The receive queue's proof keeps a
+# larger limit and starts first, although at 8 data slots it took 13 s of
+# processor time (make formal-ring_rx).
 FORMAL_CPU ?= 540
 FORMAL_RING_RX_CPU ?= 900
 FORMAL_TIMEOUT ?= 3600
