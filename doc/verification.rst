@@ -1003,8 +1003,8 @@ target with that proof has not been timed.
        when T has reached C, and is copied only after it landed and T has
        reached C + 8 Nmax
      - ``ebc_commit``, 2 streams, 10 beams, Nmax 256 (``commit``)
-     - Bounded, 22
-     - 78 s (65 s of processor time) by ``make formal-commit``
+     - Induction, 2
+     - 16 s (15 s of processor time) by ``make formal-commit``
      - ``commit_reason_a``, ``commit_count_a``, ``commit_lock_a``,
        ``commit_unlock_a``, ``commit_land_a``, ``commit_release_a``
    * - A data slot is given only when free and freed only by its owner, once.
@@ -1138,16 +1138,35 @@ still holds its random initial value. The times of the ingest and FIFO rows
 were measured by their own make targets, run two at a time at a load average
 of about 25.
 
-The commit engine proof is a bounded check of 22 cycles from reset (``smtbmc
-yices``). The harness commits a command in every cycle that the engine takes
-one, so commands are committed in cycles 1, 6, 11 and 16 and decided in cycles
-5, 10, 15 and 20, and the result of the fourth is checked in cycle 21. T is a
-free input, so a landing or a copy can fall in any cycle between them. The
-depth therefore reaches up to three arms pending or draining while a fourth
-command is checked. A cover run of the same harness to the same depth
-(``dv/formal/commit_cover.sby``) reaches these states, each in the cycle given.
-It is not part of ``make formal``, and you run it with ``sby -f -d
-build/formal/commit_cover dv/formal/commit_cover.sby``, which took about 40 s.
+The commit engine proof is an induction of two steps (``smtbmc yices``). The
+harness commits a command in every cycle that the engine takes one, and T is a
+free input, so a landing or a copy can fall in any cycle. The induction is
+strengthened by assertions that the harness proves with the rest:
+
+* every count that the engine holds (the recorded command and time, each
+  target's C, the harness delay line of T) stays in the spread form below;
+* each check stage holds its part of the recorded command: the count halves,
+  the limit (T of the commit plus the arm guard or the cancel margin) with
+  its carry, the low and the joined compare, the per-target count matches
+  against the present C, and the unlocked, target and alignment flags;
+* the two time base stages equal T one and two cycles back, with the drain
+  offset and its borrow, and each target's compare bits equal T three cycles
+  back against that target's C of the cycle before;
+* a compare is valid only for a target that was armed in the cycle before, and
+  a target armed in both cycles kept its C;
+* landed and soon are set only on armed targets;
+* in the first cycles after reset the time stages and the compares hold the
+  values that the reset leaves, no check is past its first stage and no
+  target is armed.
+
+``make formal-commit`` passes in 16 s (15 s of processor time) at a load
+average of about 12. Earlier attempts with fewer of these assertions, deeper
+steps or ``abc pdr`` did not finish in 8 to 15 minutes.
+
+A cover run of the same harness to 22 cycles (``dv/formal/commit_cover.sby``)
+shows that these states are reached from reset, each in the cycle given. It is
+not part of ``make formal``, and you run it with ``sby -f -d
+build/formal/commit_cover dv/formal/commit_cover.sby``, which took 19 s.
 
 .. list-table::
    :header-rows: 1
@@ -1165,55 +1184,16 @@ build/formal/commit_cover dv/formal/commit_cover.sby``, which took about 40 s.
    * - A fourth command checked while two arms are pending, after a copy
      - 20
 
-This depth is enough for these reasons. The engine keeps no list of arms. Each
-rule is one term per target, the terms of all targets are combined in parallel,
-and each term compares the command under check with that target's own state
-(armed, landed and C). Two pending arms with different counts are the smallest
-case in which the arm that decides a rule is not the only one, and the depth
-reaches that case for every reason with a third and a fourth command. Outside
-a check the state changes only by landings, copies and relocks, which follow T
-and not the command stream, so idle cycles between commands give no state that
-these traces do not. A relock is taken only while no check runs, so here it
-falls in a commit cycle, and the command of that cycle is checked against the
-cleared state as if the relock had come first. The depth does not reach five
-or more commands or a target armed a third time.
-
-Induction did not close for this engine in the time it was given. These runs
-were made on a machine with a load average of about 26, and none of them gave
-a result:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Stopped after (wall-clock)
-   * - ``smtbmc yices`` induction of depth 6, the harness as it was with one
-       command at a time
-     - 15 minutes, in its last induction step
-   * - ``abc pdr`` on the same harness
-     - 15 minutes, 33 of its assertions proved
-   * - ``smtbmc yices`` induction of depth 5 with invariants added over the
-       check stages, the time base pipeline and the compares, the pending
-       table (landed and soon only on armed targets, armed only on targets of
-       the build) and every count kept in the spread form below
-     - 10 minutes, in its last induction step
-   * - The same invariants, the induction step of depth 2 alone, with the
-       cycles right after reset assumed away
-     - 8 minutes
-
-Those invariants are not kept in the harness.
-
-To show that the deeper check finds what the shallower one missed, the
+To show that the harness finds a fault that needs two pending arms, the
 duplicate rule of a copy of ``ebc_commit.sv`` was changed to look only at the
 lowest-numbered pending target::
 
   end else if ((three_q.match & armed_q & ~landed_q & ~((armed_q & ~landed_q) - 1'b1)) != '0) begin
 
-This harness failed on that copy in cycle 16, at the result of the third
-command, which duplicated the newer of two pending arms. The previous harness
-(one command at a time, 12 cycles) passed on the same copy, because with one
-pending arm its lowest target always carries the arm's count. This check was
-run by hand with ``sby`` and is not a row of ``dv/formal/faults.tsv``.
+A bounded check of 22 cycles of this harness failed on that copy in cycle 16,
+at the result of the third command, which duplicated the newer of two pending
+arms, and the induction failed on the result as well. This check was run by
+hand with ``sby`` and is not a row of ``dv/formal/faults.tsv``.
 
 The harness spreads 16 free bits over each count in the same way as the
 ingest harness. Counts then fall on both sides of the 8,192 boundary of a beam
@@ -1322,8 +1302,7 @@ so it misses a reset that comes and goes inside the 7 cycles.
 Proofs not done
 ~~~~~~~~~~~~~~~
 
-* The commit engine and the packetizer region are bounded, with the limits
-  given above.
+* The packetizer region is bounded, with the limits given above.
 * The beats read from the packetizer region are proved only for the first
   packets after reset, and they have no assertion in the RTL.
 * The two sides of the ingest are proved apart, each against its own model of
@@ -1367,7 +1346,7 @@ FAULTS=ring_tx_order:crc``.
    * - ``commit``
      - The arm guard (1,024) and the cancel margin (256) swapped
      - 12
-     - Caught in step 6 by the result, the arm state and the lock
+     - Caught in step 3 by the limit of the first check stage
    * - ``ring_rx``
      - A packet cut by the next header keeps its data slot
      - 10

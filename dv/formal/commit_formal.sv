@@ -77,6 +77,10 @@ module commit_formal #(
   logic            [NumTargets-1:0] newest_q;
   logic            [           1:0] decided_q;
   logic                             copied_q;
+  logic            [NumTargets-1:0] armed_last_q;
+  logic            [           2:0] time_ready_q;
+  wide_t                            limit;
+  count_t                           drain;
 
   // Spread 16 free bits over a count: bits 12:0 and 33:32 are free and one
   // bit fills 31:13. Counts then sit on both sides of the 2^13 beam boundary
@@ -84,6 +88,10 @@ module commit_formal #(
   // only 16 bits of each count.
   function automatic count_t spread(logic [15:0] free);
     return {30'd0, free[15:14], {19{free[13]}}, free[12:0]};
+  endfunction
+
+  function automatic logic spread_form(count_t count);
+    return count[63:34] == '0 && (count[31:13] == '0 || count[31:13] == '1);
   endfunction
 
   assign time_base = '{locked: time_locked, slot: time_slot, count: spread(time_count)};
@@ -239,6 +247,8 @@ module commit_formal #(
       draining_before_q <= '0;
       at_before_q <= '0;
       accepted_targets_q <= '0;
+      armed_last_q <= '0;
+      time_ready_q <= '0;
     end else begin
       expected_valid_q <= decide;
       if (decide) begin
@@ -263,6 +273,8 @@ module commit_formal #(
       draining_before_q <= draining;
       at_before_q <= at;
       accepted_targets_q <= decide && !cmd_cancel_q && expected_reason == 4'd0 ? cmd_targets_q : '0;
+      armed_last_q <= armed;
+      time_ready_q <= {time_ready_q[1:0], 1'b1};
     end
   end
 
@@ -329,6 +341,120 @@ module commit_formal #(
           assert (draining[t] &&
                   wide_t'(time_delay_q[2]) >= wide_t'(at[t]) + DrainSamples);
         end
+      end
+    end
+  end
+
+  // Strengthen the induction with the state that the engine keeps
+  assign limit = wide_t'(cmd_time_q) + (cmd_cancel_q ? CancelMargin : ArmGuard);
+  assign drain = time_delay_q[2] - count_t'(DrainSamples);
+
+  always_comb begin
+    if (started_q) begin
+      // Keep every count in the spread form
+      assert (spread_form(cmd_count_q) && spread_form(cmd_time_q));
+      for (int t = 0; t < int'(NumTargets); t++) begin
+        assert (spread_form(at[t]) && spread_form(at_before_q[t]));
+      end
+
+      // Tie the stage results to the recorded command and the arm counts
+      if (check_q[1]) begin
+        assert (dut.one_q.count_high == cmd_count_q[63:32]);
+        assert (dut.one_q.count_low == cmd_count_q[31:0]);
+        assert (dut.one_q.time_high == cmd_time_q[63:32]);
+        assert ({dut.one_q.limit_carry, dut.one_q.limit_low} == 33'(cmd_time_q[31:0]) +
+                33'(cmd_cancel_q ? CancelMargin : ArmGuard));
+        for (int t = 0; t < int'(NumTargets); t++) begin
+          assert (dut.one_q.match_low[t] == (cmd_count_q[31:0] == at[t][31:0]));
+          assert (dut.one_q.match_high[t] == (cmd_count_q[63:32] == at[t][63:32]));
+        end
+        assert (dut.one_q.unlocked == !cmd_locked_q);
+        assert (dut.one_q.targets_bad == (cmd_targets_q == '0 || (cmd_targets_q & ~exists) != '0));
+        assert (dut.one_q.beam_align_bad == (cmd_targets_q[NumTargets-1:MaxStreams] != '0 &&
+                                             cmd_count_q[12:0] != '0));
+        assert (dut.one_q.stream_align_bad == stream_align_bad);
+      end
+      if (check_q[2]) begin
+        assert (dut.two_q.count_high == cmd_count_q[63:32]);
+        assert (dut.two_q.limit_high == limit[63:32]);
+        assert (dut.two_q.low_later == (cmd_count_q[31:0] > limit[31:0]));
+        for (int t = 0; t < int'(NumTargets); t++) begin
+          assert (dut.two_q.match[t] == (cmd_count_q == at[t]));
+        end
+        assert (dut.two_q.unlocked == !cmd_locked_q);
+        assert (dut.two_q.targets_bad == (cmd_targets_q == '0 || (cmd_targets_q & ~exists) != '0));
+        assert (dut.two_q.beam_align_bad == (cmd_targets_q[NumTargets-1:MaxStreams] != '0 &&
+                                             cmd_count_q[12:0] != '0));
+        assert (dut.two_q.stream_align_bad == stream_align_bad);
+      end
+      if (check_q[3]) begin
+        assert (dut.three_q.later == (wide_t'(cmd_count_q) > limit));
+        for (int t = 0; t < int'(NumTargets); t++) begin
+          assert (dut.three_q.match[t] == (cmd_count_q == at[t]));
+        end
+        assert (dut.three_q.unlocked == !cmd_locked_q);
+        assert (dut.three_q.targets_bad == (cmd_targets_q == '0 ||
+                                            (cmd_targets_q & ~exists) != '0));
+        assert (dut.three_q.beam_align_bad == (cmd_targets_q[NumTargets-1:MaxStreams] != '0 &&
+                                               cmd_count_q[12:0] != '0));
+        assert (dut.three_q.stream_align_bad == stream_align_bad);
+      end
+
+      // Keep landings and near landings on armed targets
+      assert ((dut.landed_q & ~armed) == '0 && (dut.soon_q & ~armed) == '0);
+
+      // Tie the time base pipeline to the harness delay line, or to its reset
+      assert (time_ready_q[2:1] == '0 || time_ready_q[0]);
+      assert (!time_ready_q[2] || time_ready_q[1]);
+      assert (time_ready_q[1] || check_q[3:1] == '0);
+      assert (time_ready_q[2] || (check_q[3:2] == '0 && armed == '0));
+      if (time_ready_q[0]) begin
+        assert (spread_form(time_delay_q[0]));
+        assert ({dut.time_one_q.now_high, dut.time_one_q.now_low} == time_delay_q[0]);
+        assert ({dut.time_one_q.soon_carry, dut.time_one_q.soon_low} ==
+                33'(time_delay_q[0][31:0]) + 33'(CancelMargin));
+        assert ({dut.time_one_q.drain_borrow, dut.time_one_q.drain_low} ==
+                33'(time_delay_q[0][31:0]) - 33'(DrainSamples));
+      end else begin
+        assert (dut.time_one_q == '0);
+      end
+      if (time_ready_q[1]) begin
+        assert (spread_form(time_delay_q[1]));
+        assert (dut.time_two_q.now == time_delay_q[1]);
+        assert (dut.time_two_q.soon == time_delay_q[1] + count_t'(CancelMargin));
+        assert (dut.time_two_q.drain == time_delay_q[1] - count_t'(DrainSamples));
+        assert (dut.time_two_q.drain_negative == (time_delay_q[1] < count_t'(DrainSamples)));
+      end else begin
+        assert (dut.time_two_q == '0);
+      end
+
+      // Tie each compare to the time and the count of the cycle before
+      assert (dut.valid_cmp_q == armed_last_q);
+      for (int t = 0; t < int'(NumTargets); t++) begin
+        if (armed_last_q[t] && armed[t]) begin
+          assert (at[t] == at_before_q[t]);
+        end
+        if (time_ready_q[2]) begin
+          assert (dut.now_high_gt_q[t] == (time_delay_q[2][63:32] > at_before_q[t][63:32]));
+          assert (dut.now_high_eq_q[t] == (time_delay_q[2][63:32] == at_before_q[t][63:32]));
+          assert (dut.now_low_ge_q[t] == (time_delay_q[2][31:0] >= at_before_q[t][31:0]));
+          assert (dut.drain_high_gt_q[t] == (drain[63:32] > at_before_q[t][63:32]));
+          assert (dut.drain_high_eq_q[t] == (drain[63:32] == at_before_q[t][63:32]));
+          assert (dut.drain_low_ge_q[t] == (drain[31:0] >= at_before_q[t][31:0]));
+        end else begin
+          // Compare the reset pipeline's zeros, or hold the reset values
+          assert (!dut.now_high_gt_q[t] && !dut.drain_high_gt_q[t]);
+          assert (dut.now_high_eq_q[t] == (time_ready_q[0] && at_before_q[t][63:32] == '0));
+          assert (dut.now_low_ge_q[t] == (time_ready_q[0] && at_before_q[t][31:0] == '0));
+          assert (dut.drain_high_eq_q[t] == dut.now_high_eq_q[t]);
+          assert (dut.drain_low_ge_q[t] == dut.now_low_ge_q[t]);
+        end
+      end
+      if (time_ready_q[2]) begin
+        assert (spread_form(time_delay_q[2]));
+        assert (dut.drain_negative_q == (time_delay_q[2] < count_t'(DrainSamples)));
+      end else begin
+        assert (!dut.drain_negative_q);
       end
     end
   end
