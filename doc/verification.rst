@@ -1036,8 +1036,8 @@ target with that proof has not been timed.
        descriptor is void, so the reader skips its space whole
      - ``ebc_packetizer_region``, 2 streams, 8 beats of space, packets of 4
        words (``packetizer_region``)
-     - Bounded, 22
-     - 271 s
+     - Induction, 3
+     - 4 s (4 s of processor time) by ``make formal-packetizer_region``
      - ``descriptor_unclosed_a``, ``descriptor_void_a``
    * - Every beat read of a packet is its own header or its own words, in
        their places
@@ -1273,15 +1273,41 @@ pick, as the packetizer does, and reads packets as the output does, skipping
 a void packet's space whole. Each word carries its stream, packet number and
 place. A beat is assumed not to finish before its packet has space, or while
 the stream's previous beat still waits for the write port, which at full size
-(32 words a beat) is always so. The bounded check of 22 cycles from
-reset reaches packets of both widths from both streams at once, closes by
-``last`` and by the next start, refusals for lack of space, and the reuse of
-space and order entries. It does not reach the age limit (1,023 slots) or a
-full descriptor FIFO behind a stalled reader for long. The second proof (``-D REGION_DATA``) checks every
-beat that is read against the words written, which brings the 512-bit data
-path into the proof, so it stops at 19 cycles. That depth reaches the reads of
-the first one or two packets. ``abc pdr`` ran 9 minutes on the descriptor
-check without a result.
+(32 words a beat) is always so.
+
+The descriptor proof is an induction of three steps (``smtbmc yices``). The
+harness follows each order entry with the allocation number of its packet and,
+once the packet closed, the void flag that the words taken give it. Then it
+asserts that:
+
+* the order queue holds at most 4 entries and the descriptor FIFO at most 2,
+  with its pointers set by its level, and the packets given space are those
+  popped from the FIFO, those in the FIFO and those in the order queue, in
+  that order;
+* every entry in flight has one holder, which is a stream's open packet with
+  space, a closed packet waiting for its pick, a header in one of the two
+  cycles before its write, or the header write itself. No two holders name
+  the same entry, no holder names a finished entry, and a closed holder
+  carries the entry's void flag;
+* a finished entry and a descriptor of the chosen packet carry its size and
+  void flag, and the chosen packet, once it has space, is marked so;
+* a stream's open packet has the size of its width, its word count equals the
+  harness count and stays at most 4, its place in the beat follows from the
+  count, and before its space is given it holds less than one beat.
+
+The chosen packet's record restarts when its allocation number comes round
+again. ``make formal-packetizer_region`` passes in 4 s (4 s of processor
+time). A cover run of the same harness to 22 cycles, run by hand, reaches the
+chosen descriptor void in step 10, whole with half-width words in step 12, and
+whole with full-width words in step 14. An earlier run of ``abc pdr`` on the
+descriptor check without these assertions stopped after 9 minutes without a
+result.
+
+The second proof (``-D REGION_DATA``) checks every beat that is read against
+the words written, which brings the 512-bit data path into the proof, so it
+stops at 19 cycles. That depth reaches the reads of the first one or two
+packets. It does not reach the age limit (1,023 slots) or a full descriptor
+FIFO behind a stalled reader for long.
 
 The multiply-add proof instantiates ``ebc_mac_sum`` at the resampler's size
 (24 taps of 8 x 16 bits, rounded with the last add) and at the polyphase front
@@ -1367,7 +1393,8 @@ FAULTS=ring_tx_order:crc``.
    * - ``packetizer_region``
      - A packet that closes short of its words is not made void
      - 22
-     - Caught in step 10 by the chosen descriptor's void flag
+     - Caught in step 5 by the void flag of the closed packet waiting for its
+       pick
    * - ``packetizer_region_data``
      - A finished beat is written one place lower, over its header's place
      - 19

@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 22
+mode prove
+depth 3
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -I . ebc_pkg.sv ebc_first_set.sv ebc_fifo_sync.sv ram_1r1w_abstract.sv ebc_packetizer_space.sv ebc_packetizer_decide.sv ebc_packetizer_region.sv packetizer_region_formal.sv --top packetizer_region_formal

@@ -96,6 +96,11 @@ module packetizer_region_formal #(
   logic           [             1:0]                 check_valid_q;
   logic           [   SizeWidth-1:0]                 check_beat_q       [2];
   logic           [    OutWidth-1:0]                 expected_beat;
+  index_t         [  2*NumStreams-1:0]                 entry_alloc_q;
+  logic           [  2*NumStreams-1:0]                 entry_closed_q;
+  logic           [  2*NumStreams-1:0]                 entry_void_q;
+  logic           [OrderIndexWidth:0]                occupancy;
+  index_t                                            pending;
 
   // Reset in the first cycle only
   always_ff @(posedge clk) started_q <= 1'b1;
@@ -317,11 +322,17 @@ module packetizer_region_formal #(
       for (int s = 0; s < int'(NumStreams); s++) begin
         open_chosen_q[s] <= 1'b0;
       end
+      entry_alloc_q <= '0;
+      entry_closed_q <= '0;
+      entry_void_q <= '0;
     end else begin
       if (dut.alloc_any && dut.alloc_fits) begin
         alloc_count_q <= alloc_count_q + 1'b1;
+        entry_alloc_q[dut.order_tail_index] <= alloc_count_q;
+        entry_closed_q[dut.order_tail_index] <= 1'b0;
         if (alloc_count_q == chosen) begin
           chosen_alloc_q <= 1'b1;
+          chosen_closed_q <= 1'b0;
           chosen_stream_q <= dut.alloc_stream;
           chosen_number_q <= number_q[dut.alloc_stream];
           chosen_half_q <= half_open_q[dut.alloc_stream];
@@ -330,6 +341,10 @@ module packetizer_region_formal #(
         end
       end
       for (int s = 0; s < int'(NumStreams); s++) begin
+        if (close[s] || abort[s]) begin
+          entry_closed_q[dut.entry_q[s]] <= 1'b1;
+          entry_void_q[dut.entry_q[s]] <= !(close[s] && words_q[s] == 3'(Words - 1));
+        end
         if (open_chosen_q[s] && (close[s] || abort[s])) begin
           open_chosen_q[s] <= 1'b0;
           chosen_closed_q <= 1'b1;
@@ -367,12 +382,116 @@ module packetizer_region_formal #(
         assert (desc_void == !chosen_whole_q);
       end
 
+      // Hold the order queue and the descriptor FIFO to the packets given space
+      assert (occupancy <= (OrderIndexWidth + 1)'(2 * NumStreams));
+      assert (dut.u_descriptors.level_q <= 2'(DescriptorDepth));
+      assert (dut.u_descriptors.wr_ptr_q == (dut.u_descriptors.rd_ptr_q ^
+                                              dut.u_descriptors.level_q[0]));
+      assert (alloc_count_q == desc_count_q + index_t'(dut.u_descriptors.level_q) +
+              index_t'(occupancy));
+      for (int i = 0; i < 2 * int'(NumStreams); i++) begin
+        if (i < int'(occupancy)) begin
+          assert (entry_alloc_q[OrderIndexWidth'(dut.order_head_q + i)] ==
+                  desc_count_q + index_t'(dut.u_descriptors.level_q) + index_t'(i));
+        end
+      end
+
+      // Keep the chosen packet's size, end and void flag wherever it waits
+      if ((chosen - desc_count_q) < pending) begin
+        assert (chosen_alloc_q);
+      end
+      for (int j = 0; j < int'(DescriptorDepth); j++) begin
+        if (j < int'(dut.u_descriptors.level_q) && desc_count_q + index_t'(j) == chosen) begin
+          assert (chosen_closed_q);
+          assert (dut.u_descriptors.mem_q[dut.u_descriptors.rd_ptr_q ^ 1'(j)] ==
+                  {!chosen_whole_q, chosen_size_q});
+        end
+      end
+      for (int e = 0; e < 2 * int'(NumStreams); e++) begin
+        if (OrderIndexWidth'(e - int'(dut.order_head_q)) < occupancy) begin
+          if (entry_alloc_q[e] == chosen) begin
+            assert (dut.order_size_q[e] == chosen_size_q);
+            assert (entry_closed_q[e] == chosen_closed_q);
+            assert (!entry_closed_q[e] || entry_void_q[e] == !chosen_whole_q);
+          end
+          if (dut.order_done_q[e]) begin
+            assert (entry_closed_q[e] && dut.order_void_q[e] == entry_void_q[e]);
+          end
+        end
+      end
+
+      // Tie each stream's open packet to the harness and to its order entry
+      for (int s = 0; s < int'(NumStreams); s++) begin
+        assert (!dut.alloc_req_q[s] || (dut.open_q[s] && !dut.granted_q[s]));
+        assert (!dut.granted_q[s] || dut.open_q[s]);
+        if (dut.open_q[s]) begin
+          assert (dut.size_q[s] == (half_open_q[s] ? SizeWidth'(2) : SizeWidth'(3)));
+          assert (dut.count_q[s] <= CountWidth'(Words));
+          assert (dut.count_q[s] == CountWidth'(words_q[s]));
+          assert (dut.position_q[s] == (half_open_q[s] ? 2'(words_q[s]) : {1'b0, words_q[s][0]}));
+          assert (dut.granted_q[s] || dut.count_q[s] < (half_open_q[s] ? CountWidth'(4) :
+                                                          CountWidth'(2)));
+        end
+        assert (open_chosen_q[s] == (dut.granted_q[s] && entry_alloc_q[dut.entry_q[s]] == chosen));
+      end
 `ifdef REGION_DATA
       // Check every beat read of the chosen packet is its own, in its place
       if (check_valid_q[1]) begin
         assert (read_valid && read_data == expected_beat);
       end
 `endif
+    end
+  end
+
+  assign occupancy = dut.order_tail_q - dut.order_head_q;
+  assign pending = alloc_count_q - desc_count_q;
+
+  // Give every order entry in flight one holder: an open packet, a closed one
+  // waiting for its pick, a header on its way, or the header write
+  localparam int unsigned Holders = 2 * NumStreams + 3;
+
+  logic           [Holders-1:0]                      holder_valid;
+  logic           [Holders-1:0]                      holder_closed;
+  logic           [Holders-1:0]                      holder_void;
+  logic           [Holders-1:0][OrderIndexWidth-1:0] holder_entry;
+
+  always_comb begin
+    for (int s = 0; s < int'(NumStreams); s++) begin
+      holder_valid[s] = dut.granted_q[s];
+      holder_closed[s] = 1'b0;
+      holder_void[s] = 1'b0;
+      holder_entry[s] = dut.entry_q[s];
+      holder_valid[NumStreams+s] = dut.closing_valid_q[s];
+      holder_closed[NumStreams+s] = 1'b1;
+      holder_void[NumStreams+s] = dut.closing_q[s].void_packet;
+      holder_entry[NumStreams+s] = dut.closing_q[s].entry;
+    end
+    for (int stage = 0; stage < 2; stage++) begin
+      holder_valid[2*NumStreams+stage] = header_valid_q[stage];
+      holder_closed[2*NumStreams+stage] = 1'b1;
+      holder_void[2*NumStreams+stage] = header_void_q[stage];
+      holder_entry[2*NumStreams+stage] = header_entry_q[stage];
+    end
+    holder_valid[2*NumStreams+2] = dut.write_valid_q && dut.write_header_q;
+    holder_closed[2*NumStreams+2] = 1'b1;
+    holder_void[2*NumStreams+2] = dut.write_void_q;
+    holder_entry[2*NumStreams+2] = dut.write_entry_q;
+  end
+
+  always_comb begin
+    if (started_q) begin
+      for (int h = 0; h < int'(Holders); h++) begin
+        if (holder_valid[h]) begin
+          assert (OrderIndexWidth'(holder_entry[h] - OrderIndexWidth'(dut.order_head_q)) <
+                  occupancy);
+          assert (!dut.order_done_q[holder_entry[h]]);
+          assert (entry_closed_q[holder_entry[h]] == holder_closed[h]);
+          assert (!holder_closed[h] || entry_void_q[holder_entry[h]] == holder_void[h]);
+          for (int other = h + 1; other < int'(Holders); other++) begin
+            assert (!holder_valid[other] || holder_entry[other] != holder_entry[h]);
+          end
+        end
+      end
     end
   end
 
