@@ -1043,8 +1043,15 @@ target with that proof has not been timed.
        their places
      - ``ebc_packetizer_region``, as above (``packetizer_region_data``)
      - Bounded, 19
-     - 262 s
+     - 48 s (44 s of processor time) by
+       ``make formal-packetizer_region_data``
      - none, the packetizer tests compare every packet
+   * - A stream never closes a packet while the header of its previous packet
+       still waits to be offered
+     - ``ebc_packetizer_region``, as above (``packetizer_region_overrun``)
+     - Bounded, 12
+     - Fails in step 8, a known failure (below)
+     - ``closing_overrun_a``
    * - Saturation is flagged only for a sum whose operands came with
        ``valid_i`` seven cycles earlier, and never for a cycle before the last
        reset
@@ -1307,7 +1314,32 @@ The second proof (``-D REGION_DATA``) checks every beat that is read against
 the words written, which brings the 512-bit data path into the proof, so it
 stops at 19 cycles. That depth reaches the reads of the first one or two
 packets. It does not reach the age limit (1,023 slots) or a full descriptor
-FIFO behind a stalled reader for long.
+FIFO behind a stalled reader for long. Its induction did not close. It was
+tried with the descriptor assertions and further ones that laid the space of
+every packet end to end from the read pointer, kept every address in flight
+inside its own packet's space, tied each parked beat, write and header to its
+packet and stream, and kept the chosen packet's words in the assembly
+register, the parked beat, the write stage, the kept RAM word and the reads in
+flight. A one-step induction still found states that these allow and reset
+cannot reach (the last one a checked read in flight after more descriptors
+were popped than the reader allows), and with the assertion that excludes it
+the solver ran past 7 minutes. Those further assertions are not kept.
+
+The third proof (``-D REGION_OVERRUN``) checks the rule of
+``closing_overrun_a``: a stream never closes or aborts a packet while its
+previous packet still waits to be offered for its header, unless that packet
+is offered in the same cycle. It fails in step 8. Both streams start
+full-width packets, and stream 1 closes a packet of two words with ``last``
+in the cycle in which both streams finish a beat, so both beats wait for the
+write port. Stream 1 then starts a new packet, stream 0's packet is aborted by
+a new first word, and the next cycle stream 1's new packet is aborted by
+another first word. Stream 1's beat has just been written, but the offer of
+that cycle goes to stream 0, so stream 1's waiting packet is overwritten and
+its header is never written. Its order entry never completes, and the region
+stops releasing packets until reset. The inputs are broken chunks, which the
+specification allows only after a fault upstream, and the case was found at
+the harness size (beats of two words, packets of four) and has not been
+shown at full size.
 
 The multiply-add proof instantiates ``ebc_mac_sum`` at the resampler's size
 (24 taps of 8 x 16 bits, rounded with the last add) and at the polyphase front
@@ -1328,7 +1360,9 @@ so it misses a reset that comes and goes inside the 7 cycles.
 Proofs not done
 ~~~~~~~~~~~~~~~
 
-* The packetizer region is bounded, with the limits given above.
+* The packetizer region can lose the header of a closed packet after broken
+  chunks (``packetizer_region_overrun`` above), which the descriptor proof
+  does not see, because a lost header only stops the order queue.
 * The beats read from the packetizer region are proved only for the first
   packets after reset, and they have no assertion in the RTL.
 * The two sides of the ingest are proved apart, each against its own model of

@@ -11,7 +11,8 @@ FORMAL_BUILD := $(BUILD)/formal
 FORMAL_CPU ?= 540
 FORMAL_RING_RX_CPU ?= 900
 FORMAL_TIMEOUT ?= 3600
-FORMAL_PROOFS := ring_rx packetizer_region_data packetizer_region ring_tx_order commit ring_tx mac_sum \
+FORMAL_PROOFS := ring_rx packetizer_region_data packetizer_region packetizer_region_overrun \
+  ring_tx_order commit ring_tx mac_sum \
   ingest_read ingest_read_cover ingest_time ingest_write ingest_write_cover fifo_async
 formal_cpu = $(if $(filter ring_rx,$(1)),$(FORMAL_RING_RX_CPU),$(FORMAL_CPU))
 

@@ -434,6 +434,14 @@ module packetizer_region_formal #(
         end
         assert (open_chosen_q[s] == (dut.granted_q[s] && entry_alloc_q[dut.entry_q[s]] == chosen));
       end
+`ifdef REGION_OVERRUN
+      // Check no stream closes a packet over the previous one's waiting header
+      for (int s = 0; s < int'(NumStreams); s++) begin
+        assert (!((close[s] || abort[s]) && dut.closing_valid_q[s] &&
+                  !(pick_valid && pick_stream == StreamWidth'(s))));
+      end
+`endif
+
 `ifdef REGION_DATA
       // Check every beat read of the chosen packet is its own, in its place
       if (check_valid_q[1]) begin
