@@ -1009,8 +1009,8 @@ target with that proof has not been timed.
        when T has reached C, and is copied only after it landed and T has
        reached C + 8 Nmax
      - ``ebc_commit``, 2 streams, 10 beams, Nmax 256 (``commit``)
-     - Bounded, 22
-     - 78 s (65 s of processor time) by ``make formal-commit``
+     - Induction, 2
+     - 16 s (15 s of processor time) by ``make formal-commit``
      - ``commit_reason_a``, ``commit_count_a``, ``commit_lock_a``,
        ``commit_unlock_a``, ``commit_land_a``, ``commit_release_a``
    * - A data slot is given only when free and freed only by its owner, once.
@@ -1019,8 +1019,8 @@ target with that proof has not been timed.
        none lost or repeated
      - ``ebc_ring_rx`` at 8 data slots and 16 header entries (``ring_rx``)
      - Induction, 1
-     - 288 s alone, 474 s beside another proof, 1,564 s (397 s of
-       processor time) at a load average of 19
+     - 12 s (13 s of processor time) by ``make formal-ring_rx`` at a load
+       average of about 10
      - ``slot_taken_twice_a``, ``cut_free_slot_a``, ``check_free_slot_a``,
        ``drop_twice_a``, ``head_order_a``, ``release_free_a``,
        ``queue_overflow_a``
@@ -1042,15 +1042,30 @@ target with that proof has not been timed.
        descriptor is void, so the reader skips its space whole
      - ``ebc_packetizer_region``, 2 streams, 8 beats of space, packets of 4
        words (``packetizer_region``)
-     - Bounded, 22
-     - 271 s
+     - Induction, 3
+     - 4 s (4 s of processor time) by ``make formal-packetizer_region``
      - ``descriptor_unclosed_a``, ``descriptor_void_a``
    * - Every beat read of a packet is its own header or its own words, in
        their places
      - ``ebc_packetizer_region``, as above (``packetizer_region_data``)
      - Bounded, 19
-     - 262 s
+     - 48 s (44 s of processor time) by
+       ``make formal-packetizer_region_data``
      - none, the packetizer tests compare every packet
+   * - A stream never closes a packet while the header of its previous packet
+       still waits to be offered
+     - ``ebc_packetizer_region``, as above (``packetizer_region_overrun``)
+     - Bounded, 12
+     - Fails in step 8, a known failure (below)
+     - ``closing_overrun_a``
+   * - Saturation is flagged only for a sum whose operands came with
+       ``valid_i`` seven cycles earlier, and never for a cycle before the last
+       reset
+     - ``ebc_mac_sum`` at the resampler's and the polyphase front end's
+       sizes (``mac_sum``)
+     - Induction, 8
+     - 1 s (2 s of processor time) by ``make formal-mac_sum``
+     - ``saturated_input_a``
 
 The asynchronous FIFO is proved with ``multiclock on``: both clocks are free
 inputs, so every order of the two clocks' edges is covered, and one proof step
@@ -1136,16 +1151,35 @@ still holds its random initial value. The times of the ingest and FIFO rows
 were measured by their own make targets, run two at a time at a load average
 of about 25.
 
-The commit engine proof is a bounded check of 22 cycles from reset (``smtbmc
-yices``). The harness commits a command in every cycle that the engine takes
-one, so commands are committed in cycles 1, 6, 11 and 16 and decided in cycles
-5, 10, 15 and 20, and the result of the fourth is checked in cycle 21. T is a
-free input, so a landing or a copy can fall in any cycle between them. The
-depth therefore reaches up to three arms pending or draining while a fourth
-command is checked. A cover run of the same harness to the same depth
-(``dv/formal/commit_cover.sby``) reaches these states, each in the cycle given.
-It is not part of ``make formal``, and you run it with ``sby -f -d
-build/formal/commit_cover dv/formal/commit_cover.sby``, which took about 40 s.
+The commit engine proof is an induction of two steps (``smtbmc yices``). The
+harness commits a command in every cycle that the engine takes one, and T is a
+free input, so a landing or a copy can fall in any cycle. The induction is
+strengthened by assertions that the harness proves with the rest:
+
+* every count that the engine holds (the recorded command and time, each
+  target's C, the harness delay line of T) stays in the spread form below;
+* each check stage holds its part of the recorded command: the count halves,
+  the limit (T of the commit plus the arm guard or the cancel margin) with
+  its carry, the low and the joined compare, the per-target count matches
+  against the present C, and the unlocked, target and alignment flags;
+* the two time base stages equal T one and two cycles back, with the drain
+  offset and its borrow, and each target's compare bits equal T three cycles
+  back against that target's C of the cycle before;
+* a compare is valid only for a target that was armed in the cycle before, and
+  a target armed in both cycles kept its C;
+* landed and soon are set only on armed targets;
+* in the first cycles after reset the time stages and the compares hold the
+  values that the reset leaves, no check is past its first stage and no
+  target is armed.
+
+``make formal-commit`` passes in 16 s (15 s of processor time) at a load
+average of about 12. Earlier attempts with fewer of these assertions, deeper
+steps or ``abc pdr`` did not finish in 8 to 15 minutes.
+
+A cover run of the same harness to 22 cycles (``dv/formal/commit_cover.sby``)
+shows that these states are reached from reset, each in the cycle given. It is
+not part of ``make formal``, and you run it with ``sby -f -d
+build/formal/commit_cover dv/formal/commit_cover.sby``, which took 19 s.
 
 .. list-table::
    :header-rows: 1
@@ -1163,55 +1197,16 @@ build/formal/commit_cover dv/formal/commit_cover.sby``, which took about 40 s.
    * - A fourth command checked while two arms are pending, after a copy
      - 20
 
-This depth is enough for these reasons. The engine keeps no list of arms. Each
-rule is one term per target, the terms of all targets are combined in parallel,
-and each term compares the command under check with that target's own state
-(armed, landed and C). Two pending arms with different counts are the smallest
-case in which the arm that decides a rule is not the only one, and the depth
-reaches that case for every reason with a third and a fourth command. Outside
-a check the state changes only by landings, copies and relocks, which follow T
-and not the command stream, so idle cycles between commands give no state that
-these traces do not. A relock is taken only while no check runs, so here it
-falls in a commit cycle, and the command of that cycle is checked against the
-cleared state as if the relock had come first. The depth does not reach five
-or more commands or a target armed a third time.
-
-Induction did not close for this engine in the time it was given. These runs
-were made on a machine with a load average of about 26, and none of them gave
-a result:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Stopped after (wall-clock)
-   * - ``smtbmc yices`` induction of depth 6, the harness as it was with one
-       command at a time
-     - 15 minutes, in its last induction step
-   * - ``abc pdr`` on the same harness
-     - 15 minutes, 33 of its assertions proved
-   * - ``smtbmc yices`` induction of depth 5 with invariants added over the
-       check stages, the time base pipeline and the compares, the pending
-       table (landed and soon only on armed targets, armed only on targets of
-       the build) and every count kept in the spread form below
-     - 10 minutes, in its last induction step
-   * - The same invariants, the induction step of depth 2 alone, with the
-       cycles right after reset assumed away
-     - 8 minutes
-
-Those invariants are not kept in the harness.
-
-To show that the deeper check finds what the shallower one missed, the
+To show that the harness finds a fault that needs two pending arms, the
 duplicate rule of a copy of ``ebc_commit.sv`` was changed to look only at the
 lowest-numbered pending target::
 
   end else if ((three_q.match & armed_q & ~landed_q & ~((armed_q & ~landed_q) - 1'b1)) != '0) begin
 
-This harness failed on that copy in cycle 16, at the result of the third
-command, which duplicated the newer of two pending arms. The previous harness
-(one command at a time, 12 cycles) passed on the same copy, because with one
-pending arm its lowest target always carries the arm's count. This check was
-run by hand with ``sby`` and is not a row of ``dv/formal/faults.tsv``.
+A bounded check of 22 cycles of this harness failed on that copy in cycle 16,
+at the result of the third command, which duplicated the newer of two pending
+arms, and the induction failed on the result as well. This check was run by
+hand with ``sby`` and is not a row of ``dv/formal/faults.tsv``.
 
 The harness spreads 16 free bits over each count in the same way as the
 ingest harness. Counts then fall on both sides of the 8,192 boundary of a beam
@@ -1291,21 +1286,89 @@ pick, as the packetizer does, and reads packets as the output does, skipping
 a void packet's space whole. Each word carries its stream, packet number and
 place. A beat is assumed not to finish before its packet has space, or while
 the stream's previous beat still waits for the write port, which at full size
-(32 words a beat) is always so. The bounded check of 22 cycles from
-reset reaches packets of both widths from both streams at once, closes by
-``last`` and by the next start, refusals for lack of space, and the reuse of
-space and order entries. It does not reach the age limit (1,023 slots) or a
-full descriptor FIFO behind a stalled reader for long. The second proof (``-D REGION_DATA``) checks every
-beat that is read against the words written, which brings the 512-bit data
-path into the proof, so it stops at 19 cycles. That depth reaches the reads of
-the first one or two packets. ``abc pdr`` ran 9 minutes on the descriptor
-check without a result.
+(32 words a beat) is always so.
+
+The descriptor proof is an induction of three steps (``smtbmc yices``). The
+harness follows each order entry with the allocation number of its packet and,
+once the packet closed, the void flag that the words taken give it. Then it
+asserts that:
+
+* the order queue holds at most 4 entries and the descriptor FIFO at most 2,
+  with its pointers set by its level, and the packets given space are those
+  popped from the FIFO, those in the FIFO and those in the order queue, in
+  that order;
+* every entry in flight has one holder, which is a stream's open packet with
+  space, a closed packet waiting for its pick, a header in one of the two
+  cycles before its write, or the header write itself. No two holders name
+  the same entry, no holder names a finished entry, and a closed holder
+  carries the entry's void flag;
+* a finished entry and a descriptor of the chosen packet carry its size and
+  void flag, and the chosen packet, once it has space, is marked so;
+* a stream's open packet has the size of its width, its word count equals the
+  harness count and stays at most 4, its place in the beat follows from the
+  count, and before its space is given it holds less than one beat.
+
+The chosen packet's record restarts when its allocation number comes round
+again. ``make formal-packetizer_region`` passes in 4 s (4 s of processor
+time). A cover run of the same harness to 22 cycles, run by hand, reaches the
+chosen descriptor void in step 10, whole with half-width words in step 12, and
+whole with full-width words in step 14. An earlier run of ``abc pdr`` on the
+descriptor check without these assertions stopped after 9 minutes without a
+result.
+
+The second proof (``-D REGION_DATA``) checks every beat that is read against
+the words written, which brings the 512-bit data path into the proof, so it
+stops at 19 cycles. That depth reaches the reads of the first one or two
+packets. It does not reach the age limit (1,023 slots) or a full descriptor
+FIFO behind a stalled reader for long. Its induction did not close. It was
+tried with the descriptor assertions and further ones that laid the space of
+every packet end to end from the read pointer, kept every address in flight
+inside its own packet's space, tied each parked beat, write and header to its
+packet and stream, and kept the chosen packet's words in the assembly
+register, the parked beat, the write stage, the kept RAM word and the reads in
+flight. A one-step induction still found states that these allow and reset
+cannot reach (the last one a checked read in flight after more descriptors
+were popped than the reader allows), and with the assertion that excludes it
+the solver ran past 7 minutes. Those further assertions are not kept.
+
+The third proof (``-D REGION_OVERRUN``) checks the rule of
+``closing_overrun_a``: a stream never closes or aborts a packet while its
+previous packet still waits to be offered for its header, unless that packet
+is offered in the same cycle. It fails in step 8. Both streams start
+full-width packets, and stream 1 closes a packet of two words with ``last``
+in the cycle in which both streams finish a beat, so both beats wait for the
+write port. Stream 1 then starts a new packet, stream 0's packet is aborted by
+a new first word, and the next cycle stream 1's new packet is aborted by
+another first word. Stream 1's beat has just been written, but the offer of
+that cycle goes to stream 0, so stream 1's waiting packet is overwritten and
+its header is never written. Its order entry never completes, and the region
+stops releasing packets until reset. The inputs are broken chunks, which the
+specification allows only after a fault upstream, and the case was found at
+the harness size (beats of two words, packets of four) and has not been
+shown at full size.
+
+The multiply-add proof instantiates ``ebc_mac_sum`` at the resampler's size
+(24 taps of 8 x 16 bits, rounded with the last add) and at the polyphase front
+end's size (8 taps of 16 x 18 bits), which ``syn/config.mk`` gives as
+``EBC_PARAMS_resampler_mac`` and ``EBC_PARAMS_pfb_mac``. Both take a sum 7
+cycles after its operands. Only the valid pipeline and the flag are reset, so
+the operand, product and adder registers start from free values and may hold a
+sum that saturates. The reset is held in the first cycle and is free after
+that. The harness keeps its own record of ``valid_i`` for the last 7 cycles,
+cleared by the reset, and the flag may be set only when the record shows a
+valid input 7 cycles earlier. The induction closes without further
+assertions. The front end reads the flag only together with the tree's own
+valid, and the resampler does not use it, so the unit tests cannot tell a flag
+raised for a cycle without a valid input. ``saturated_input_a`` checks the same
+rule in simulation, but it looks at the reset only in the cycle of the input,
+so it misses a reset that comes and goes inside the 7 cycles.
 
 Proofs not done
 ~~~~~~~~~~~~~~~
 
-* The commit engine and the packetizer region are bounded, with the limits
-  given above.
+* The packetizer region can lose the header of a closed packet after broken
+  chunks (``packetizer_region_overrun`` above), which the descriptor proof
+  does not see, because a lost header only stops the order queue.
 * The beats read from the packetizer region are proved only for the first
   packets after reset, and they have no assertion in the RTL.
 * The two sides of the ingest are proved apart, each against its own model of
@@ -1349,7 +1412,7 @@ FAULTS=ring_tx_order:crc``.
    * - ``commit``
      - The arm guard (1,024) and the cancel margin (256) swapped
      - 12
-     - Caught in step 6 by the result, the arm state and the lock
+     - Caught in step 3 by the limit of the first check stage
    * - ``ring_rx``
      - A packet cut by the next header keeps its data slot
      - 10
@@ -1370,11 +1433,16 @@ FAULTS=ring_tx_order:crc``.
    * - ``packetizer_region``
      - A packet that closes short of its words is not made void
      - 22
-     - Caught in step 10 by the chosen descriptor's void flag
+     - Caught in step 5 by the void flag of the closed packet waiting for its
+       pick
    * - ``packetizer_region_data``
      - A finished beat is written one place lower, over its header's place
      - 19
      - Caught in step 16 by a beat read of the chosen packet
+   * - ``mac_sum``
+     - The valid pipeline is set to all ones by the reset
+     - 8
+     - Caught in step 2 by the flag of the resampler's tree
 
 A bounded check with ``abc bmc3`` writes its trace through ``yosys-witness``,
 which stops with an error on an initial value that has no name in the witness
