@@ -17,6 +17,11 @@ module tb_control #(
   localparam longint unsigned Drain = 8 * Nmax;
   localparam int unsigned DedLastCounter = 5 + 5 * NumStreams + 2 * NumRamGroups - 1;
   localparam int unsigned StreamRamGroups = 7;
+  localparam int unsigned BeamBankWords = 32;
+  localparam int unsigned BeamTargets = ((1 << NumBeams) - 1) << 16;
+  localparam int unsigned DelayLimit = 15000 < 16 * SkewRows - 2740 ?
+      (15000 < 6 * Nmax - 2228 ? 15000 : 6 * Nmax - 2228) :
+      (16 * SkewRows - 2740 < 6 * Nmax - 2228 ? 16 * SkewRows - 2740 : 6 * Nmax - 2228);
 
   // Clock, reset and ports
   logic                              clk = 1'b0;
@@ -116,6 +121,7 @@ module tb_control #(
   // Table responder state
   logic        [31:0] table_mem               [longint];
   bit                 table_ded               [longint];
+  int                 responder_min_delay = 0;
   int                 responder_max_delay = 6;
   bit                 responder_hold = 1'b0;
   int                 transactions = 0;
@@ -183,7 +189,7 @@ module tb_control #(
         int       delay;
         longint   key;
         held  = tbl_req;
-        delay = $urandom_range(0, responder_max_delay);
+        delay = $urandom_range(responder_min_delay, responder_max_delay);
         repeat (delay) begin
           @(negedge clk);
           if (tbl_req !== held) begin
@@ -316,12 +322,11 @@ module tb_control #(
     end
     for (int n = 0; n < NumBeams; n++) begin
       if (BeamEnable) begin
-        beam_sw_t expected;
-        expected.pending = 1'b0;
-        expected.at = '0;
-        expected.cur = expected_beam(n, active_bank[MaxStreams+n]);
-        expected.next = expected_beam(n, !active_bank[MaxStreams+n]);
-        if (beam_sw[n] !== expected) begin
+        if (beam_sw[n].pending !== 1'b0 || beam_sw[n].cur !== expected_beam(
+                n, active_bank[MaxStreams+n]
+            ) || beam_sw[n].next !== expected_beam(
+                n, !active_bank[MaxStreams+n]
+            )) begin
           fail($sformatf("%s: beam %0d settings differ", what, n));
         end
       end else if (beam_sw[n] !== '0) begin
@@ -1433,6 +1438,311 @@ module tb_control #(
     end_test("table");
   endtask
 
+  // Beam bank words
+  function automatic int unsigned beam_word_addr(int n, int bank, int word);
+    return 32'h2000 + 32'h100 * n + 32'h80 * bank + 4 * word;
+  endfunction
+
+  function automatic bit is_beam_phase(int unsigned addr);
+    return by_addr.exists(addr) && regs[by_addr[addr]].name.substr(0, 9) == "BEAM_PHASE";
+  endfunction
+
+  // Read every word of one beam bank, mapped or not, against the mirror
+  task automatic check_beam_bank(input int n, input int bank, input string what);
+    for (int word = 0; word < BeamBankWords; word++) begin
+      int unsigned        addr;
+      logic        [31:0] data;
+      addr = beam_word_addr(n, bank, word);
+      if (by_addr.exists(addr)) begin
+        check(16'(addr), mirror[addr], $sformatf("%s, %s", what, regs[by_addr[addr]].name));
+      end else begin
+        rd(16'(addr), data, 1'b1);
+        if (data !== '0) begin
+          fail($sformatf("%s: unmapped beam word %h read %h", what, addr, data));
+        end
+      end
+    end
+  endtask
+
+  task automatic check_beams(input string what);
+    for (int n = 0; n < NumBeams; n++) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        check_beam_bank(n, bank, $sformatf("%s, beam %0d bank %0d", what, n, bank));
+      end
+    end
+    check_settings(what);
+    check(16'(addr_of("ACTIVE_BANKS")), active_banks_word(), what);
+  endtask
+
+  function automatic logic [31:0] active_banks_word();
+    logic [31:0] word;
+    word = '0;
+    for (int s = 0; s < NumStreams; s++) word[s] = active_bank[s];
+    for (int n = 0; n < NumBeams; n++) word[16+n] = BeamEnable && active_bank[MaxStreams+n];
+    return word;
+  endfunction
+
+  // Write every word of the shadow bank of every beam, the phase words first or last. The
+  // phase words carry 0xF in bits 15:12 and the other words stay below 0xF000, so no word can
+  // pass for another.
+  task automatic write_beam_shadows(input bit phase_first, input int round);
+    for (int n = 0; n < NumBeams; n++) begin
+      int bank;
+      bank = !active_bank[MaxStreams+n];
+      for (int pass = 0; pass < 3; pass++) begin
+        int group;
+        group = phase_first ? pass : 2 - pass;
+        for (int word = 0; word < BeamBankWords; word++) begin
+          int unsigned        addr;
+          logic        [31:0] value;
+          addr = beam_word_addr(n, bank, word);
+          if (!by_addr.exists(addr)) begin
+            if (group == 2) begin
+              wr(16'(addr), 32'hffff_ffff ^ 32'(word), 1'b1);
+            end
+            continue;
+          end
+          if (is_beam_phase(addr)) begin
+            if (group != 0) continue;
+            value = {16'($urandom()), 4'hf, 4'(n), 1'(bank), 3'(word - 4), 4'(round)};
+            wr(16'(addr), value);
+            continue;
+          end
+          if (group != 1) continue;
+          unique case (word)
+            0: value = ($urandom() & 32'hffff_fff0) | 32'($urandom_range(1, 15));
+            1: value = ($urandom() & 32'hffff_0000) | 32'($urandom_range(1, 16'hefff));
+            default: value = 32'($urandom_range(1, DelayLimit));
+          endcase
+          wr(16'(addr), value);
+        end
+      end
+    end
+  endtask
+
+  // Arm every beam at the next multiple of 8,192 after T = t and release the arm
+  task automatic land_beams(input count_t t, output count_t at);
+    time_base.count = t;
+    at = expected_start(t);
+    wr(16'(addr_of("ARM_TARGETS")), BeamTargets);
+    wr(16'(addr_of("ARM_COUNT_LO")), at[31:0]);
+    wr(16'(addr_of("ARM_COUNT_HI")), at[63:32]);
+    wr(16'(addr_of("ARM_CMD")), 32'h1);
+    check(16'(addr_of("ARM_RESULT")), '0, "beam arm");
+    check(16'(addr_of("ARM_PENDING")), BeamTargets, "beam arm pending");
+    for (int n = 0; n < NumBeams; n++) begin
+      if (!beam_sw[n].pending || beam_sw[n].at !== at) begin
+        fail($sformatf("beam %0d not pending at %h", n, at));
+      end
+    end
+
+    // Refuse shadow writes while the arm holds the lock
+    wr(16'(beam_word_addr(0, !active_bank[MaxStreams], 1)), 32'h1234, 1'b1);
+    wr(16'(beam_word_addr(NumBeams - 1, !active_bank[MaxStreams+NumBeams-1], 4)), 32'h1, 1'b1);
+
+    time_base.count = at;
+    idle(8);
+    check(16'(addr_of("ARM_DRAINING")), BeamTargets, "beam arm draining");
+    time_base.count = at + Drain - 1;
+    idle(8);
+    if (beam_sw[0].pending !== 1'b1) begin
+      fail("beam arm released before at + 8 Nmax");
+    end
+    time_base.count = at + Drain;
+    idle(4);
+
+    // Flip the banks and copy the new active bank into the released one
+    for (int n = 0; n < NumBeams; n++) begin
+      int unsigned base;
+      base = 32'h2000 + 32'h100 * n + 32'h80 * active_bank[MaxStreams+n];
+      active_bank[MaxStreams+n] = !active_bank[MaxStreams+n];
+      for (int word = 0; word < BeamBankWords; word++) begin
+        if (by_addr.exists(base + 4 * word)) begin
+          mirror[base+4*word] = mirror[(base+4*word)^32'h80];
+        end
+      end
+    end
+    check(16'(addr_of("ARM_DRAINING")), '0, "beam arm released");
+    wr(16'(addr_of("STATUS")), 32'h600);
+  endtask
+
+  // Every word of every beam bank, through two landings
+  task automatic test_beam_words();
+    count_t at;
+    begin_test("beam_words");
+    ram_ready = 1'b1;
+    time_base.locked = 1'b1;
+    if (!BeamEnable) begin
+      for (int n = 0; n < NumBeams; n++) begin
+        for (int bank = 0; bank < 2; bank++) begin
+          for (int word = 0; word < BeamBankWords; word++) begin
+            wr(16'(beam_word_addr(n, bank, word)), $urandom(), 1'b1);
+          end
+        end
+      end
+      check_beams("without beams");
+      time_base.count = 64'd1_000_000;
+      at = expected_start(time_base.count);
+      wr(16'(addr_of("ARM_TARGETS")), BeamTargets);
+      wr(16'(addr_of("ARM_COUNT_LO")), at[31:0]);
+      wr(16'(addr_of("ARM_COUNT_HI")), at[63:32]);
+      wr(16'(addr_of("ARM_CMD")), 32'h1);
+      check(16'(addr_of("ARM_RESULT")), 32'h2, "beam arm without beams");
+      wr(16'(addr_of("STATUS")), 32'h200);
+    end else begin
+      // Phase words first, then the other words, then the unmapped ones
+      write_beam_shadows(1'b1, 1);
+      check_beams("after the first writes");
+      for (int n = 0; n < NumBeams; n++) begin
+        wr(16'(beam_word_addr(n, active_bank[MaxStreams+n], 5)), 32'h5, 1'b1);
+      end
+      land_beams(64'd1_000_000, at);
+      check_beams("after the first landing");
+
+      // Unmapped words first, then the other words, then the phase words
+      write_beam_shadows(1'b0, 2);
+      check_beams("after the second writes");
+      land_beams(at + Drain + 64'd3000, at);
+      check_beams("after the second landing");
+    end
+    time_base.count = '0;
+    end_test("beam_words");
+  endtask
+
+  // An ARM_CMD write behind posted table writes
+  task automatic test_arm_behind_table();
+    logic            [31:0] rdata;
+    bit                     err;
+    int                     waits;
+    longint unsigned        commit;
+    int                     start;
+    int                     answered;
+    int                     bank;
+    count_t                 at;
+    begin_test("arm_behind_table");
+    ram_ready = 1'b1;
+    time_base.locked = 1'b1;
+    time_base.count = 64'd2_000_000;
+    at = expected_start(time_base.count);
+    bank = int'(mirror[addr_of($sformatf("STREAM_CTRL[0][%0d]", !active_bank[0]))][8]);
+    wr(16'(addr_of("TBL_SEL")), 32'h10 | (32'(bank) << 8));
+    wr(16'(addr_of("TBL_INDEX")), 32'd100);
+    wr(16'(addr_of("ARM_TARGETS")), 32'h1);
+    wr(16'(addr_of("ARM_COUNT_LO")), at[31:0]);
+    wr(16'(addr_of("ARM_COUNT_HI")), at[63:32]);
+
+    // Post four gain writes to the bank that the arm locks, behind a slow table
+    responder_min_delay = 20;
+    responder_max_delay = 20;
+    start = transactions;
+    for (int w = 0; w < 4; w++) begin
+      wr(16'(addr_of("TBL_DATA")), 32'h0bad_0000 + 32'(w));
+    end
+    apb(1'b1, 16'(addr_of("ARM_CMD")), 32'h1, 4'hf, rdata, err, waits, commit);
+    answered = transactions - start;
+    if (err || waits < 2) begin
+      fail($sformatf("ARM_CMD behind posted table writes: err %0d wait cycles %0d", err, waits));
+    end
+    if (answered < 3) begin
+      fail($sformatf("ARM_CMD completed with %0d of 4 table writes answered", answered));
+    end
+    check(16'(addr_of("ARM_RESULT")), '0, "arm behind table writes");
+    idle(64);
+    if (transactions - start != 4) begin
+      fail($sformatf("%0d table writes answered, expected 4", transactions - start));
+    end
+    responder_min_delay = 0;
+    responder_max_delay = 6;
+
+    // Read the words back and refuse a write while the bank is locked
+    wr(16'(addr_of("TBL_INDEX")), 32'd100);
+    for (int w = 0; w < 4; w++) begin
+      check(16'(addr_of("TBL_DATA")), 32'h0bad_0000 + 32'(w), "gain word behind the arm");
+    end
+    wr(16'(addr_of("TBL_DATA")), 32'h1, 1'b1);
+    wait_drain(0, at);
+    check(16'(addr_of("STATUS")), 32'h400, "after the release");
+    wr(16'(addr_of("STATUS")), 32'h400);
+    check_settings("after the arm behind table writes");
+    time_base.count = '0;
+    end_test("arm_behind_table");
+  endtask
+
+  // Posted table writes that fill the buffer
+  task automatic test_table_full();
+    logic            [31:0] rdata;
+    bit                     err;
+    int                     waits;
+    longint unsigned        commit;
+    int                     start;
+    int                     longest;
+    begin_test("table_full");
+    ram_ready = 1'b1;
+    wr(16'(addr_of("STATUS")), 32'hfff);
+    wr(16'(addr_of("TBL_SEL")), 32'h12);
+    wr(16'(addr_of("TBL_INDEX")), 32'd200);
+    responder_min_delay = 24;
+    responder_max_delay = 24;
+    start = transaction_log.size();
+    longest = 0;
+    for (int w = 0; w < 10; w++) begin
+      apb(1'b1, 16'(addr_of("TBL_DATA")), 32'h0002_0000 + 32'(w), 4'hf, rdata, err, waits, commit);
+      if (err) begin
+        fail($sformatf("table write %0d refused", w));
+      end
+      if (w < 4 && waits != 1) begin
+        fail($sformatf("table write %0d waited %0d cycles with room in the buffer", w, waits));
+      end
+      longest = waits > longest ? waits : longest;
+    end
+    if (longest < 2) begin
+      fail("no table write waited for room in the buffer");
+    end
+    idle(10 * 40);
+    if (transaction_log.size() - start != 10) begin
+      fail($sformatf("%0d table writes, expected 10", transaction_log.size() - start));
+    end else begin
+      for (int w = 0; w < 10; w++) begin
+        tbl_req_t req;
+        req = transaction_log[start+w];
+        if (!req.write || req.table_id !== TblPrototype || req.streams !== 4'h1
+            || req.index !== 16'(200 + w) || req.wdata !== 32'h0002_0000 + 32'(w)) begin
+          fail($sformatf("table write %0d has the wrong fields or order", w));
+        end
+      end
+    end
+    check(16'(addr_of("TBL_INDEX")), 32'd210, "index after a full buffer");
+
+    // Read behind posted broadcast writes, which must wait for every answer
+    wr(16'(addr_of("TBL_SEL")), 32'h2 | (32'(2 ** NumStreams - 1) << 4));
+    wr(16'(addr_of("TBL_INDEX")), 32'd300);
+    start = transactions;
+    for (int w = 0; w < 4; w++) begin
+      wr(16'(addr_of("TBL_DATA")), 32'h0003_0000 + 32'(w));
+    end
+    wr(16'(addr_of("TBL_SEL")), 32'h2 | (32'h1 << 4));
+    wr(16'(addr_of("TBL_INDEX")), 32'd303);
+    apb(1'b0, 16'(addr_of("TBL_DATA")), '0, 4'h0, rdata, err, waits, commit);
+    if (err || rdata !== 32'h0003_0003 || waits < 2) begin
+      fail($sformatf("read behind posted writes: err %0d data %h wait cycles %0d", err, rdata,
+                     waits));
+    end
+    if (transactions - start != 4 * NumStreams + 1) begin
+      fail($sformatf("%0d table transfers before the read ended, expected %0d",
+                     transactions - start, 4 * NumStreams + 1));
+    end
+    responder_min_delay = 0;
+    responder_max_delay = 6;
+    check(16'(addr_of("STATUS")), '0, "no time-out with a full buffer");
+    wr(16'(addr_of("TBL_INDEX")), 32'd200);
+    for (int w = 0; w < 10; w++) begin
+      check(16'(addr_of("TBL_DATA")), 32'h0002_0000 + 32'(w), "prototype word after a full buffer");
+    end
+    wr(16'(addr_of("TBL_SEL")), 32'h10);
+    wr(16'(addr_of("TBL_INDEX")), '0);
+    end_test("table_full");
+  endtask
+
   // Reset in the middle of a table transfer
   task automatic test_reset_mid_transfer();
     logic            [31:0] rdata;
@@ -1507,6 +1817,9 @@ module tb_control #(
     if (case_on("ram_wait")) test_ram_wait();
     if (case_on("start_stop")) test_start_stop();
     if (case_on("table")) test_table();
+    if (case_on("beam_words")) test_beam_words();
+    if (case_on("arm_behind_table")) test_arm_behind_table();
+    if (case_on("table_full")) test_table_full();
     if (case_on("reset_mid_transfer")) test_reset_mid_transfer();
     case_check($sformatf("control_%s", Config));
     if (errors == 0) begin
