@@ -122,6 +122,7 @@ class ebc_tb_coverage;
   bit cancel;
   int unsigned old_log2n;
   int unsigned new_log2n;
+  bit length_changed;
   bit [1:0] enables;
   int unsigned packet_log2n;
   bit packet_c4;
@@ -145,10 +146,51 @@ class ebc_tb_coverage;
     kind: coverpoint cancel;
   endgroup
 
+  // A pair of lengths counts only for a stream that runs on both sides of the landing with a
+  // new length, so a start or a stop adds no pair
   covergroup change_cg;
-    from_length: coverpoint old_log2n {bins length[] = {[8 : 13]};}
-    to_length: coverpoint new_log2n {bins length[] = {[8 : 13]};}
-    lengths: cross from_length, to_length;
+    from_256: coverpoint new_log2n iff (length_changed && old_log2n == 8) {
+      bins to_512 = {9};
+      bins to_1k = {10};
+      bins to_2k = {11};
+      bins to_4k = {12};
+      bins to_8k = {13};
+    }
+    from_512: coverpoint new_log2n iff (length_changed && old_log2n == 9) {
+      bins to_256 = {8};
+      bins to_1k = {10};
+      bins to_2k = {11};
+      bins to_4k = {12};
+      bins to_8k = {13};
+    }
+    from_1k: coverpoint new_log2n iff (length_changed && old_log2n == 10) {
+      bins to_256 = {8};
+      bins to_512 = {9};
+      bins to_2k = {11};
+      bins to_4k = {12};
+      bins to_8k = {13};
+    }
+    from_2k: coverpoint new_log2n iff (length_changed && old_log2n == 11) {
+      bins to_256 = {8};
+      bins to_512 = {9};
+      bins to_1k = {10};
+      bins to_4k = {12};
+      bins to_8k = {13};
+    }
+    from_4k: coverpoint new_log2n iff (length_changed && old_log2n == 12) {
+      bins to_256 = {8};
+      bins to_512 = {9};
+      bins to_1k = {10};
+      bins to_2k = {11};
+      bins to_8k = {13};
+    }
+    from_8k: coverpoint new_log2n iff (length_changed && old_log2n == 13) {
+      bins to_256 = {8};
+      bins to_512 = {9};
+      bins to_1k = {10};
+      bins to_2k = {11};
+      bins to_4k = {12};
+    }
     enable: coverpoint enables {bins start = {2'b01}; bins stop = {2'b10}; bins change = {2'b11};}
     segment: coverpoint model_change {bins continued = {1}; bins loaded = {2};}
   endgroup
@@ -252,6 +294,7 @@ class ebc_tb_coverage;
       old_log2n = landings[i].old_cfg.log2n;
       new_log2n = landings[i].new_cfg.log2n;
       enables = {landings[i].old_cfg.enable, landings[i].new_cfg.enable};
+      length_changed = enables == 2'b11 && old_log2n != new_log2n;
       model_change = 0;
       if (landings[i].old_cfg.enable && landings[i].new_cfg.enable)
         model_change = landings[i].new_cfg.model_load ? 2 : 1;
