@@ -43,7 +43,12 @@ Test targets
        (ARM_CMD with arm and cancel set both after the RAM clear and while it
        runs, when the write must wait for it), back-to-back transfers, the first access after reset, start and stop
        timing, relock refused while a stream runs, time latching, table window,
-       counters and interrupt, in the default and reduced builds.
+       counters and interrupt, in the default and reduced builds. Every word
+       of every beam bank, mapped or not, is written with values that no
+       other word holds, read back and landed twice by a beam arm, or refused
+       without beams. An ARM_CMD write waits behind posted table writes, a
+       table write waits for room in a full buffer, and a table read waits
+       behind posted broadcast writes.
    * - ``test-counters``
      - The counter set against a model of the counter rule, with the counter
        list and addresses taken from the register description. The set holds
@@ -584,16 +589,16 @@ coverage data, not from the test.
    * - ``arm_cg.kind``, arm and cancel
      - 2
      - ``top_arm_past``
-   * - ``change_cg.from_length``, ``to_length`` and their cross
-     - 6, 6 and 36
+   * - ``change_cg.from_256`` to ``from_8k``, the changes of a running
+       stream from each length to each other length
+     - 30
      - ``top_lengths``, ``top_lengths_b`` and ``top_lengths_c``.
-       ``top_lengths_c`` takes the 13 pairs that need a second arm of a
-       stream after the first has been released. A start is counted from the
-       length of the stopped bank and a stop keeps its length, so the starts
-       take the pairs from 8,192 points and the stops the pairs of one
-       length. The three pairs from 1,024 to 256 and 512 points and from
-       512 to 1,024 points come from ``top_reconfig`` and
-       ``top_arm_duplicate``.
+       ``top_lengths_c`` takes the pairs that need a second arm of a stream
+       after the first has been released, among them the changes from
+       8,192 points to 512, 1,024, 2,048 and 4,096 points. The pairs from
+       1,024 to 256 and 512 points and from 512 to 1,024 points come from
+       ``top_reconfig`` and ``top_arm_duplicate``. A start or a stop gives
+       no pair.
    * - ``change_cg.enable``, start, stop and change
      - 3
      - ``top_fmt4`` for start and stop, ``top_reconfig`` for change

@@ -1062,17 +1062,18 @@ class ebc_tb_test;
     end
   endtask
 
-  // Three more arms of every stream, which with the first arms take the 13 pairs that top_lengths
-  // and top_lengths_b leave to second arms, and 256 to 512 and 1,024 to 4,096 points
+  // Five more arms of every stream, which with the first arms take the 13 pairs that top_lengths
+  // and top_lengths_b leave to second arms, 256 to 512 and 1,024 to 4,096 points, and the changes
+  // from 8,192 points to 512, 1,024, 2,048 and 4,096 points
   task walk_rest(ebc_tb_env env, inout longint unsigned at);
-    int unsigned walk[4][3];
+    int unsigned walk[4][5];
     int unsigned reason;
-    walk[0] = '{8, 12, 9};
-    walk[1] = '{11, 9, 11};
-    walk[2] = '{12, 11, 13};
-    walk[3] = '{8, 9, 13};
-    for (int round = 0; round < 3; round++) begin
-      ebc_tb_log::info($sformatf("length walk, round %0d of 3", round + 1));
+    walk[0] = '{8, 12, 9, 13, 9};
+    walk[1] = '{11, 9, 11, 13, 10};
+    walk[2] = '{12, 11, 13, 12, 10};
+    walk[3] = '{8, 9, 13, 11, 12};
+    for (int round = 0; round < 5; round++) begin
+      ebc_tb_log::info($sformatf("length walk, round %0d of 5", round + 1));
       at = '0;
       for (int s = 0; s < num_streams; s++) begin
         ebc_pkg::stream_cfg_t cfg;
