@@ -499,8 +499,8 @@ also held back unless the job queue has room for it and every candidate ahead
 of it.
 
 Each header entry of the receive queue keeps the 16 low bits of the arrival
-count, and the receiver restores the upper bits from T when the entry is
-picked. This is exact while a packet waits less than 65,536 samples, and an
+count and whether the time base was locked at it, and the receiver restores
+the upper bits from T when the entry is picked. This is exact while a packet waits less than 65,536 samples, and an
 assertion checks that the oldest entry has waited less than 32,768 samples.
 The engine keeps the arrival count that it holds for a flow (below) in 16 bits
 as well, and the receiver restores the one that the scan reads in the same

@@ -127,6 +127,7 @@ module ring_rx_formal (
       .head_slot_o        (head_slot),
       .head_unit_next_o   (head_unit_next),
       .head_arrival_o     (),
+      .head_locked_o      (),
       .head_entry_o       (head_entry),
       .oldest_entry_o     (oldest_entry),
       .hold_arrival_i     (hold_arrival),

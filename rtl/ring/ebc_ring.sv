@@ -97,6 +97,7 @@ module ebc_ring #(
     logic                        head_valid;
     ring_hdr_t                   head;
     count_t                      head_arrival;
+    logic                        head_locked;
     slot_t                       head_slot;
     unit_t                       head_unit_next;
     entry_t                      head_entry;
@@ -140,6 +141,7 @@ module ebc_ring #(
         .head_valid_o       (head_valid),
         .head_o             (head),
         .head_arrival_o     (head_arrival),
+        .head_locked_o      (head_locked),
         .head_slot_o        (head_slot),
         .head_unit_next_o   (head_unit_next),
         .head_entry_o       (head_entry),
@@ -183,6 +185,7 @@ module ebc_ring #(
         .head_valid_i    (head_valid),
         .head_i          (head),
         .head_arrival_i  (head_arrival),
+        .head_locked_i   (head_locked),
         .head_slot_i     (head_slot),
         .head_unit_next_i(head_unit_next),
         .head_entry_i    (head_entry),

@@ -19,6 +19,7 @@ module ebc_ring_engine #(
     input  logic                                                 head_valid_i,
     input  ebc_pkg::ring_hdr_t                                   head_i,
     input  ebc_pkg::count_t                                      head_arrival_i,
+    input  logic                                                 head_locked_i,
     input  ebc_ring_pkg::slot_t                                  head_slot_i,
     input  ebc_ring_pkg::unit_t                                  head_unit_next_i,
     input  ebc_ring_pkg::entry_t                                 head_entry_i,
@@ -71,6 +72,7 @@ module ebc_ring_engine #(
     logic                 hold;
     logic                 bad;
     logic                 keep;
+    logic                 locked;
     beam_id_t             beam;
     stream_index_t        stream;
     logic [SlotWidth-1:0] slot;
@@ -332,6 +334,7 @@ module ebc_ring_engine #(
       pick.rx = 1'b1;
       pick.bad = head_bad;
       pick.keep = head_i.hops >= cfg_i.hop_limit;
+      pick.locked = head_locked_i;
       pick.beam = head_beam;
       pick.stream = head_stream;
       pick.slot = head_slot_i;
@@ -502,7 +505,7 @@ module ebc_ring_engine #(
     if (valid_q[Stages] && s5_q.rx) begin
       if (!s5_q.bad && s5_stale) begin
         replay = 1'b1;
-      end else if (!s5_q.bad && tracking_q && s5_due_q && !catching_q) begin
+      end else if (!s5_q.bad && s5_q.locked && s5_due_q && !catching_q) begin
         due_pass = 1'b1;
         commit   = 1'b1;
         if (s5_cfg_q.member_n) begin
@@ -517,7 +520,7 @@ module ebc_ring_engine #(
         drop_o[DropHops] = 1'b1;
       end else if (s5_q.bad) begin
         drop_o[DropMismatch] = 1'b1;
-      end else if (tracking_q && s5_time_late_q) begin
+      end else if (s5_q.locked && s5_time_late_q) begin
         drop_o[DropLate] = 1'b1;
       end else if (s5_cfg_q.role_p == RoleOff) begin
         job_valid_o = 1'b1;
@@ -528,7 +531,7 @@ module ebc_ring_engine #(
         job.fields.hops = s5_q.fields.hops + 1'b1;
       end else if (s5_cfg_q.role_p == RoleHead || s5_cfg_q.dir_p != Dir) begin
         drop_o[DropMismatch] = 1'b1;
-      end else if (!tracking_q) begin
+      end else if (!s5_q.locked) begin
         drop_o[DropEarly] = 1'b1;
       end else if (s5_late_q) begin
         drop_o[DropLate] = 1'b1;

@@ -18,6 +18,7 @@ module ebc_ring_rx #(
     output logic                   head_valid_o,
     output ebc_pkg::ring_hdr_t     head_o,
     output ebc_pkg::count_t        head_arrival_o,
+    output logic                   head_locked_o,
     output ebc_ring_pkg::slot_t    head_slot_o,
     output ebc_ring_pkg::unit_t    head_unit_next_o,
     output ebc_ring_pkg::entry_t   head_entry_o,
@@ -177,6 +178,7 @@ module ebc_ring_rx #(
   logic                            entry_room;
   entry_data_t                     entries_q         [Entries];
   entry_data_t                     head_entry;
+  logic                            locked_q          [Entries];
   pointer_t                        wr_q;
   pointer_t                        rd_q;
   pointer_t                        peek_q;
@@ -382,6 +384,7 @@ module ebc_ring_rx #(
           },
           count_i[ArrivalBits-1:0]
       );
+      locked_q[wr_q[EntryBits-1:0]] <= locked_i && !relock_i;
     end
   end
 
@@ -447,6 +450,7 @@ module ebc_ring_rx #(
   assign head_slot_o = slot_t'(head_entry.slot);
   assign head_unit_next_o = head_entry.unit_next;
   assign head_arrival_o = restore(head_entry.arrival);
+  assign head_locked_o = locked_q[peek_q[EntryBits-1:0]];
   assign hold_time_o = restore(hold_arrival_i);
   assign oldest_arrival = entries_q[rd_q[EntryBits-1:0]].arrival;
   assign head_entry_o = entry_t'(peek_q[EntryBits-1:0]);
