@@ -1229,6 +1229,21 @@ module tb_ring;
       return ready_at(4) + 4000;
     endfunction
 
+    // As unlocked, for units whose late limit the count the time base shows
+    // has passed. The first late check passes while unlocked, so the member
+    // packet is dropped as early and that of a beam that is off is forwarded.
+    // A packet at the hop limit is dropped for its hops.
+    function longint test_unlocked_stale();
+      ring_packet packet;
+      setup_roles(4);
+      send(1, LockCount - 150, upstream(1, 1, unit_at(-12)));
+      send(1, LockCount - 150, upstream(3, 2, unit_at(-12)));
+      packet = upstream(6, 3, unit_at(-12));
+      packet.hops = HopLimitDefault;
+      send(0, LockCount - 150, packet);
+      return ready_at(4) + 4000;
+    endfunction
+
     // Beams 0 to 3 stop sending after unit 1 and have a deadline of three
     // units, so sixteen units are generated each time a unit becomes ready
     // and fill the job queue. Beam 4 is off, so its unit falls due at the
@@ -1796,6 +1811,7 @@ module tb_ring;
         37: stop = test_lock_instant();
         38: stop = test_unlocked_ready();
         39: stop = test_relock();
+        40: stop = test_unlocked_stale();
         default: stop = test_random_reset();
       endcase
       return stop;
@@ -1803,7 +1819,7 @@ module tb_ring;
   endclass
 
   // Cases in the order they run, after the reset from random flop contents
-  localparam int NumCases = 40;
+  localparam int NumCases = 41;
   localparam string CaseNames[NumCases] = '{
       "roles",
       "crc",
@@ -1844,7 +1860,8 @@ module tb_ring;
       "late_catch_up_blank",
       "lock_instant",
       "unlocked_ready",
-      "relock"
+      "relock",
+      "unlocked_stale"
   };
 
   // Check that a case reached the condition it was written for
@@ -2038,6 +2055,17 @@ module tb_ring;
         failed_tests++;
       end else begin
         $display("TEST ring_unlocked_reached PASS");
+      end
+    end
+    if (index >= 0 && CaseNames[index] == "unlocked_stale") begin
+      if (LockCount - 150 < ready_at(-12) + BuildLimit || model.drops[1][DropEarly] < 1 ||
+          model.drops[0][DropHops] < 1) begin
+        $display("  %0d early drops east and %0d hop drops west, not 1 and 1 past the late limit",
+                 model.drops[1][DropEarly], model.drops[0][DropHops]);
+        $display("TEST ring_unlocked_stale_reached FAIL");
+        failed_tests++;
+      end else begin
+        $display("TEST ring_unlocked_stale_reached PASS");
       end
     end
     if (index >= 0 && CaseNames[index] == "relock") begin
