@@ -330,8 +330,9 @@ the copy in the shadow bank.
        direction lie 100 samples apart within the unit period. A middle node
        or tail waits 270 samples plus one or two units past the expected
        arrival of its upstream packet, and one unit more than the member
-       before it, so that a packet delayed by the queues stays clear of the
-       deadline. During the run the seed changes the layout of one or two
+       before it, so that most packets arrive well before the deadline. The
+       model decides every packet at its exact arrival count, as in every
+       four-node test (``dv/tb/README.rst``, Arrival counts). During the run the seed changes the layout of one or two
        beams with new epochs at an armed count, changes the length of one
        stream in the same arm or one arm earlier, corrupts every packet on
        random links in two to four windows of 600 to 760 cycles, takes one
@@ -375,7 +376,9 @@ the copy in the shadow bank.
        input links corrupted meanwhile, and that link takes no other fault.
        ``ring_faults_c`` resets the core of one node drawn by the seed for
        4,000 cycles between packets, with its input links down until its RAMs
-       are clear, as ``ring_middle_reset`` does for node 1. The node then
+       are clear and its time base has been read again after the lock, so
+       that every arrival count stays exact (``dv/tb/README.rst``, Arrival
+       counts). The node then
        loads its tables and its streams and beams land again at one count,
        and its own books may miss the chunks from the reset to 8 frames
        after that count. The tail's in-order check of that node starts again
@@ -388,8 +391,6 @@ the copy in the shadow bank.
        where the receiver is a middle or tail node of a beam on it.
        ``+ROUNDS=N`` repeats the link faults N times, and the long forms with
        four rounds are listed in ``dv/tests/cases/long_tests.txt``.
-       ``ring_faults_a`` takes exact arrival counts (``dv/tb/README.rst``,
-       Arrival counts), because its ingest reset keeps T.
    * - ``ring_random_d``
      - A constrained-random run on seed 59 with the beams, roles, directions,
        lengths and formats drawn as in ``ring_faults_a``, which resets every
@@ -404,8 +405,8 @@ the copy in the shadow bank.
        together and nodes 1 and 3 together, in an order the seed draws. In
        each round one node of the pair is reset inside a data packet on one
        of its outputs and the other between packets. Each reset is held for
-       4,000 cycles with the node's input links down until its RAMs are clear,
-       as in ``ring_faults_c``. The packets that the reset cuts are checked up
+       4,000 cycles with the node's input links down until its RAMs are clear
+       and its time base has been read again, as in ``ring_faults_c``. The packets that the reset cuts are checked up
        to the cut, and their receivers must drop them as CRC failures. Each
        node then loads its tables, and its streams and beams land again at one
        count, and its own books may miss the chunks from its reset to that
@@ -439,9 +440,9 @@ the copy in the shadow bank.
        direction's units to its output packetizer, so its output link carries
        a flow only from the switch unit of the move on, and the in-order check
        of such a link starts there. With these deadlines a held packet can
-       arrive within a few samples of the deadline of a lost unit, so the test
-       knows T of every node by core cycle (``dv/tb/README.rst``, Arrival
-       counts) and the model decides every packet at its exact arrival count.
+       arrive within a few samples of the deadline of a lost unit, which the
+       model decides at its exact arrival count (``dv/tb/README.rst``,
+       Arrival counts).
        Because the model does not predict which queued packets are dropped,
        every unit from the landing of the beams on is checked against the
        contributors it claims, as in ``ring_seven_beams_256``, on every link
@@ -488,8 +489,7 @@ the copy in the shadow bank.
        the flits of each packet that left with an error. CNT_SEC must stay,
        ECC_CAPTURE must name group 9, an engine and one of its three RAMs,
        and every RAM must have shown an error on a link. Every other counter
-       of every node is compared with the model at the end. The arrival counts
-       are exact, as in ``ring_random_e``. The specification does not give
+       of every node is compared with the model at the end. The specification does not give
        the layout of the code word, so the test requires the kind, beam,
        stream and timestamp of a packet with a failing CRC to be the model's,
        which holds while bits 300 and 420 fall in the reserved bits of a
@@ -506,8 +506,7 @@ the copy in the shadow bank.
        last flit arrives while node 1 catches up on the first, once with an
        arrival count one below its unit's deadline (combined) and once one
        above it (generated at the deadline, and the packet dropped as late).
-       The test reads T of node 1 at every slot phase, so the arrival counts
-       are exact and the model runs without a margin at node 1. Each arrival
+       The arrival counts are exact, as in every four-node test. Each arrival
        is placed in a cycle whose neighbour on the far side of the deadline has
        the same T, so that an arrival count taken one cycle off still gives
        the same outcome.

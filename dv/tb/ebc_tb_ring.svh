@@ -125,13 +125,17 @@ class ebc_tb_link_agent;
   int unsigned released = 0;
   int unsigned injected = 0;
 
-  // Exact time base of the receiver, when a test has read it. The agent sees a
-  // flit in the step after the cycle in which it is at the receiver's input,
-  // and the arrival count is T two cycles after that cycle.
+  // Exact time base of the receiver. The agent sees a flit in the step after
+  // the cycle in which it is at the receiver's input, and the arrival count is
+  // T two cycles after that cycle.
   ebc_tb_exact_time exact;
   longint unsigned arrival_offset = 16;
   ebc_tb_flight exact_arrivals[$];
   bit keep_arrivals = 1'b0;
+
+  // Packets that arrived after a core reset of the receiver, before its time
+  // base was read again
+  ebc_tb_flight unclocked[$];
 
   // While set, a sent packet that differs from the model may carry flits read
   // with a double-bit error from the transmit queue, and must go out with a bad CRC
@@ -242,7 +246,13 @@ class ebc_tb_link_agent;
       flight.arrival_count = exact.count_at($time + arrival_offset);
       if (keep_arrivals) exact_arrivals.push_back(flight);
     end else begin
-      flight.arrival_count = envs[receiver].tracker.time_base_estimate();
+      // Hand the packet over as one that arrived while the time base was
+      // unlocked, and check it once the receiver's time base has been read
+      if (ring.nodes[receiver].locked)
+        ebc_tb_log::error($sformatf("%s: a packet arrived at node %0d, whose time base has not been read",
+                                    name, receiver));
+      flight.arrival_count = 0;
+      if (!ring.nodes[receiver].in_reset) unclocked.push_back(flight);
     end
     arrivals++;
   endfunction
@@ -699,8 +709,8 @@ class ebc_tb_ring;
       cycle++;
       if (cycle % 50000 == 0) progress(cycle);
       foreach (envs[n]) begin
-        if (ring.nodes[n].in_reset || !envs[n].tracker.locked) continue;
-        if (!ring.nodes[n].locked) ring.nodes[n].lock(envs[n].tracker.lock_count);
+        if (ring.nodes[n].in_reset || !clocked(n)) continue;
+        if (!ring.nodes[n].locked) ring.nodes[n].lock(now(n));
         ring.nodes[n].advance(now(n));
       end
       foreach (agents[i]) agents[i].step();
@@ -713,8 +723,11 @@ class ebc_tb_ring;
     join_none
   endfunction
 
-  // Follow a core reset of one node: its ring state and beam banks start over
+  // Follow a core reset of one node: its ring state, beam banks and time base
+  // start over
   function void reset_node(int unsigned node);
+    exact[node] = null;
+    for (int d = 0; d < 2; d++) agent(ring.upstream(node, d), d).exact = null;
     ring.nodes[node].reset();
     for (int b = 0; b < ebc_pkg::NumBeams; b++) begin
       beam_cfg[node][b] = '0;
@@ -898,12 +911,59 @@ class ebc_tb_ring;
     ebc_tb_log::info($sformatf("node%0d: skew-buffer injection off by %0d", node, off_time));
   endtask
 
-  // Time-base count of a node, exact where a test has read its time base
+  // Time base of every node by core cycle, from a reading after the lock
   ebc_tb_exact_time exact[4];
 
+  function bit clocked(int unsigned node);
+    return exact[node] != null && exact[node].valid;
+  endfunction
+
   function longint unsigned now(int unsigned node);
-    if (exact[node] != null && exact[node].valid) return exact[node].count_at($time);
-    return envs[node].tracker.time_base_estimate();
+    if (!clocked(node)) begin
+      ebc_tb_log::error($sformatf("node%0d: its time base has not been read since its last reset",
+                                  node));
+      return 0;
+    end
+    return exact[node].count_at($time);
+  endfunction
+
+  // Take the reading of a node's time base. The model locks the node at the
+  // first count it knows. The RTL locked earlier, but the reset left every beam
+  // of the node off, and a unit of a beam that a node is not in passes without
+  // action (ring specification, Flow state), so no output differs.
+  function void set_clock(int unsigned node, ebc_tb_exact_time clock);
+    exact[node] = clock;
+    for (int d = 0; d < 2; d++) begin
+      ebc_tb_link_agent link_agent;
+      link_agent = agent(ring.upstream(node, d), d);
+      link_agent.exact = clock;
+      foreach (link_agent.unclocked[i]) check_unclocked(node, link_agent, link_agent.unclocked[i]);
+      link_agent.unclocked.delete();
+    end
+  endfunction
+
+  // A packet that arrived before the reading went to the model as unlocked.
+  // The testbench does not place the lock to the core cycle, so the packet is
+  // accepted only when the lock changes none of its checks (ring
+  // specification, Receive): every beam of the node is still off, so it is
+  // forwarded, and it arrived before the first late check could drop it.
+  local function void check_unclocked(int unsigned node, ebc_tb_link_agent link_agent,
+                                      ebc_tb_flight flight);
+    ebc_pkg::ring_hdr_t header;
+    longint unsigned arrival;
+    longint unsigned limit;
+    header = flight.flits[0];
+    if (flight.delivered < flight.length || flight.flipped || flight.tx_error) return;
+    if (header.kind > 1 || header.beam >= ebc_pkg::NumBeams || header.stream >= num_streams ||
+        header.timestamp % 512 != 0 || header.hops >= ring.nodes[node].hop_limit)
+      return;
+    arrival = exact[node].count_at(flight.last_time + link_agent.arrival_offset);
+    limit = ring.nodes[node].ready(header.timestamp) + ebc_ref_delay_limit(max_log2n);
+    if (ring.nodes[node].beam_at(header.beam, header.timestamp).role != ebc_pkg::RoleOff ||
+        arrival >= limit)
+      ebc_tb_log::error($sformatf("%s: beam %0d stream %0d unit %0d arrived at count %0d before the time base of node %0d was read, and its outcome depends on the lock (late from %0d)",
+                                  link_agent.name, header.beam, header.stream, header.timestamp,
+                                  arrival, node, limit));
   endfunction
 
   // Switch every beam off at one count, wait until every unit before it is decided and check
@@ -935,7 +995,7 @@ class ebc_tb_ring;
     sample_coverage(at);
     report();
     if (ring.error_count() > 0)
-      ebc_tb_log::error($sformatf("ring: reference model reported %0d errors (%0d timing calls)",
+      ebc_tb_log::error($sformatf("ring: reference model reported %0d errors (%0d row writes too close to call)",
                                   ring.error_count(), total_ambiguous()));
   endtask
 
@@ -1068,7 +1128,7 @@ class ebc_tb_ring;
     foreach (agents[i]) packets += agents[i].matched;
     foreach (envs[n]) beams += envs[n].scoreboard.beam_matched;
     ebc_tb_log::info($sformatf("ring: cycle %0d, node0 count %0d, %0d ring packets and %0d beam packets matched",
-                               cycle, now(0), packets, beams));
+                               cycle, clocked(0) ? now(0) : 0, packets, beams));
   endfunction
 
   function void report();

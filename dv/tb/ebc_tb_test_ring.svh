@@ -223,6 +223,7 @@ class ebc_tb_test_ring;
       end
     join
     ring.check_delay_limit();
+    exact_arrivals();
   endtask
 
   // Start every stream of every node with the same epochs, then land the beams
@@ -341,18 +342,17 @@ class ebc_tb_test_ring;
 
   // Know T of every node by core cycle, and hand the model exact arrival
   // counts, so that it decides every packet at its arrival count as the ring
-  // specification does (Receive) and needs no margin around a deadline. A
-  // core reset of a node makes its clock invalid.
+  // specification does (Receive)
   task exact_arrivals();
-    for (int n = 0; n < num_nodes; n++) begin
-      ebc_tb_exact_time clock;
-      calibrate(n, clock);
-      if (!clock.valid) continue;
-      ring.exact[n] = clock;
-      for (int d = 0; d < 2; d++) ring.agent(ring.ring.upstream(n, d), d).exact = clock;
-      ring.ring.nodes[n].margin = 0;
-      ring.ring.nodes[n].early_margin = 0;
-    end
+    for (int n = 0; n < num_nodes; n++) recalibrate(n);
+  endtask
+
+  // Read T of a node again once it is locked. A core reset voids the reading.
+  task recalibrate(int unsigned node);
+    ebc_tb_exact_time clock;
+    envs[node].cp.poll(RegLock, 32'h1, 32'h1, 20000, "lock");
+    calibrate(node, clock);
+    if (clock.valid) ring.set_clock(node, clock);
   endtask
 
   task test_basic();
@@ -863,6 +863,7 @@ class ebc_tb_test_ring;
     fork
       begin
         envs[1].bring_up();
+        recalibrate(1);
         rejoin(1, at);
       end
       begin
@@ -2047,7 +2048,7 @@ class ebc_tb_test_ring;
     // Hand the cut packet to its receiver, which drops it as a CRC failure
     if (flight.emerged == flight.delivered && flight.delivered > 0 && !flight.arrived) begin
       flight.arrived = 1'b1;
-      flight.arrival_count = envs[agent.receiver].tracker.time_base_estimate();
+      flight.arrival_count = ring.now(agent.receiver);
       agent.arrivals++;
     end
   endfunction
@@ -2223,6 +2224,7 @@ class ebc_tb_test_ring;
     fork
       begin
         envs[1].bring_up();
+        recalibrate(1);
         rejoin(1, at);
       end
       measure_catch_up(1, 2, 0);

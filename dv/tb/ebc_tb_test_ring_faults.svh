@@ -457,6 +457,10 @@ class ebc_tb_test_ring_faults extends ebc_tb_test_ring_random;
       if (i == 20000) ebc_tb_log::error($sformatf("node%0d: RAMs not ready 20000 reads after the core reset",
                                                   node));
     end
+
+    // Read the time base again before the inputs come back, so that every
+    // packet the node receives has an exact arrival count
+    recalibrate(node);
     for (int d = 0; d < 2; d++) ring.link(ring.ring.upstream(node, d), d).outage = 1'b0;
     ebc_tb_log::info($sformatf("node%0d: RAMs ready, input links back at count %0d", node,
                                ring.now(node)));
@@ -507,9 +511,6 @@ class ebc_tb_test_ring_faults extends ebc_tb_test_ring_random;
     void'($value$plusargs("ROUNDS=%d", rounds));
     process::self().srandom(int'(seed));
     bring_up();
-
-    // The ingest reset keeps T, so the arrival counts stay exact through it
-    if (with_ingest_reset) exact_arrivals();
 
     // Draw the beams and streams as the random test does, with the length change in
     // the arm that changes the membership

@@ -235,7 +235,6 @@ class ebc_tb_test_ring_overflow extends ebc_tb_test_ring;
     int unsigned first[2];
     int unsigned second[2];
     bring_up();
-    exact_arrivals();
     log2n = 8;
 
     // Wait close to the delay limit at every member. The held unit arrives about 1,600

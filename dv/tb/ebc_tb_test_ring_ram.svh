@@ -56,7 +56,6 @@ class ebc_tb_test_ring_ram extends ebc_tb_test_ring_faults;
     end
     process::self().srandom(int'(seed));
     bring_up();
-    exact_arrivals();
 
     // Draw the beams until some node passes beams on and ends none
     picked = -1;

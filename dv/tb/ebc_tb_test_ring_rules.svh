@@ -163,21 +163,9 @@ class ebc_tb_test_ring_rules extends ebc_tb_test_ring;
   // of another flow whose catch-up is in progress. The decision is made at the
   // arrival count, however late the engine takes the packet.
   task test_arrival_instant();
-    ebc_tb_exact_time clock;
     bring_up();
-    calibrate(1, clock);
-    if (!clock.valid) return;
-    ring.exact[1] = clock;
-    for (int d = 0; d < 2; d++) begin
-      ebc_tb_link_agent agent;
-      agent = ring.agent(ring.ring.upstream(1, d), d);
-      agent.exact = clock;
-      agent.keep_arrivals = 1'b1;
-    end
-
-    // Node 1 is decided on exact arrival counts, so the model needs no margin there
-    ring.ring.nodes[1].margin = 0;
-    ring.ring.nodes[1].early_margin = 0;
+    if (!ring.clocked(1)) return;
+    for (int d = 0; d < 2; d++) ring.agent(ring.ring.upstream(1, d), d).keep_arrivals = 1'b1;
 
     // Beam 0 ends at node 1 with a long deadline, beam 1 passes it with a short one
     add_beam(0, "HT--", 0, 0, 150);
