@@ -342,9 +342,13 @@ class ebc_tb_test_ring;
 
   // Know T of every node by core cycle, and hand the model exact arrival
   // counts, so that it decides every packet at its arrival count as the ring
-  // specification does (Receive)
+  // specification does (Receive). The bring-up has waited for every lock.
   task exact_arrivals();
-    for (int n = 0; n < num_nodes; n++) recalibrate(n);
+    for (int n = 0; n < num_nodes; n++) begin
+      ebc_tb_exact_time clock;
+      calibrate(n, clock);
+      if (clock.valid) ring.set_clock(n, clock);
+    end
   endtask
 
   // Read T of a node again once it is locked. A core reset voids the reading.
