@@ -29,6 +29,7 @@ module packetizer_region_formal #(
   localparam int unsigned TagWidth = 8;
   localparam int unsigned IndexWidth = 4;
   localparam int unsigned NumberWidth = 3;
+  localparam int unsigned AgeBound = 10;
 
   typedef logic [TagWidth-1:0] tag_t;
   typedef logic [IndexWidth-1:0] index_t;
@@ -45,6 +46,12 @@ module packetizer_region_formal #(
   logic           [NumStreams-1:0]                   take;
   logic           [NumStreams-1:0]                   close;
   logic           [NumStreams-1:0]                   abort;
+  logic           [NumStreams-1:0]                   waiting_q;
+  logic           [NumStreams-1:0]                   closed_over;
+  logic           [NumStreams-1:0]                   region_closing;
+  logic           [             4:0]                 entry_age_q        [2*NumStreams];
+  logic           [NumStreams-1:0]                   over_q;
+  logic           [OrderIndexWidth-1:0]              over_entry_q       [NumStreams];
   logic           [NumStreams-1:0]                   region_open;
   logic           [NumStreams-1:0]                   region_granted;
   logic           [NumStreams-1:0][  CountWidth-1:0] region_count;
@@ -173,6 +180,7 @@ module packetizer_region_formal #(
         number_q[s] <= '0;
         words_q[s] <= '0;
         closed_number_q[s] <= '0;
+        waiting_q[s] <= 1'b0;
       end else begin
         if (start[s]) begin
           half_open_q[s] <= half[s];
@@ -181,11 +189,18 @@ module packetizer_region_formal #(
         end else if (take[s]) begin
           words_q[s] <= words_q[s] + 1'b1;
         end
-        if (close[s] || abort[s]) begin
+        if ((close[s] || abort[s]) && !closed_over[s]) begin
           closed_number_q[s] <= number_q[s];
+          waiting_q[s] <= 1'b1;
+        end else if (pick_valid && pick_stream == StreamWidth'(s)) begin
+          waiting_q[s] <= 1'b0;
         end
       end
     end
+
+    // Close as void over the stream's waiting header
+    assign closed_over[s] = (close[s] || abort[s]) && waiting_q[s] &&
+        !(pick_valid && pick_stream == StreamWidth'(s));
   end
 
   // Write each header two cycles after its pick, as the packetizer does
@@ -244,6 +259,7 @@ module packetizer_region_formal #(
       .count_o        (region_count),
       .aged_o         (region_aged),
       .refused_o      (region_refused),
+      .closing_valid_o(region_closing),
       .pick_valid_o   (pick_valid),
       .pick_stream_o  (pick_stream),
       .pick_void_o    (pick_void),
@@ -343,12 +359,13 @@ module packetizer_region_formal #(
       for (int s = 0; s < int'(NumStreams); s++) begin
         if (close[s] || abort[s]) begin
           entry_closed_q[dut.entry_q[s]] <= 1'b1;
-          entry_void_q[dut.entry_q[s]] <= !(close[s] && words_q[s] == 3'(Words - 1));
+          entry_void_q[dut.entry_q[s]] <= !(close[s] && words_q[s] == 3'(Words - 1)) ||
+              closed_over[s];
         end
         if (open_chosen_q[s] && (close[s] || abort[s])) begin
           open_chosen_q[s] <= 1'b0;
           chosen_closed_q <= 1'b1;
-          chosen_whole_q <= close[s] && words_q[s] == 3'(Words - 1);
+          chosen_whole_q <= close[s] && words_q[s] == 3'(Words - 1) && !closed_over[s];
         end
       end
       if (desc_pop) begin
@@ -435,10 +452,15 @@ module packetizer_region_formal #(
         assert (open_chosen_q[s] == (dut.granted_q[s] && entry_alloc_q[dut.entry_q[s]] == chosen));
       end
 `ifdef REGION_OVERRUN
-      // Check no stream closes a packet over the previous one's waiting header
+      // Check every closed entry completes within the bound, and one closed
+      // over a waiting header completes as void in the next cycle
+      for (int e = 0; e < 2 * int'(NumStreams); e++) begin
+        assert (entry_age_q[e] <= AgeBound);
+      end
       for (int s = 0; s < int'(NumStreams); s++) begin
-        assert (!((close[s] || abort[s]) && dut.closing_valid_q[s] &&
-                  !(pick_valid && pick_stream == StreamWidth'(s))));
+        if (over_q[s]) begin
+          assert (dut.order_done_q[over_entry_q[s]] && dut.order_void_q[over_entry_q[s]]);
+        end
       end
 `endif
 
@@ -452,6 +474,34 @@ module packetizer_region_formal #(
   end
 
   assign occupancy = dut.order_tail_q - dut.order_head_q;
+
+`ifdef REGION_OVERRUN
+  // Count the cycles each closed entry waits to complete
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      over_q <= '0;
+      for (int e = 0; e < 2 * int'(NumStreams); e++) begin
+        entry_age_q[e] <= '0;
+      end
+      for (int s = 0; s < int'(NumStreams); s++) begin
+        over_entry_q[s] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < 2 * int'(NumStreams); e++) begin
+        if (OrderIndexWidth'(e - int'(dut.order_head_q)) < occupancy && entry_closed_q[e] &&
+            !dut.order_done_q[e]) begin
+          entry_age_q[e] <= entry_age_q[e] + 1'b1;
+        end else begin
+          entry_age_q[e] <= '0;
+        end
+      end
+      over_q <= closed_over;
+      for (int s = 0; s < int'(NumStreams); s++) begin
+        over_entry_q[s] <= dut.entry_q[s];
+      end
+    end
+  end
+`endif
   assign pending = alloc_count_q - desc_count_q;
 
   // Give every order entry in flight one holder: an open packet, a closed one
@@ -462,6 +512,7 @@ module packetizer_region_formal #(
   logic           [Holders-1:0]                      holder_closed;
   logic           [Holders-1:0]                      holder_void;
   logic           [Holders-1:0][OrderIndexWidth-1:0] holder_entry;
+  logic                                              held;
 
   always_comb begin
     for (int s = 0; s < int'(NumStreams); s++) begin
@@ -488,6 +539,21 @@ module packetizer_region_formal #(
 
   always_comb begin
     if (started_q) begin
+      assert (waiting_q == dut.closing_valid_q);
+      assert (region_closing == dut.closing_valid_q);
+
+      // Keep a holder for every closed entry that has not completed
+      for (int e = 0; e < 2 * int'(NumStreams); e++) begin
+        if (OrderIndexWidth'(e - int'(dut.order_head_q)) < occupancy && entry_closed_q[e] &&
+            !dut.order_done_q[e]) begin
+          held = 1'b0;
+          for (int h = NumStreams; h < int'(Holders); h++) begin
+            held = held || (holder_valid[h] && holder_entry[h] == OrderIndexWidth'(e));
+          end
+          assert (held);
+        end
+      end
+
       for (int h = 0; h < int'(Holders); h++) begin
         if (holder_valid[h]) begin
           assert (OrderIndexWidth'(holder_entry[h] - OrderIndexWidth'(dut.order_head_q)) <

@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 12
+depth 20
 
 [engines]
 abc bmc3

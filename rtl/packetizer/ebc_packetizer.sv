@@ -101,6 +101,7 @@ module ebc_packetizer #(
   logic         [     NumStreams-1:0][CountWidth9-1:0] region_count;
   logic         [     NumStreams-1:0]                  region_aged;
   logic         [     NumStreams-1:0]                  region_refused;
+  logic         [     NumStreams-1:0]                  region_closing;
   logic         [     NumStreams-1:0]                  first;
   logic         [     NumStreams-1:0]                  last;
   logic         [     NumStreams-1:0]                  half;
@@ -191,6 +192,11 @@ module ebc_packetizer #(
     chan_t channel;
 
     assign channel = chan_i[s];
+
+    // Keep the waiting header's fields when the region closes over them
+    logic keep_closing;
+    assign keep_closing = region_closing[s] &&
+        !(header_any && header_stream == stream_id_t'(s));
     logic unused_channel;
     assign unused_channel = ^{channel.channel, channel.saturated};
 
@@ -239,8 +245,8 @@ module ebc_packetizer #(
           flags_q[s] <= flags_q[s] | channel.flags;
         end
 
-        // Close the packet
-        if (close[s] || abort[s]) begin
+        // Close the packet, unless the previous header still waits
+        if ((close[s] || abort[s]) && !keep_closing) begin
           closing_q[s].fmt <= fmt_q[s];
           closing_q[s].log2n <= log2n_q[s];
           closing_q[s].epoch <= epoch_q[s];
@@ -287,6 +293,7 @@ module ebc_packetizer #(
       .count_o        (region_count),
       .aged_o         (region_aged),
       .refused_o      (region_refused),
+      .closing_valid_o(region_closing),
       .pick_valid_o   (header_any),
       .pick_stream_o  (header_stream),
       .pick_void_o    (header_void),

@@ -29,6 +29,7 @@ module ebc_packetizer_region #(
     output logic                 [       NumStreams-1:0][CountWidth-1:0] count_o,
     output logic                 [       NumStreams-1:0]                 aged_o,
     output logic                 [       NumStreams-1:0]                 refused_o,
+    output logic                 [       NumStreams-1:0]                 closing_valid_o,
     output logic                                                         pick_valid_o,
     output logic                 [      StreamWidth-1:0]                 pick_stream_o,
     output logic                                                         pick_void_o,
@@ -103,6 +104,7 @@ module ebc_packetizer_region #(
   logic           [               NumStreams-1:0] close;
   logic           [               NumStreams-1:0] abort;
   logic           [               NumStreams-1:0] refused;
+  logic           [               NumStreams-1:0] closed_over;
   logic           [               NumStreams-1:0] void_written;
   logic           [                          2:0] drop_owed_q      [NumStreams];
 
@@ -175,6 +177,13 @@ module ebc_packetizer_region #(
     assign count_o[s] = count_q[s];
     assign aged_o[s] = &age_q[s];
     assign refused_o[s] = refused[s];
+    assign closing_valid_o[s] = closing_valid_q[s];
+
+    // A packet that ends while the stream's previous header still waits has
+    // no closing slot to go to. It is marked done and void in the order queue
+    // at once, and the waiting header keeps its slot.
+    assign closed_over[s] = (close[s] || abort[s]) && closing_valid_q[s] &&
+        !(pick_valid_o && pick_stream == stream_id_t'(s));
 
     // Shift by the open packet's width, or by the new word's on a start
     assign half = HalfWords && (open_q[s] && !abort[s] ? half_open_i[s] : half_i[s]);
@@ -234,6 +243,8 @@ module ebc_packetizer_region #(
         if (close[s] || abort[s]) begin
           open_q[s] <= 1'b0;
           granted_q[s] <= 1'b0;
+        end
+        if ((close[s] || abort[s]) && !closed_over[s]) begin
           closing_valid_q[s] <= 1'b1;
           closing_q[s].void_packet <= abort[s] || count_q[s] != expected_i[s] - 1'b1;
           closing_q[s].addr <= base_q[s];
@@ -279,7 +290,7 @@ module ebc_packetizer_region #(
         drop_owed_q[s] <= '0;
         drop_o[s] <= 1'b0;
       end else begin
-        drop_owed_q[s] <= drop_owed_q[s] + 3'(refused[s]) + 3'(void_written[s]) -
+        drop_owed_q[s] <= drop_owed_q[s] + 3'(refused[s]) + 3'(void_written[s]) + 3'(closed_over[s]) -
             3'(drop_owed_q[s] != '0);
         drop_o[s] <= drop_owed_q[s] != '0;
       end
@@ -289,7 +300,7 @@ module ebc_packetizer_region #(
                       clk_i, rst_ni)
     `EBC_ASSERT_NEVER(beat_before_grant_a, take[s] && beat_done && !granted_q[s], clk_i, rst_ni)
     `EBC_ASSERT_NEVER(closing_overrun_a,
-                      (close[s] || abort[s]) && closing_valid_q[s] && !(pick_valid_o && pick_stream == stream_id_t'(s)),
+                      closed_over[s] && (entry_q[s] == closing_q[s].entry || order_done_q[entry_q[s]]),
                       clk_i, rst_ni)
     `EBC_ASSERT_NEVER(drop_owed_overflow_a, drop_owed_q[s] == 3'd7, clk_i, rst_ni)
   end
@@ -355,6 +366,14 @@ module ebc_packetizer_region #(
       if (write_valid_q && write_header_q) begin
         order_done_q[write_entry_q] <= 1'b1;
         order_void_q[write_entry_q] <= write_void_q;
+      end
+
+      // Mark packets closed over a waiting header, on entries apart from the header's
+      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+        if (closed_over[stream]) begin
+          order_done_q[entry_q[stream]] <= 1'b1;
+          order_void_q[entry_q[stream]] <= 1'b1;
+        end
       end
       if (order_pop) begin
         order_head_q <= order_head_q + 1'b1;
@@ -497,7 +516,7 @@ module ebc_packetizer_region #(
         end
         if (abort[stream] || close[stream]) begin
           shadow_closed_q[entry_q[stream]] <= 1'b1;
-          shadow_void_q[entry_q[stream]] <= abort[stream] ||
+          shadow_void_q[entry_q[stream]] <= abort[stream] || closed_over[stream] ||
               shadow_words_q[stream] + 1 != int'(expected_i[stream]);
         end
       end

@@ -53,6 +53,7 @@ module ebc_packetizer_spectrum #(
   logic       [     NumStreams-1:0][ CountWidth9-1:0] region_count;
   logic       [     NumStreams-1:0]                   region_aged;
   logic       [     NumStreams-1:0]                   region_refused;
+  logic       [     NumStreams-1:0]                   region_closing;
   logic       [     NumStreams-1:0]                   first;
   logic       [     NumStreams-1:0]                   last;
   logic       [     NumStreams-1:0][SpecWordBits-1:0] words;
@@ -72,6 +73,11 @@ module ebc_packetizer_spectrum #(
     logic      short_packet;
 
     assign value = spec_i[s];
+
+    // Keep the waiting header's fields when the region closes over them
+    logic keep_closing;
+    assign keep_closing = region_closing[s] &&
+        !(header_any && header_stream == stream_id_t'(s));
     assign short_packet = header_q[s].log2n == log2n_t'(Log2NMin);
     assign first[s] = value.chunk_first;
     assign last[s] = value.chunk_last;
@@ -113,8 +119,8 @@ module ebc_packetizer_spectrum #(
               value.word.incomplete;
         end
 
-        // Close the packet
-        if (close[s] || abort[s]) begin
+        // Close the packet, unless the previous header still waits
+        if ((close[s] || abort[s]) && !keep_closing) begin
           closing_q[s] <= header_q[s];
           closing_q[s].flags[SpecFlagRamError] <= header_q[s].flags[SpecFlagRamError] ||
               (close[s] && value.word.incomplete);
@@ -176,6 +182,7 @@ module ebc_packetizer_spectrum #(
       .count_o        (region_count),
       .aged_o         (region_aged),
       .refused_o      (region_refused),
+      .closing_valid_o(region_closing),
       .pick_valid_o   (header_any),
       .pick_stream_o  (header_stream),
       .pick_void_o    (header_void),
