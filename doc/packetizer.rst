@@ -294,6 +294,12 @@ first channel. A void packet keeps its place in the FIFO order, its header is
 marked void, and the reader skips its beats without sending them. It is counted
 as a drop. A new ``chunk_first`` that closes a packet also opens the next one.
 
+Each stream has room for one closed packet that waits for its header to be
+written. A packet that ends while its stream's previous header still waits is
+closed as void without a header and counted as a drop, whether it is whole or
+broken, and the waiting header is kept. This can happen only when other streams
+keep the write port busy with broken chunks.
+
 Drops are counted per stream. When two drops of one stream fall in the same
 cycle, ``drop_o`` pulses on consecutive cycles.
 
