@@ -290,8 +290,8 @@ module ebc_packetizer_region #(
         drop_owed_q[s] <= '0;
         drop_o[s] <= 1'b0;
       end else begin
-        drop_owed_q[s] <= drop_owed_q[s] + 3'(refused[s]) + 3'(void_written[s]) + 3'(closed_over[s]) -
-            3'(drop_owed_q[s] != '0);
+        drop_owed_q[s] <= drop_owed_q[s] + 3'(refused[s]) + 3'(void_written[s]) +
+            3'(closed_over[s]) - 3'(drop_owed_q[s] != '0);
         drop_o[s] <= drop_owed_q[s] != '0;
       end
     end
@@ -300,7 +300,8 @@ module ebc_packetizer_region #(
                       clk_i, rst_ni)
     `EBC_ASSERT_NEVER(beat_before_grant_a, take[s] && beat_done && !granted_q[s], clk_i, rst_ni)
     `EBC_ASSERT_NEVER(closing_overrun_a,
-                      closed_over[s] && (entry_q[s] == closing_q[s].entry || order_done_q[entry_q[s]]),
+                      closed_over[s] &&
+                      (entry_q[s] == closing_q[s].entry || order_done_q[entry_q[s]]),
                       clk_i, rst_ni)
     `EBC_ASSERT_NEVER(drop_owed_overflow_a, drop_owed_q[s] == 3'd7, clk_i, rst_ni)
   end
