@@ -377,6 +377,12 @@ dropped.
    * - ``cut_chunk``
      - One chunk stops before its last channel, exactly one drop on that
        stream and none on the others
+   * - ``broken_burst``
+     - Four-stream builds only. After a whole chunk, stream 3 sends a first
+       channel in each of four slots while the other streams lose their first
+       channels, so that a packet closes over its waiting header. Stream 3
+       counts one to four drops, the others none, and every other packet leaves
+       exact
    * - ``single_bit``
      - Single-bit errors injected into every FIFO write, packets intact
    * - ``reset``

@@ -185,6 +185,11 @@ module tb_packetizer #(
   int                   cut_after;
   bit                   cut_pending;
   bit                   cut_done;
+  bit                   break_pending;
+  bit                   break_done;
+  int                   break_slots;
+  int                   break_left;
+  int                   closed_over_count;
   bit                   pause_request;
   bit                   pause_done;
   int                   pause_at;
@@ -297,10 +302,20 @@ module tb_packetizer #(
       end
       if (feeding && offset % 8 != 7) begin
         position = 7 * int'(offset / 8) + int'(offset % 8);
+
+        // Start the broken chunks
+        if (break_pending && position == 0) begin
+          break_pending = 1'b0;
+          break_done = 1'b1;
+          break_left = break_slots;
+        end
         for (int s = 0; s < NumStreams; s++) begin
           chan_t channel;
           bit    second;
           if (!enable[s]) begin
+            continue;
+          end
+          if (break_left > 0 && s != NumStreams - 1) begin
             continue;
           end
           if (cut_pending && s == cut_stream && position > cut_after) begin
@@ -318,6 +333,9 @@ module tb_packetizer #(
           channel.epoch = 16'(epoch[s]);
           channel.chunk_first = position == 0;
           channel.chunk_last = position == ChunkChannels - 1;
+          if (break_left > 0) begin
+            channel.chunk_first = 1'b1;
+          end
           if (log2n[s] == 8) begin
             channel.channel = 13'(position % (ChunkChannels / 2));
           end else begin
@@ -338,6 +356,13 @@ module tb_packetizer #(
           if (cut_pending && s == cut_stream && position == cut_after) begin
             model.forget(s);
           end
+          if (break_left > 0) begin
+            model.forget(s);
+          end
+        end
+
+        if (break_left > 0) begin
+          break_left--;
         end
       end
     end
@@ -1185,6 +1210,55 @@ module tb_packetizer #(
     end_case("cut_chunk", 1'b0, cut_done && drops[cut_stream] == 1 && total(drops) == 1);
   endtask
 
+  // Count packets that end while their stream's previous header still waits
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < NumStreams; s++) begin
+        if ((dut.u_region.close[s] || dut.u_region.abort[s]) && dut.u_region.closing_valid_q[s] &&
+            !(dut.u_region.pick_valid_o && int'(dut.u_region.pick_stream) == s)) begin
+          closed_over_count++;
+        end
+      end
+    end
+  end
+
+  // Break the chunks that follow a whole one. The last stream sends a first
+  // word in each of the first four slots while the others lose their first
+  // channels, so that its own new packet is granted at once while its
+  // previous header still waits behind the other streams' beats and headers.
+  // Every first word opens at most one packet, and every packet of the broken
+  // chunk must be void and counted. The chunks before and after must leave
+  // exact.
+  task automatic case_broken_burst();
+    bit bounded;
+    begin_case("broken_burst");
+    set_streams(FmtC8, FmtC8, FmtC4, FmtC8, 13, 13, 13, 13);
+    ready_percent = 100;
+    break_slots = 4;
+    break_done = 1'b0;
+    closed_over_count = 0;
+    fork
+      run_chunks(6);
+      begin
+        repeat (2 * ChunkPeriodCycles) @(posedge clk);
+        break_pending = 1'b1;
+      end
+    join
+    drain();
+
+    bounded = 1'b1;
+    for (int s = 0; s < NumStreams; s++) begin
+      if (s == NumStreams - 1 ? drops[s] < 1 || drops[s] > break_slots : drops[s] != 0) begin
+        $display("  stream %0d: %0d drops for a chunk broken by %0d first words", s, drops[s],
+                 break_slots);
+        bounded = 1'b0;
+      end
+      missing[s] += drops[s];
+    end
+    $display("  %0d packets closed over a waiting header", closed_over_count);
+    end_case("broken_burst", 1'b0, break_done && bounded && closed_over_count > 0);
+  endtask
+
   task automatic case_single_bit();
     begin_case("single_bit");
     set_streams(FmtC8, FmtC4, FmtC8, FmtC4, 13, 12, 11, 10);
@@ -1826,6 +1900,11 @@ module tb_packetizer #(
     cut_pending = 1'b0;
     cut_stream = 0;
     cut_after = 0;
+    break_pending = 1'b0;
+    break_done = 1'b0;
+    break_slots = 0;
+    break_left = 0;
+    closed_over_count = 0;
     pause_request = 1'b0;
     pause_done = 1'b0;
     pause_at = 0;
@@ -1878,6 +1957,7 @@ module tb_packetizer #(
     if (case_on("absorb")) case_absorb();
     if (case_on("long_stall")) case_long_stall();
     if (case_on("cut_chunk")) case_cut_chunk();
+    if (NumStreams == 4 && case_on("broken_burst")) case_broken_burst();
     if (case_on("single_bit")) case_single_bit();
     if (case_on("reset")) case_reset();
     if (case_on("slow_chunk")) case_slow_chunk();
