@@ -294,6 +294,12 @@ first channel. A void packet keeps its place in the FIFO order, its header is
 marked void, and the reader skips its beats without sending them. It is counted
 as a drop. A new ``chunk_first`` that closes a packet also opens the next one.
 
+Each stream has room for one closed packet that waits for its header to be
+written. A packet that ends while its stream's previous header still waits is
+closed as void without a header and counted as a drop, whether it is whole or
+broken, and the waiting header is kept. This can happen only when other streams
+keep the write port busy with broken chunks.
+
 Drops are counted per stream. When two drops of one stream fall in the same
 cycle, ``drop_o`` pulses on consecutive cycles.
 
@@ -371,6 +377,12 @@ dropped.
    * - ``cut_chunk``
      - One chunk stops before its last channel, exactly one drop on that
        stream and none on the others
+   * - ``broken_burst``
+     - Four-stream builds only. After a whole chunk, stream 3 sends a first
+       channel in each of four slots while the other streams lose their first
+       channels, so that a packet closes over its waiting header. Stream 3
+       counts one to four drops, the others none, and every other packet leaves
+       exact
    * - ``single_bit``
      - Single-bit errors injected into every FIFO write, packets intact
    * - ``reset``
