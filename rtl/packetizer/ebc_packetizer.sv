@@ -195,8 +195,7 @@ module ebc_packetizer #(
 
     // Keep the waiting header's fields when the region closes over them
     logic keep_closing;
-    assign keep_closing = region_closing[s] &&
-        !(header_any && header_stream == stream_id_t'(s));
+    assign keep_closing = region_closing[s] && !(header_any && header_stream == stream_id_t'(s));
     logic unused_channel;
     assign unused_channel = ^{channel.channel, channel.saturated};
 

@@ -299,10 +299,10 @@ module ebc_packetizer_region #(
     `EBC_ASSERT_NEVER(hold_overrun_a, take[s] && beat_done && hold_valid_q[s] && !hold_grant[s],
                       clk_i, rst_ni)
     `EBC_ASSERT_NEVER(beat_before_grant_a, take[s] && beat_done && !granted_q[s], clk_i, rst_ni)
-    `EBC_ASSERT_NEVER(closing_overrun_a,
-                      closed_over[s] &&
-                      (entry_q[s] == closing_q[s].entry || order_done_q[entry_q[s]]),
-                      clk_i, rst_ni)
+    `EBC_ASSERT_NEVER(
+        closing_overrun_a,
+        closed_over[s] && (entry_q[s] == closing_q[s].entry || order_done_q[entry_q[s]]), clk_i,
+        rst_ni)
     `EBC_ASSERT_NEVER(drop_owed_overflow_a, drop_owed_q[s] == 3'd7, clk_i, rst_ni)
   end
 

@@ -76,8 +76,7 @@ module ebc_packetizer_spectrum #(
 
     // Keep the waiting header's fields when the region closes over them
     logic keep_closing;
-    assign keep_closing = region_closing[s] &&
-        !(header_any && header_stream == stream_id_t'(s));
+    assign keep_closing = region_closing[s] && !(header_any && header_stream == stream_id_t'(s));
     assign short_packet = header_q[s].log2n == log2n_t'(Log2NMin);
     assign first[s] = value.chunk_first;
     assign last[s] = value.chunk_last;
