@@ -243,12 +243,12 @@ measured on the RTL that CI runs.
 
 Features not built yet:
 
-- Two proofs are bounded, because induction did not close for them: the
-  commit engine (22 cycles, with a command in every cycle the engine takes
-  one, which reaches four commands with a landing and a copy between them)
-  and the packetizer regions (22 and 19) (`doc/verification.rst`, Formal
-  proofs). The two sides of the ingest are proved apart, each against its
-  own model of the crossing FIFOs.
+- The packetizer region's data proof is bounded (19 cycles), because its
+  induction step kept finding unreachable states and the solver ran past 7
+  minutes with the assertions that excluded them. The commit engine and the
+  region's descriptor proof now close by induction (`doc/verification.rst`,
+  Formal proofs). The two sides of the ingest are proved apart, each against
+  its own model of the crossing FIFOs.
 - A receive header is kept in flops, not in a SECDED RAM, because the engine
   reads the head entry in the cycle after it moves the pick pointer and a
   rewind moves it back to the oldest entry. The flow's memory limit is raised
@@ -407,12 +407,42 @@ Weaknesses found and not fixed:
 - Ring: a run of forwarded or mismatched packets of one flow replays every
   packet behind the first, so such runs through a node outside the beam go
   about three times slower. No test measures this.
-- Ring: `ring_random_e`, `ring_faults_a` and the rule tests read the time
-  base of every node and give the reference model exact arrival counts.
-  `ring_random_a` to `_d` and `ring_faults_b` and `_c` still give it an
-  estimate, and it stops with timing too close to call for a packet that
-  arrives within 8 samples of a deadline. A core reset voids a node's
-  reading, which `ring_random_d` and `ring_faults_c` make.
+- Ring: every four-node test reads the time base of every node and gives
+  the reference model exact arrival counts, and a node that had a core reset
+  is read again after it locks. `ring_middle_reset` and
+  `ring_middle_reset_midpacket` bring links back before the lock, and a
+  packet in that window is accepted only where the outcome does not depend
+  on the lock instant. `ring_faults_b` still estimates when skew rows are
+  written, with a 100-sample margin around an injection.
+- Ring: doc/ring.rst restarts the flows of the direction engines after a
+  relock or a loss of lock, while a loss of lock leaves T running
+  (doc/ingest.rst), so a loss-of-lock pulse would restart every flow while
+  beams run. No test makes a loss of lock or a relock on a node whose beams
+  run across it, and `top_relock` relocks a single node.
+- Ring: the deadline check of a packet that arrived while the time base was
+  unlocked is not reached by any test, because it needs T to move back at a
+  relock. The engine's catch-up state is kept across a relock, and no test
+  shows whether a packet left in a catch-up trips the `due_after_catch_a`
+  assertion when it is decided again.
+- Packetizer: a `chunk_first` that arrives while its stream's packet is open
+  but before its space is granted (one to `NumStreams` cycles after the
+  packet's own `chunk_first`) is taken as a payload word, so after two
+  broken chunks in a row a packet can leave whole with channels of two
+  chunks. This was seen in a unit testbench run and is in no committed test.
+  A dump packet closed over a waiting header (the spectrum region has the
+  same guard as the antenna region) is reached by no test.
+- Packetizer: the unit case `mixed_load` checks every drop against the drop
+  rules from the ports, and drops inside the read window (at most 16 beats)
+  cannot be decided there, so they are counted, not judged. The reader's
+  turn between the engines and the dump packets is not checked.
+- Coverage: Verilator 5.052 never counts an if-arm that ends in a `return`,
+  nor the arms of a compare of a loop index with constants, so the
+  saturation and clamp arms of the FFT stage, resampler, rotator, beam lanes
+  and beam requantizer and the branches of `ebc_counters` show as missed,
+  although the tests take them, which the counts of the enclosing blocks
+  show. No exclusion is made for them. The functions that run
+  only at elaboration (`ebc_mac_sum`, the twiddle step table) show as missed
+  lines.
 - Ring: `ring_hold_dropped` sends its dropped packets one every 3 cycles,
   because back to back they overflow the receive queue for other flows,
   which the model cannot predict. The unit case `hold_dropped` holds the
@@ -461,5 +491,6 @@ Weaknesses found and not fixed:
   decides a beat only 8 samples inside the playout. `top_relock` arms and
   relocks on one node only, so whether a relock resets the ring flows is not
   checked. The scoreboard's check that every output follows the landing in
-  force for its count has not been shown to fail on a deliberately wrong
-  model.
+  force for its count was shown to fail on a copy of the model that lands a
+  change one frame late and on one that applies it to the neighbouring
+  stream (`dv/tb/README.rst`).
