@@ -196,15 +196,15 @@ does not install:
 
 | Target | What it runs | Last passed |
 |---|---|---|
-| `make test-throughput` (`tb-long-throughput`) | four nodes at 8,192 points with ten beams, 200,000 samples per stream | passed on this release's RTL before the beam banks were sized from the receive queue depth, see Measured results |
-| `make test-long`, `make tb-long-<name>` | every long form of `dv/tests/cases/long_tests.txt`, among them the tb13 random tests with the whole resampler table (`+WIDE=1 +STEPS=60`) and the four-node fault tests with `+ROUNDS=4` | all 52 passed on this release's RTL before the beam banks were sized from the receive queue depth (`make -j4 test-long`), see Known issues |
+| `make test-throughput` (`tb-long-throughput`) | four nodes at 8,192 points with ten beams, 200,000 samples per stream | passed on the final RTL of this release, see Measured results |
+| `make test-long`, `make tb-long-<name>` | every long form of `dv/tests/cases/long_tests.txt`, among them the tb13 random tests with the whole resampler table (`+WIDE=1 +STEPS=60`) and the four-node fault tests with `+ROUNDS=4` | all 52 passed on the RTL before this release's last two RTL changes, and 24 of them on the final RTL before that run was stopped, see Known issues |
 | `make test-model-eval-long` | model evaluator over 10 s segments of two geometries and both delay limits | on the RTL of the figure under Measured results |
 | `make model` | the two Murphi models of the ring (Debian package rumur) | on this release's ring rules: `ring_msg` 1,443,941 states in 204 s, `ring_pipe` 3,212,088 states in 96 s |
 | `make synth`, `make synth-<unit>` | the OpenROAD flow's synthesis of every unit of a build (`SYNTH_BUILD`, default `default`) on ASAP7 from one config and SDC, static timing at the slow corner, and one table of the units | every unit of both builds passes, see Measured results |
 | `make pnr`, `make pnr-<unit>` | place and route of the reduced build's partitions, one flow run each, with setup and hold at the slow and fast corners | 31 partitions pass, the others not run or stopped, see Known issues |
 | `make mutants-eqy` | every equivalence proof of surviving deliberate test bugs with all of its controls (`make mutants` runs the proofs with two controls) | see `dv/mutants/survivors.rst` |
-| `make formal-faults` | each proof's harness on a copy with its deliberate test bug (`dv/formal/faults.tsv`), which must fail; `FAULTS=<proof>:<label>` picks rows | every row caught (10 of 10), on the RTL of the multiply-add and packetizer changes |
-| `make test-reduced`, `make tb-reduced-<name>` | the single-node tests of `dv/tests/cases/reduced_tests.txt` (`top_basic`) on a harness with the reduced build's top parameters, which `make netlist-top-test` uses | `top_basic` passed on the RTL and with the netlists of 11 reduced units in place (`syn/README.rst`, Netlist checks) |
+| `make formal-faults` | each proof's harness on a copy with its deliberate test bug (`dv/formal/faults.tsv`), which must fail; `FAULTS=<proof>:<label>` picks rows | 13 rows; the rows of `commit`, the three packetizer region proofs and `mac_sum` were run on this release's harnesses and caught, the other eight were caught on the previous release's |
+| `make test-reduced`, `make tb-reduced-<name>` | the single-node tests of `dv/tests/cases/reduced_tests.txt` (`top_basic`) on a harness with the reduced build's top parameters, which `make netlist-top-test` uses | `top_basic` passed on the RTL and with the netlist of each of the 12 reduced units in place, a few at a time, the packetizer's from the RTL before its region fix (`syn/README.rst`, Netlist checks) |
 | `make mutants-cases` | every named case of the deliberate test bugs on the unchanged tree, where each must pass | every case of the drawn rows, the top-level tests of the hand-placed rows not run (`dv/mutants/survivors.rst`) |
 
 ## Measured results
@@ -221,7 +221,7 @@ does not install:
 | Reconfiguration: a change of stream 1 from 1,024 to 256 points and from 8+8 to 4+4 lands at its armed count, the other streams stay identical to a run without the change (every chunk compared, 40 per stream), first valid new-mode frame | within nine frames | lands at the armed count, other streams identical, the eighth frame | `make test-top` (`top_reconfig`) |
 | Ingest beat to output header, constant per stream | fixed | 2,802 to 2,828 samples by stream at 1,024 points, 17,153 samples at 8,192 points, each constant over the run | `make test-top` |
 | Output against the reference model, single node | bit-exact | every packet equal in every passing single-node test, including arms, the interpolator crossing an integer inside a frame, random settings and spectrometer dumps | `make test-top` |
-| Throughput: four streams at 8,192 points, ten beams, four nodes, 204,800 samples per stream counted from the first valid frame | no blanked or flagged sample, every link under 75 % | no flagged antenna or beam packet, no fault counted, 2,560 packets per node equal to the model; link load 73.68 % and 73.64 % on the two most loaded links, 44.17 % to 58.94 % on the others (link counters), on the RTL before the beam banks were sized from the receive queue depth | `make test-throughput` (outside CI, 2,593 s) |
+| Throughput: four streams at 8,192 points, ten beams, four nodes, 204,800 samples per stream counted from the first valid frame | no blanked or flagged sample, every link under 75 % | no flagged antenna or beam packet, no fault counted, 2,560 packets per node equal to the model; link load 73.68 % and 73.64 % on the two most loaded links, 44.18 % to 58.93 % on the others (link counters), on the final RTL | `make test-throughput` (outside CI, 443 s) |
 | Ring link load from the link counters, five beams in one direction at 256 points on the four-node harness | under 75 % (the throughput target's figure) | 73.61 % to 73.72 % on the three loaded links | `make test-ring` (`ring_five_beams_256`) |
 | Ring link load, six beams in one direction at 256 points | 88 % in the ring specification (Ring load), no drop | 88.32 % to 88.36 % on the three loaded links, no drop, every packet equal to the model | `make test-ring` (`ring_six_beams_256`) |
 | Slow-corner setup slack by unit after synthesis, default build, cell delays only, each unit port budgeted at 55 % of the period (`syn/README.rst`) | no negative slack at 437.5 MHz (core) and 250 MHz (ingest) | ring +101.5 ps (1,089,119 cells, 932 macros, on the RTL before the receive queue kept the lock state per packet), packetizer +300.6 ps (179,422, 90), fft +55.8 ps (143,398, 127), control +280.6 ps (97,540), resampler +252.8 ps (74,207, 9), pfb +82.8 ps (61,523, 60), spectrometer +19.7 ps (60,847, 224), model_eval +138.4 ps (28,523), rotator +360.3 ps (16,139), channel +314.0 ps (14,031, 7), ingest +443.0 ps core and +1,075.3 ps ingest (10,145, 3), ecc_merge +695.8 ps (448), scrub +817.3 ps (140); no failing endpoint in any unit; the whole build at least 2,706,064 cells and 2,061 macros without the top's own logic, summed from these reports (`make synth-table` fails until the ring is synthesized again) | `make synth-<unit>` (outside CI) |
@@ -230,9 +230,7 @@ does not install:
 | Line and branch coverage of the default build's RTL (Verilator's line and branch points), per RTL folder and in total, and the test plan's cover points | at least 90 % of lines and 90 % of branches per unit and in total, every cover point hit | over the CI tests of one `.ci/run` of this release: 98.6 % of lines (931 of 944) and 97.6 % of branches (1,369 of 1,403), every folder at or above 96.8 % of lines and 90.9 % of branches (the rotator's 20 of 22); every cover bin of the single-node and four-node covergroups hit, with `top_lengths_c` taking the 13 length-change pairs that were excluded before | `make coverage` |
 | Four-node ring against the reference model | bit-exact | every ring, beam and antenna packet equal in every passing four-node test | `make test-ring` |
 
-The throughput figures were measured on this release's RTL before its last
-change, which sized the beam banks of the packetizer from the receive queue
-depth. The link loads of `ring_five_beams_256` and `ring_six_beams_256` were
+The throughput figures were measured on the final RTL of this release. The link loads of `ring_five_beams_256` and `ring_six_beams_256` were
 measured on an earlier release, before the ring's pick order and delay limit
 changed, and were not taken again. The four-node bit-exact row and the
 coverage come from the CI run of this release, and the synthesis figures from
@@ -299,11 +297,16 @@ Targets not met or not measured:
   reduced ring were synthesized on the final RTL.
 - The whole reduced netlist (`make synth-top SYNTH_BUILD=reduced`) has not
   been synthesized from this RTL. `make netlist-top-test NETLIST_BUILD=reduced`
-  ran `top_basic` on the reduced harness with the netlists of 11 of the 12
+  ran `top_basic` on the reduced harness with the netlist of each of the 12
   reduced units in place, a few units at a time, and every run passed (48
-  packets of both streams equal to the model). The packetizer's netlist was
-  not run in it, and the four largest netlists together stopped at 5.5 GB of
-  Verilator memory. The test uses the project's own models of the two ASAP7
+  packets of both streams equal to the model). The packetizer's netlist
+  (from the RTL before its region fix) ran alone and peaked at 3.1 GB, and
+  `top_basic` forms no beam and leaves the spectrometer off, so its beam and
+  dump paths saw only reset. All twelve in one build reached 5.1 GB and did
+  not finish the Verilator step in 25 minutes, and none of the Verilator
+  options tried lowered the peak (`syn/README.rst`, Netlist checks). The
+  ring's netlist was not checked from X, because Icarus passed 6 GB while
+  elaborating it. The test uses the project's own models of the two ASAP7
   flops (`syn/ebc_asap7_flops.sv`), because Verilator 5.052 gave a flop fed
   straight from another flop the new value with the flow's models, which
   Icarus did not. `make netlist-xcheck` passed on every reduced unit but the
@@ -334,7 +337,7 @@ Targets not met or not measured:
   | `top_basic` (seed 1) before and after the SECDED encoder and decoder compute their parity from constant masks instead of a loop over every code position | 76.4 s before, 16.3 s after, the same log line for line | the simulator of `make tb-run-top_basic`, run directly |
   | Four-node tests in the CI run, after that change | 146 s (`ring_random_e`) and 197 s (`ring_random_d`), against 411 to 1,059 s of wall time per four-node test in the run before | `make test` in `.ci/run` |
   | Hand-placed rows in the CI run, with the harness from the cache | H1 90 s (2 of 54 C++ files compiled), H2 221 s (4 of 92), H3 67 s (1 of 54), against 1,061 s and 1,827 s for H1 and H2 in the run before | `make mutants` in `.ci/run` |
-  | Receive queue proof, passed | 397 s (1,564 s wall-clock) | `make formal-ring_rx` |
+  | Receive queue proof, passed | 397 s (1,564 s wall-clock) in that release; 13 s in a run of this release at 8 data slots | `make formal-ring_rx` |
 
   The new SECDED encoder and decoder were proved equal to the old ones by a
   Yosys miter and `sat` at every data width from 1 to 80 bits and at 120 and
@@ -347,13 +350,15 @@ Targets not met or not measured:
 No test case fails and stays in. `dv/known_failures.txt` lists only
 deliberate test bugs.
 
-The long forms (`make test-long`) ran once, on the RTL before the last RTL
-change of this release, which sized the beam banks from the receive queue
-depth and touches only the packetizer's beam region. All 52 passed
-(`make -j4 test-long`, about 70 minutes beside CI and the layouts), among
-them `throughput` in 2,593 s, `top_random_d` in 2,950 s, `top_random_e` in
-2,579 s and `ring_outage_longest_deadline` in 742 s. The run after that
-change was not made.
+The long forms (`make test-long`) ran twice. On the RTL before this
+release's last two RTL changes (the packetizer region's close over a waiting
+header and the ring's lock state per packet), all 52 passed (`make -j3
+test-long`, 71 minutes beside the layouts). On the final RTL, 24 passed and
+none failed before the run was stopped to give the CI run the machine:
+`top_full13`, `top_lengths`, `top_spectrometer_ecc`, `throughput` (443 s),
+`top_random_d` (917 s), `ring_faults_a`, `ring_outage_longest_deadline` and
+17 other ring tests. The other 28, among them `top_random_e` and
+`ring_random_a` to `_f`, were not run on the final RTL.
 
 Deliberate test bugs that are not killed (listed in `dv/known_failures.txt`,
 details in `dv/mutants/survivors.rst`):
@@ -371,14 +376,15 @@ details in `dv/mutants/survivors.rst`):
   logical shift in the rounding of `ebc_mac_sum`) is proved at the
   resampler's and the pfb's sizes.
 - M140 (the phase-word decode of a beam bank widened with `||`) survives
-  `test-commit` and `test-control` in both configurations, because no case
-  reads or writes a beam word outside the phase words and checks the phase
-  words after it.
+  `test-control` `beam_words`, which writes, reads back and lands every word
+  of every beam bank of the default build. Every unmapped word is refused
+  with PSLVERR and reads 0, so the fault looks masked by the control block's
+  address decode, but the bank's read register differs on such a read, so
+  the register-matching proof of `make mutants` cannot show it, and no
+  sequential proof was made.
 - M156 (a reset value of ones for the valid pipeline inside `ebc_mac_sum`)
-  survives `exact_n1024`. That pipeline only qualifies the saturation flag,
-  which after reset rises only if the unreset product registers hold a
-  saturating sum. The fault of M13 on the valid that the pfb reads runs as
-  M161 and is killed.
+  is now killed by `make formal-mac_sum`, which proves at both tree sizes
+  that the saturation flag rises only for a valid input since reset.
 - M05, M08, M09, M11, M13, M14, M22, M23, M24, M33, M37, M38, M41, M43, M44, M45,
   M46, M48, M49, M50, M56, M58, M59, M63, M65, M66, M67, M70, M72, M79, M81,
   M84, M85, M91, M96 and H2 can no longer be placed, because their lines were
