@@ -360,6 +360,11 @@ none failed before the run was stopped to give the CI run the machine:
 17 other ring tests. The other 28, among them `top_random_e` and
 `ring_random_a` to `_f`, were not run on the final RTL.
 
+M156 (a reset value of ones for the valid pipeline inside `ebc_mac_sum`),
+which survived the previous release, is killed by `make formal-mac_sum`, which
+proves at both tree sizes that the saturation flag rises only for a valid
+input since reset.
+
 Deliberate test bugs that are not killed (listed in `dv/known_failures.txt`,
 details in `dv/mutants/survivors.rst`):
 
@@ -382,9 +387,6 @@ details in `dv/mutants/survivors.rst`):
   address decode, but the bank's read register differs on such a read, so
   the register-matching proof of `make mutants` cannot show it, and no
   sequential proof was made.
-- M156 (a reset value of ones for the valid pipeline inside `ebc_mac_sum`)
-  is now killed by `make formal-mac_sum`, which proves at both tree sizes
-  that the saturation flag rises only for a valid input since reset.
 - M05, M08, M09, M11, M13, M14, M22, M23, M24, M33, M37, M38, M41, M43, M44, M45,
   M46, M48, M49, M50, M56, M58, M59, M63, M65, M66, M67, M70, M72, M79, M81,
   M84, M85, M91, M96 and H2 can no longer be placed, because their lines were
