@@ -344,7 +344,10 @@ Both resets are asserted asynchronously and released through synchronizers.
 Number the rising edges of the ingest clock that sample both resets high (after
 their synchronizers) as R1, R2 and so on, and the later edges that see the RAM
 clear finished (LOCK bit 1) as E1, E2 and E3. TREADY is high from the cycle after
-E3, so after an ingest reset alone the first transfer is at R6. The RAM clear
+E3, so after an ingest reset alone the first transfer is at R6. The ingest reset
+is released through a two-stage synchronizer, so R1 is the third edge that
+samples rst_ingest_ni high at the port, and an ingest reset alone gives its
+first transfer at the eighth. The RAM clear
 after a core reset takes one cycle per word of the deepest RAM.
 
 .. list-table::
@@ -459,7 +462,8 @@ PSLVERR. Its reason is given in ARM_RESULT.
    * - Beam LAUNCH_DELAY or DEADLINE above the delay limit of the build (ring
        specification, Limits)
      - write
-   * - TBL_DATA with TBL_SEL.table 3 (beam). It is not built in this release.
+   * - TBL_DATA with TBL_SEL.table 3 to 15. The beam table (3) is not built in
+       this release.
      - read or write
    * - TBL_DATA with TBL_INDEX at or above the table size (7 Nmax / 8 gain
        entries per bank, 24,576 resampler coefficients, 8 Nmax prototype
@@ -552,10 +556,10 @@ STATUS.arm_reject and its reason code, and its targets are unlocked again when
 the check ends.
 
 A cancel removes a pending arm. You write the arm's count to ARM_COUNT and 1
-to ARM_CMD.cancel. ARM_TARGETS is not used. The cancel is refused with reason
-``NO_ARM`` when no arm is pending or draining at that count, and with reason
-``TOO_LATE`` when C is at or before T + 256, because the landing may already
-have reached a unit. A cancel that is accepted returns every target of that
+to ARM_CMD.cancel. ARM_TARGETS is not used. A cancel is refused only as
+``NO_ARM`` or ``TOO_LATE``: with reason ``NO_ARM`` when no arm is pending or
+draining at that count, and with reason ``TOO_LATE`` when C is at or before
+T + 256, because the landing may already have reached a unit. A cancel that is accepted returns every target of that
 arm to idle, and the shadow banks keep what you wrote. A refused cancel sets
 STATUS.arm_reject. ARM_RESULT.cancel is set for the result of a cancel.
 

@@ -19,7 +19,7 @@ TABLE_TIMEOUT = 64
 
 ARM_REASONS = [
     ("OK", "Accepted"),
-    ("UNLOCKED", "The time base is not locked"),
+    ("UNLOCKED", "Arm: the time base is not locked"),
     ("TARGETS", "The mask is empty, or names a stream at or above NumStreams, or a beam when BeamEnable is clear"),
     ("PAST", "C is at or before T + 1,024"),
     ("BUSY", "A named target already has an arm pending or draining"),
@@ -329,7 +329,8 @@ BEAM_BANK = Block("Beam banks", "BEAM_", 0x2000, [("n", "beams", 0x100), ("b", "
         one("step", 0, "Phase step"), ("i", "streams", 8)),
     Reg("PHASE", 0x14, "RW", "Phase of kept channel 0 for stream i",
         one("phase", 0, "Phase"), ("i", "streams", 8)),
-], "Bank b of beam n. Bank 0 is active after reset. Present when BeamEnable is set.", directed=True)
+], "Bank b of beam n. Bank 0 is active after reset. Present when BeamEnable is set. Index i is a stream "
+    "below NumStreams, and the words of other streams are not mapped.", directed=True)
 
 BLOCKS = [GLOBAL, NODE_COUNTERS, STREAM_COUNTERS, STREAM_RING_COUNTERS, SPEC_COUNTERS, TABLE,
           RAM_COUNTERS, STREAM_INGEST_COUNTERS, LINK_COUNTERS, STREAM, STREAM_BANK, BEAM_BANK]
