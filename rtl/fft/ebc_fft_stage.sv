@@ -276,9 +276,12 @@ module ebc_fft_stage #(
 
   `EBC_ASSERT_INIT(stage_range_a, Stage >= 1 && Stage <= Log2NLimit)
   `EBC_ASSERT_KNOWN(valid_known_a, valid_i, clk_i, rst_ni)
+
+  // Check samples of enabled frames only. A stopped stream carries the
+  // power-up words of the unreset flop lines until they are flushed.
   `EBC_ASSERT(
       symmetric_input_a,
-      !valid_i || (data_i.re != -part_t'(1 << (FftWidth - 1)) && data_i.im != -part_t'(1 << (FftWidth - 1))),
+      !(valid_i && enable_i) || (data_i.re != -part_t'(1 << (FftWidth - 1)) && data_i.im != -part_t'(1 << (FftWidth - 1))),
       clk_i, rst_ni)
 
 endmodule
