@@ -45,6 +45,8 @@ CASES = {
                                     seed=19),
     "resize_n512_n256_n1024": dict(max_log2n=10, plan=[(9, 8), (8, 8, 512), (10, 9)], kind="random",
                                    seed=20),
+    "powerup_lines_n1024": dict(max_log2n=10, plan=[(10, 10)], kind="random", seed=24,
+                                powerup=-(1 << (chan_model.WIDTH - 1))),
     "exact_n8192": dict(max_log2n=13, plan=[(13, 9)], kind="random", seed=15),
     "accuracy_n8192": dict(max_log2n=13, plan=[(13, 10)], kind="gauss", seed=16),
     "lengths_max8192": dict(max_log2n=13,
@@ -449,7 +451,11 @@ def main():
         os.remove(out_path)
     log(f"running {args.sim}")
     try:
-        run = subprocess.run([args.sim, f"+dir={args.dir}"], timeout=args.timeout, check=False)
+        command = [args.sim, f"+dir={args.dir}"]
+        if "powerup" in case:
+            log(f"flop delay lines power up at {case['powerup']}")
+            command.append(f"+powerup_word={case['powerup']}")
+        run = subprocess.run(command, timeout=args.timeout, check=False)
         sim_ok = run.returncode == 0
         if not sim_ok:
             log(f"testbench exited with code {run.returncode}")

@@ -130,6 +130,28 @@ module tb_channelizer;
 
   assign tbl_rsp = pfb_tbl_rsp | chan_tbl_rsp;
 
+  // Power up the flop delay lines with a chosen word. The lines have no reset,
+  // so any word is a legal power-up state.
+  localparam int unsigned LineWordBits = $bits(frame_flags_t) + $bits(cplx18_t);
+
+  for (genvar link = 0; link < MaxLog2N; link++) begin : gen_powerup
+    localparam int unsigned Span = 1 << (MaxLog2N - 1 - link);
+
+    if (Span * LineWordBits <= 4096) begin : gen_line
+      initial begin
+        int word;
+        if ($value$plusargs("powerup_word=%d", word)) begin
+          for (int position = 0; position < Span; position++) begin
+            u_fft.gen_stage[link].u_stage.gen_flop.line_q[position].data.re = FftWidth'(word);
+            u_fft.gen_stage[link].u_stage.gen_flop.line_q[position].data.im = FftWidth'(word);
+          end
+          $display("tb_channelizer: stage %0d delay line powers up at %0d",
+                   Log2NLimit + 1 - MaxLog2N + link, word);
+        end
+      end
+    end
+  end
+
   // Core clock, 16 time units
   initial begin
     clk = 1'b0;

@@ -8,7 +8,8 @@ CHAN_RTL := $(addprefix -f ,rtl/common.f rtl/pfb.f rtl/fft.f rtl/channel.f)
 CHAN_FLAGS := $(VFLAGS_MAIN) -Wall -Irtl/include -O2 -CFLAGS -O1 --x-assign unique --x-initial unique
 
 CHAN_CASES_10 := exact_n1024 saturate_n1024 exact_n512_max1024 exact_n256_max1024 \
-  ecc_history_n1024 ecc_delay_n1024 ecc_reorder_n1024 resize_n1024_n512 resize_n1024_n256_n1024 resize_n512_n256_n1024
+  ecc_history_n1024 ecc_delay_n1024 ecc_reorder_n1024 resize_n1024_n512 resize_n1024_n256_n1024 resize_n512_n256_n1024 \
+  powerup_lines_n1024
 CHAN_CASES_13 := exact_n8192 accuracy_n8192 lengths_max8192
 CHAN_CASES := $(CHAN_CASES_13) $(CHAN_CASES_10)
 
