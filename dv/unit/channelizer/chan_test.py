@@ -451,7 +451,9 @@ def main():
         os.remove(out_path)
     log(f"running {args.sim}")
     try:
-        command = [args.sim, f"+dir={args.dir}"]
+        # Start every flop from a random value, seeded by the case
+        command = [args.sim, f"+dir={args.dir}", "+verilator+rand+reset+2",
+                   f"+verilator+seed+{case['seed']}"]
         if "powerup" in case:
             log(f"flop delay lines power up at {case['powerup']}")
             command.append(f"+powerup_word={case['powerup']}")
