@@ -93,6 +93,13 @@ one span later, so the write always lands first. In ``make synth`` every RAM
 line is built from ASAP7 ``fakeregfile_128x64`` one-read one-write macros (one
 tile per 128 words), while the shorter lines stay in flops.
 
+The RAM lines are cleared after reset, but the flop lines have no reset. A
+stopped stream is still clocked once the time base locks, so it carries their
+power-up words with the enable bit low until the lines are flushed, and a start
+lands only after that. The reorder buffer reads only blocks with enable set, so
+these words never reach the output, and the stage's input assertion checks only
+samples of enabled frames.
+
 .. list-table::
    :header-rows: 1
 
@@ -260,6 +267,10 @@ flagged sample is placed just before every change.
        (``resize_n512_n256_n1024``)
      - ``MaxLog2N = 10``
      - exact, seven refill frames after every change, latency unchanged
+   * - N = 1,024 with every word of the flop delay lines powered up at
+       -131,072 (``powerup_lines_n1024``)
+     - ``MaxLog2N = 10``
+     - exact, no assertion fires while the stopped stream flushes the lines
    * - N = 8,192, random schedule
      - ``MaxLog2N = 13``
      - exact
