@@ -493,6 +493,10 @@ Weaknesses found and not fixed:
   per sample keeps outputs zeroed until the tap line is full (the
   specification states this). Coefficient phases can sum to 2.4 in
   magnitude, so inputs near full scale can saturate.
+- Assertions: Verilator 5.052 is two-state, so `$isunknown` is always false
+  there and no `EBC_ASSERT_KNOWN` check can fire in any simulation of the
+  project. The gate-level run in Icarus starts from X but has no assertions,
+  because they are left out of synthesis.
 - Timing: the commit engine's two-stage 64-bit compares and the RAM tile read
   multiplexers with the SECDED decode were timed only before placement, with
   no wire delay.
