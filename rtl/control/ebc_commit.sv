@@ -460,7 +460,9 @@ module ebc_commit #(
 
   `EBC_ASSERT_INIT(StreamsInRange, NumStreams >= 1 && NumStreams <= MaxStreams)
   `EBC_ASSERT(OneCheckAtATime, cmd_valid_i |-> !busy_o, clk_i, rst_ni)
-  `EBC_ASSERT(NoRelockInCheck, relock_i |-> !busy_o && !landing_near_o, clk_i, rst_ni)
+  // The relock rule is decided in the commit cycle, one cycle ahead of relock_i
+  `EBC_ASSERT(NoRelockInCheck, relock_i |-> !busy_o && $past(!busy_o && !landing_near_o), clk_i,
+              rst_ni)
   `EBC_ASSERT(LandedIsArmed, (landed_q & ~armed_q) == '0, clk_i, rst_ni)
   `EBC_ASSERT(ArmOnlyIdle, accept_arm |-> (three_q.targets & armed_q) == '0, clk_i, rst_ni)
   `EBC_ASSERT(ReleaseAfterLanding, release_now != '0 |-> (release_now & ~landed_q) == '0, clk_i,
