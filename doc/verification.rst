@@ -48,7 +48,12 @@ Test targets
        other word holds, read back and landed twice by a beam arm, or refused
        without beams. An ARM_CMD write waits behind posted table writes, a
        table write waits for room in a full buffer, and a table read waits
-       behind posted broadcast writes.
+       behind posted broadcast writes. The ``relock_edge`` case steps T in four
+       of every seven cycles and commits a RELOCK write with T at C - 257 four
+       cycles before the commit and C - 256 three cycles before it, at each of
+       the four step phases, for a stream arm and (with beams) a beam arm. The
+       relock must be accepted and cancel the arm, and a write with T at
+       C - 256 four cycles before the commit must be refused.
    * - ``test-counters``
      - The counter set against a model of the counter rule, with the counter
        list and addresses taken from the register description. The set holds

@@ -1788,6 +1788,183 @@ module tb_control #(
     end_test("reset_mid_transfer");
   endtask
 
+  // Relock at the edge of the T + 256 rule
+  localparam int unsigned TimePhases = 7;
+  localparam int unsigned EdgeLead = 24;
+
+  function automatic bit edge_pending(int target);
+    return target < MaxStreams ? stream_sw[target].pending : beam_sw[target-MaxStreams].pending;
+  endfunction
+
+  function automatic int edge_arm_bit(int target);
+    return target < MaxStreams ? target : 16 + target - MaxStreams;
+  endfunction
+
+  // T steps in the cycles whose phase is even, counted from the anchor cycle
+  function automatic bit edge_step(longint k, longint anchor, int phase);
+    return ((((k - anchor + longint'(phase)) % TimePhases) + TimePhases) % TimePhases) % 2 == 0;
+  endfunction
+
+  // Step T from C - 256 at the anchor cycle and write RELOCK so that the commit falls
+  // offset cycles after the anchor
+  task automatic relock_at_edge(input int target, input count_t at, input int phase,
+                                input int offset, input bit expect_err);
+    longint                 anchor;
+    longint                 first;
+    count_t                 t;
+    count_t                 sampled[longint];
+    bit                     pending[longint];
+    bit                     stop;
+    int                     pulses;
+    logic            [31:0] rdata;
+    bit                     err;
+    int                     waits;
+    longint unsigned        commit;
+    string                  what;
+
+    what = $sformatf("target %0d phase %0d %s", target, phase, expect_err ? "refused" : "edge");
+    wr(16'(addr_of("CNT_ARM_REJECT")), 32'h0);
+    pulses = relock_pulses;
+    stop   = 1'b0;
+    @(negedge clk);
+    anchor = cycle + EdgeLead;
+    first = cycle + 1;
+
+    // Start T so that it reaches C - 256 in the anchor cycle
+    t = at - 256;
+    for (longint k = anchor; k > first; k--) begin
+      if (edge_step(k, anchor, phase)) t = t - 1;
+    end
+
+    fork
+      begin
+        longint k;
+        while (!stop) begin
+          @(negedge clk);
+          k = cycle;
+          if (k > first && edge_step(k, anchor, phase)) t = t + 1;
+          time_base.count = t;
+          @(posedge clk);
+          sampled[cycle] = time_base.count;
+          pending[cycle] = edge_pending(target);
+        end
+      end
+      begin
+        while (cycle < anchor + offset - 1) @(negedge clk);
+        apb(1'b1, 16'(addr_of("RELOCK")), 32'h1, 4'hf, rdata, err, waits, commit);
+        idle(6);
+        stop = 1'b1;
+      end
+    join
+
+    // Check that the stimulus hit the planned cycles
+    if (commit != longint'(anchor + offset)) begin
+      fail($sformatf("%s: commit in cycle %0d, planned %0d", what, commit, anchor + offset));
+    end
+    if (sampled[commit-4] !== at - 257 + 64'(expect_err)) begin
+      fail($sformatf("%s: T four cycles before the commit C - %0d", what, at - sampled[commit-4]));
+    end
+    if (!expect_err && sampled[commit-3] !== at - 256) begin
+      fail($sformatf("%s: T three cycles before the commit C - %0d", what, at - sampled[commit-3]));
+    end
+    if (!pending[commit]) begin
+      fail($sformatf("%s: arm not pending in the commit cycle", what));
+    end
+
+    // Accepted: one pulse, arm gone from the second cycle, RELOCK reason with cancel set
+    if (!expect_err) begin
+      if (err) fail($sformatf("%s: RELOCK write refused", what));
+      if (relock_pulses != pulses + 1) begin
+        fail($sformatf("%s: %0d relock pulses, expected 1", what, relock_pulses - pulses));
+      end
+      for (longint k = commit + 2; k <= commit + 5; k++) begin
+        if (pending[k]) begin
+          fail($sformatf("%s: arm pending %0d cycles after the commit", what, k - commit));
+        end
+      end
+      check(16'(addr_of("ARM_RESULT")), 32'h1a, $sformatf("%s: ARM_RESULT", what));
+      check(16'(addr_of("ARM_PENDING")), 32'h0, $sformatf("%s: ARM_PENDING", what));
+      rd(16'(addr_of("STATUS")), rdata);
+      if (!rdata[9]) fail($sformatf("%s: STATUS.arm_reject clear", what));
+      check(16'(addr_of("CNT_ARM_REJECT")), 32'h1, $sformatf("%s: CNT_ARM_REJECT", what));
+      wr(16'(addr_of("STATUS")), 32'h200);
+      return;
+    end
+
+    // Refused: no pulse, the arm and the result stay
+    if (!err) fail($sformatf("%s: RELOCK write accepted", what));
+    if (relock_pulses != pulses) fail($sformatf("%s: relock pulse after a refused write", what));
+    for (longint k = commit; k <= commit + 5; k++) begin
+      if (!pending[k]) begin
+        fail($sformatf("%s: arm cancelled %0d cycles after the commit", what, k - commit));
+      end
+    end
+    check(16'(addr_of("ARM_RESULT")), 32'h0, $sformatf("%s: ARM_RESULT", what));
+    what = $sformatf("%s: ARM_PENDING", what);
+    check(16'(addr_of("ARM_PENDING")), 32'(1) << edge_arm_bit(target), what);
+    rd(16'(addr_of("STATUS")), rdata);
+    if (rdata[9]) fail($sformatf("%s: STATUS.arm_reject set", what));
+    check(16'(addr_of("CNT_ARM_REJECT")), 32'h0, $sformatf("%s: CNT_ARM_REJECT", what));
+  endtask
+
+  // Let a refused relock's arm land and release, then copy the bank in the mirror
+  task automatic release_edge_arm(input int target, input count_t at);
+    int unsigned base;
+    if (target < MaxStreams) begin
+      wait_drain(target, at);
+    end else begin
+      time_base.count = at + Drain;
+      idle(8);
+      if (edge_pending(target)) fail($sformatf("target %0d: arm not released", target));
+      base = 32'h2000 + 32'h100 * (target - MaxStreams) + 32'h80 * active_bank[target];
+      active_bank[target] = !active_bank[target];
+      for (int word = 0; word < BeamBankWords; word++) begin
+        if (by_addr.exists(base + 4 * word)) begin
+          mirror[base+4*word] = mirror[(base+4*word)^32'h80];
+        end
+      end
+    end
+    wr(16'(addr_of("STATUS")), 32'h600);
+  endtask
+
+  task automatic test_relock_edge();
+    int     targets[$];
+    count_t t;
+    count_t at;
+    begin_test("relock_edge");
+    ram_ready = 1'b1;
+    time_base.locked = 1'b1;
+    for (int s = 0; s < NumStreams; s++) begin
+      if (stream_sw[s].cur.enable || stream_sw[s].pending) begin
+        fail($sformatf("stream %0d running or armed at the start", s));
+      end
+    end
+
+    // Use a stream arm that keeps the stream stopped, and a beam arm where beams exist
+    set_shadow_enable(0, 1'b0);
+    targets.push_back(0);
+    if (BeamEnable) targets.push_back(MaxStreams + 1);
+
+    t = 64'd4_000_000;
+    foreach (targets[i]) begin
+      for (int phase = 0; phase < TimePhases; phase += 2) begin
+        $display("control_%s: relock edge, target %0d, phase %0d", Config, targets[i], phase);
+        for (int side = 0; side < 2; side++) begin
+          arm_stream(edge_arm_bit(targets[i]), t, 0, at);
+          if (!edge_pending(targets[i])) begin
+            fail($sformatf("target %0d: arm at %h not pending", targets[i], at));
+          end
+          relock_at_edge(targets[i], at, phase, 3 + side, side == 1);
+          if (side == 1) release_edge_arm(targets[i], at);
+          t = at + Drain + 64'd8192;
+        end
+      end
+    end
+    time_base.count = '0;
+    check_settings("after the relock edge");
+    end_test("relock_edge");
+  endtask
+
   initial begin
     $display("control testbench, config %s: %0d streams, MaxLog2N %0d, beams %0d", Config,
              NumStreams, MaxLog2N, BeamEnable);
@@ -1821,6 +1998,7 @@ module tb_control #(
     if (case_on("arm_behind_table")) test_arm_behind_table();
     if (case_on("table_full")) test_table_full();
     if (case_on("reset_mid_transfer")) test_reset_mid_transfer();
+    if (case_on("relock_edge")) test_relock_edge();
     case_check($sformatf("control_%s", Config));
     if (errors == 0) begin
       $display("control_%s: all tests passed in %0d cycles", Config, cycle);
