@@ -1019,7 +1019,7 @@ target with that proof has not been timed.
        reached C + 8 Nmax
      - ``ebc_commit``, 2 streams, 10 beams, Nmax 256 (``commit``)
      - Induction, 2
-     - 16 s (15 s of processor time) by ``make formal-commit``
+     - 40 s (19 s of processor time) by ``make formal-commit``
      - ``commit_reason_a``, ``commit_count_a``, ``commit_lock_a``,
        ``commit_unlock_a``, ``commit_land_a``, ``commit_release_a``
    * - A data slot is given only when free and freed only by its owner, once.
@@ -1162,7 +1162,10 @@ of about 25.
 
 The commit engine proof is an induction of two steps (``smtbmc yices``). The
 harness commits a command in every cycle that the engine takes one, and T is a
-free input, so a landing or a copy can fall in any cycle. The induction is
+free input, so a landing or a copy can fall in any cycle. A relock pulse is
+allowed where the relock rule held in its own cycle or in the cycle before,
+because the control block decides the rule in the cycle that commits the
+RELOCK write and the pulse reaches the engine a cycle later. The induction is
 strengthened by assertions that the harness proves with the rest:
 
 * every count that the engine holds (the recorded command and time, each
@@ -1181,8 +1184,8 @@ strengthened by assertions that the harness proves with the rest:
   values that the reset leaves, no check is past its first stage and no
   target is armed.
 
-``make formal-commit`` passes in 16 s (15 s of processor time) at a load
-average of about 12. Earlier attempts with fewer of these assertions, deeper
+``make formal-commit`` passes in 40 s (19 s of processor time) at a load
+average of about 15. Earlier attempts with fewer of these assertions, deeper
 steps or ``abc pdr`` did not finish in 8 to 15 minutes.
 
 A cover run of the same harness to 22 cycles (``dv/formal/commit_cover.sby``)

@@ -39,6 +39,7 @@ module commit_formal #(
   logic                             reject;
   logic                             landed;
   logic                             relock_ok;
+  logic                             relock_ok_q = 1'b0;
   logic                             landing_near;
   logic            [NumTargets-1:0] active;
   logic            [NumTargets-1:0] armed;
@@ -133,6 +134,10 @@ module commit_formal #(
   assign relock_ok = enable_active == '0 && !landing_near &&
       (armed[NumStreams-1:0] & (enable_active ^ enable_shadow)) == '0;
 
+  // Keep the rule of the cycle before, because the control block decides a relock in the
+  // cycle that commits the write and the pulse reaches the engine a cycle later
+  always_ff @(posedge clk) relock_ok_q <= relock_ok;
+
   // Follow the control block's rules: one check at a time, a relock only when
   // allowed, and bank lengths in range that hold during a check. A command is
   // committed in every cycle that the engine takes one, so that the bounded
@@ -144,7 +149,7 @@ module commit_formal #(
         assume (log2n_shadow[s] >= log2n_t'(Log2NMin) && log2n_shadow[s] <= log2n_t'(MaxLog2N));
       end
       assume (cmd_valid == !busy);
-      assume (!relock || (!busy && relock_ok));
+      assume (!relock || (!busy && (relock_ok || relock_ok_q)));
       assume (!busy || (log2n_active == log2n_active_q && log2n_shadow == log2n_shadow_q));
     end
   end
