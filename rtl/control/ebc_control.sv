@@ -386,6 +386,7 @@ module ebc_control #(
       .ingest_status_i(ingest_status_i),
       .stream_events_i(stream_events_i),
       .ecc_i          (ecc_i),
+      .beam_drop_i    (beam_drop_i),
       .hit_o          (global_hit),
       .error_o        (global_error),
       .arm_cmd_o      (is_arm_cmd),

@@ -27,6 +27,7 @@ module ebc_control_regs #(
     input  ebc_pkg::ingest_status_t                             ingest_status_i,
     input  ebc_pkg::stream_events_t [           NumStreams-1:0] stream_events_i,
     input  ebc_pkg::ecc_event_t     [ebc_pkg::NumRamGroups-1:0] ecc_i,
+    input  logic                    [    ebc_pkg::NumLinks-1:0] beam_drop_i,
     output logic                                                hit_o,
     output logic                                                error_o,
     output logic                                                arm_cmd_o,
@@ -241,6 +242,10 @@ module ebc_control_regs #(
       status_events[6] = status_events[6] | stream_events_i[s].clamp;
       status_events[7] = status_events[7] | stream_events_i[s].jump;
     end
+
+    // Add the tail beam drops of both links
+    status_events[5]  = status_events[5] | (|beam_drop_i);
+
     status_events[8]  = ingest_status_i.overflow;
     status_events[9]  = arm_reject_i;
     status_events[10] = arm_landed_i;
