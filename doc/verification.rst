@@ -48,7 +48,9 @@ Test targets
        other word holds, read back and landed twice by a beam arm, or refused
        without beams. An ARM_CMD write waits behind posted table writes, a
        table write waits for room in a full buffer, and a table read waits
-       behind posted broadcast writes.
+       behind posted broadcast writes. A beam packet dropped on either link
+       sets STATUS.out_drop, raises the interrupt only with its IRQ_MASK bit
+       set, and is kept when it arrives in the cycle of the W1C.
    * - ``test-counters``
      - The counter set against a model of the counter rule, with the counter
        list and addresses taken from the register description. The set holds

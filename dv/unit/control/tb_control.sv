@@ -1788,6 +1788,126 @@ module tb_control #(
     end_test("reset_mid_transfer");
   endtask
 
+  // Beam drops in STATUS.out_drop
+  localparam int unsigned StatusOutDrop = 5;
+  localparam logic [31:0] StatusAll = 32'hfff;
+
+  task automatic pulse_beam_drop(input logic [NumLinks-1:0] links);
+    beam_drop = links;
+    @(negedge clk);
+    beam_drop = '0;
+  endtask
+
+  task automatic write_status(input logic [31:0] data, output int waits);
+    logic            [31:0] rdata;
+    bit                     err;
+    longint unsigned        commit;
+    apb(1'b1, 16'(addr_of("STATUS")), data, 4'hf, rdata, err, waits, commit);
+    if (err) begin
+      fail("PSLVERR on a STATUS write");
+    end
+  endtask
+
+  task automatic expect_irq(input logic expected, input string what);
+    if (irq !== expected) begin
+      fail($sformatf("irq %b %s, expected %b", irq, what, expected));
+    end
+  endtask
+
+  task automatic test_status_beam_drop();
+    int unsigned        status;
+    int unsigned        mask;
+    logic        [31:0] drop_bit;
+    int                 waits;
+    int                 later_waits;
+    begin_test("status_beam_drop");
+    status   = addr_of("STATUS");
+    mask     = addr_of("IRQ_MASK");
+    drop_bit = 32'(1) << StatusOutDrop;
+    wr(16'(status), StatusAll);
+    wr(16'(mask), '0);
+    check(16'(status), '0, "before any beam drop");
+
+    for (int l = 0; l < NumLinks; l++) begin
+      // Drop one beam packet with every interrupt masked
+      $display("control_%s: beam drop on link %0d", Config, l);
+      pulse_beam_drop(NumLinks'(1) << l);
+      idle(3);
+      check(16'(status), drop_bit, $sformatf("after a beam drop on link %0d", l));
+      expect_irq(1'b0, "with IRQ_MASK clear");
+
+      // Enable every other interrupt
+      wr(16'(mask), StatusAll & ~drop_bit);
+      idle(3);
+      expect_irq(1'b0, "with only the other enables set");
+
+      // Enable out_drop
+      wr(16'(mask), drop_bit);
+      idle(3);
+      expect_irq(1'b1, "with the out_drop enable set");
+
+      // Clear the other bits, then out_drop
+      write_status(StatusAll & ~drop_bit, waits);
+      check(16'(status), drop_bit, "after clearing the other bits");
+      expect_irq(1'b1, "after clearing the other bits");
+      write_status(drop_bit, waits);
+      check(16'(status), '0, "after W1C of out_drop");
+      idle(3);
+      expect_irq(1'b0, "after W1C of out_drop");
+      wr(16'(mask), '0);
+    end
+
+    // Drop on both links and an antenna packet in one cycle
+    $display("control_%s: beam drops on both links with an antenna drop", Config);
+    wr(16'(mask), drop_bit);
+    beam_drop = '1;
+    stream_events[0].out_drop = 1'b1;
+    @(negedge clk);
+    beam_drop = '0;
+    stream_events = '0;
+    expect_irq(1'b0, "in the cycle after the drops");
+    @(negedge clk);
+    expect_irq(1'b1, "two cycles after the drops");
+    check(16'(status), drop_bit, "after drops from three sources in one cycle");
+
+    // Drop in the clearing cycle, which keeps the bit
+    $display("control_%s: beam drop in the cycle of a W1C", Config);
+    write_status(drop_bit, waits);
+    check(16'(status), '0, "after W1C of the three drops");
+    pulse_beam_drop(NumLinks'(1));
+    idle(2);
+    fork
+      write_status(drop_bit, later_waits);
+      begin
+        idle(longint'(waits));
+        pulse_beam_drop(NumLinks'(1) << (NumLinks - 1));
+      end
+    join
+    if (later_waits != waits) begin
+      fail($sformatf("STATUS write took %0d wait cycles, then %0d", waits, later_waits));
+    end
+    check(16'(status), drop_bit, "after a beam drop in the clearing cycle");
+
+    // Drop one cycle before the clearing cycle, which the write clears
+    if (waits >= 1) begin
+      fork
+        write_status(drop_bit, later_waits);
+        begin
+          idle(longint'(waits - 1));
+          pulse_beam_drop(NumLinks'(1));
+        end
+      join
+    end else begin
+      pulse_beam_drop(NumLinks'(1));
+      write_status(drop_bit, later_waits);
+    end
+    check(16'(status), '0, "after a beam drop in the cycle before the clear");
+    idle(3);
+    expect_irq(1'b0, "after the last clear");
+    wr(16'(mask), '0);
+    end_test("status_beam_drop");
+  endtask
+
   initial begin
     $display("control testbench, config %s: %0d streams, MaxLog2N %0d, beams %0d", Config,
              NumStreams, MaxLog2N, BeamEnable);
@@ -1821,6 +1941,7 @@ module tb_control #(
     if (case_on("arm_behind_table")) test_arm_behind_table();
     if (case_on("table_full")) test_table_full();
     if (case_on("reset_mid_transfer")) test_reset_mid_transfer();
+    if (case_on("status_beam_drop")) test_status_beam_drop();
     case_check($sformatf("control_%s", Config));
     if (errors == 0) begin
       $display("control_%s: all tests passed in %0d cycles", Config, cycle);
