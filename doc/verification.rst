@@ -50,7 +50,9 @@ Test targets
        table write waits for room in a full buffer, and a table read waits
        behind posted broadcast writes. A beam packet dropped on either link
        sets STATUS.out_drop, raises the interrupt only with its IRQ_MASK bit
-       set, and is kept when it arrives in the cycle of the W1C.
+       set, and is kept when it arrives in the cycle of the W1C. A posted
+       table write that times out sets STATUS.table_timeout, and a read that
+       times out or a write that is answered does not.
    * - ``test-counters``
      - The counter set against a model of the counter rule, with the counter
        list and addresses taken from the register description. The set holds

@@ -1908,6 +1908,72 @@ module tb_control #(
     end_test("status_beam_drop");
   endtask
 
+  // Table time-outs in STATUS.table_timeout
+  localparam int unsigned StatusTableTimeout = 11;
+  localparam int unsigned TableTimeoutCycles = 64;
+
+  task automatic test_status_table_timeout();
+    int unsigned        status;
+    int unsigned        mask;
+    logic        [31:0] timeout_bit;
+    logic        [31:0] rdata;
+    int                 waits;
+    begin_test("status_table_timeout");
+    status      = addr_of("STATUS");
+    mask        = addr_of("IRQ_MASK");
+    timeout_bit = 32'(1) << StatusTableTimeout;
+    ram_ready   = 1'b1;
+    wr(16'(status), StatusAll);
+    wr(16'(mask), '0);
+    wr(16'(addr_of("TBL_SEL")), 32'h12);
+    wr(16'(addr_of("TBL_INDEX")), 32'd400);
+    check(16'(status), '0, "before any time-out");
+
+    // Time out a read, which is not a posted write
+    $display("control_%s: table read with no answer", Config);
+    responder_hold = 1'b1;
+    rd(16'(addr_of("TBL_DATA")), rdata, 1'b1);
+    if (rdata !== '0) begin
+      fail($sformatf("timed-out read returned %h", rdata));
+    end
+    check(16'(status), '0, "after a read time-out");
+
+    // Time out a posted write with every interrupt masked
+    $display("control_%s: posted table write with no answer", Config);
+    wr(16'(addr_of("TBL_DATA")), 32'h0004_0000);
+    idle(TableTimeoutCycles + 8);
+    responder_hold = 1'b0;
+    check(16'(status), timeout_bit, "after a write time-out");
+    expect_irq(1'b0, "with IRQ_MASK clear");
+
+    // Enable every other interrupt, then table_timeout
+    wr(16'(mask), StatusAll & ~timeout_bit);
+    idle(3);
+    expect_irq(1'b0, "with only the other enables set");
+    wr(16'(mask), timeout_bit);
+    idle(3);
+    expect_irq(1'b1, "with the table_timeout enable set");
+
+    // Clear the other bits, then table_timeout
+    write_status(StatusAll & ~timeout_bit, waits);
+    check(16'(status), timeout_bit, "after clearing the other bits");
+    write_status(timeout_bit, waits);
+    check(16'(status), '0, "after W1C of table_timeout");
+    idle(3);
+    expect_irq(1'b0, "after W1C of table_timeout");
+
+    // Answer a posted write, which leaves the bit clear
+    $display("control_%s: posted table write with an answer", Config);
+    wr(16'(addr_of("TBL_DATA")), 32'h0004_0001);
+    idle(TableTimeoutCycles + 8);
+    check(16'(status), '0, "after an answered write");
+    expect_irq(1'b0, "after an answered write");
+    wr(16'(mask), '0);
+    wr(16'(addr_of("TBL_SEL")), 32'h10);
+    wr(16'(addr_of("TBL_INDEX")), '0);
+    end_test("status_table_timeout");
+  endtask
+
   initial begin
     $display("control testbench, config %s: %0d streams, MaxLog2N %0d, beams %0d", Config,
              NumStreams, MaxLog2N, BeamEnable);
@@ -1942,6 +2008,7 @@ module tb_control #(
     if (case_on("table_full")) test_table_full();
     if (case_on("reset_mid_transfer")) test_reset_mid_transfer();
     if (case_on("status_beam_drop")) test_status_beam_drop();
+    if (case_on("status_table_timeout")) test_status_table_timeout();
     case_check($sformatf("control_%s", Config));
     if (errors == 0) begin
       $display("control_%s: all tests passed in %0d cycles", Config, cycle);
