@@ -1814,6 +1814,35 @@ module tb_control #(
     end
   endtask
 
+  // Check one set STATUS bit against IRQ_MASK and W1C, leaving STATUS and IRQ_MASK clear
+  task automatic check_status_bit(input logic [31:0] status_bit, input string what);
+    int unsigned status;
+    int unsigned mask;
+    int          waits;
+    status = addr_of("STATUS");
+    mask   = addr_of("IRQ_MASK");
+    check(16'(status), status_bit, $sformatf("after %s", what));
+    expect_irq(1'b0, "with IRQ_MASK clear");
+
+    // Enable every other interrupt, then this one
+    wr(16'(mask), StatusAll & ~status_bit);
+    idle(3);
+    expect_irq(1'b0, "with only the other enables set");
+    wr(16'(mask), status_bit);
+    idle(3);
+    expect_irq(1'b1, "with its enable set");
+
+    // Clear the other bits, then this one
+    write_status(StatusAll & ~status_bit, waits);
+    check(16'(status), status_bit, "after clearing the other bits");
+    expect_irq(1'b1, "after clearing the other bits");
+    write_status(status_bit, waits);
+    check(16'(status), '0, "after its W1C");
+    idle(3);
+    expect_irq(1'b0, "after its W1C");
+    wr(16'(mask), '0);
+  endtask
+
   task automatic test_status_beam_drop();
     int unsigned        status;
     int unsigned        mask;
@@ -1833,28 +1862,7 @@ module tb_control #(
       $display("control_%s: beam drop on link %0d", Config, l);
       pulse_beam_drop(NumLinks'(1) << l);
       idle(3);
-      check(16'(status), drop_bit, $sformatf("after a beam drop on link %0d", l));
-      expect_irq(1'b0, "with IRQ_MASK clear");
-
-      // Enable every other interrupt
-      wr(16'(mask), StatusAll & ~drop_bit);
-      idle(3);
-      expect_irq(1'b0, "with only the other enables set");
-
-      // Enable out_drop
-      wr(16'(mask), drop_bit);
-      idle(3);
-      expect_irq(1'b1, "with the out_drop enable set");
-
-      // Clear the other bits, then out_drop
-      write_status(StatusAll & ~drop_bit, waits);
-      check(16'(status), drop_bit, "after clearing the other bits");
-      expect_irq(1'b1, "after clearing the other bits");
-      write_status(drop_bit, waits);
-      check(16'(status), '0, "after W1C of out_drop");
-      idle(3);
-      expect_irq(1'b0, "after W1C of out_drop");
-      wr(16'(mask), '0);
+      check_status_bit(drop_bit, $sformatf("a beam drop on link %0d", l));
     end
 
     // Drop on both links and an antenna packet in one cycle
@@ -1917,7 +1925,6 @@ module tb_control #(
     int unsigned        mask;
     logic        [31:0] timeout_bit;
     logic        [31:0] rdata;
-    int                 waits;
     begin_test("status_table_timeout");
     status      = addr_of("STATUS");
     mask        = addr_of("IRQ_MASK");
@@ -1943,24 +1950,7 @@ module tb_control #(
     wr(16'(addr_of("TBL_DATA")), 32'h0004_0000);
     idle(TableTimeoutCycles + 8);
     responder_hold = 1'b0;
-    check(16'(status), timeout_bit, "after a write time-out");
-    expect_irq(1'b0, "with IRQ_MASK clear");
-
-    // Enable every other interrupt, then table_timeout
-    wr(16'(mask), StatusAll & ~timeout_bit);
-    idle(3);
-    expect_irq(1'b0, "with only the other enables set");
-    wr(16'(mask), timeout_bit);
-    idle(3);
-    expect_irq(1'b1, "with the table_timeout enable set");
-
-    // Clear the other bits, then table_timeout
-    write_status(StatusAll & ~timeout_bit, waits);
-    check(16'(status), timeout_bit, "after clearing the other bits");
-    write_status(timeout_bit, waits);
-    check(16'(status), '0, "after W1C of table_timeout");
-    idle(3);
-    expect_irq(1'b0, "after W1C of table_timeout");
+    check_status_bit(timeout_bit, "a write time-out");
 
     // Answer a posted write, which leaves the bit clear
     $display("control_%s: posted table write with an answer", Config);
@@ -1968,7 +1958,6 @@ module tb_control #(
     idle(TableTimeoutCycles + 8);
     check(16'(status), '0, "after an answered write");
     expect_irq(1'b0, "after an answered write");
-    wr(16'(mask), '0);
     wr(16'(addr_of("TBL_SEL")), 32'h10);
     wr(16'(addr_of("TBL_INDEX")), '0);
     end_test("status_table_timeout");
