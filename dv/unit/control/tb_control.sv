@@ -1965,6 +1965,181 @@ module tb_control #(
     end_test("relock_edge");
   endtask
 
+  // Beam drops in STATUS.out_drop
+  localparam int unsigned StatusOutDrop = 5;
+  localparam logic [31:0] StatusAll = 32'hfff;
+
+  task automatic pulse_beam_drop(input logic [NumLinks-1:0] links);
+    beam_drop = links;
+    @(negedge clk);
+    beam_drop = '0;
+  endtask
+
+  task automatic write_status(input logic [31:0] data, output int waits);
+    logic            [31:0] rdata;
+    bit                     err;
+    longint unsigned        commit;
+    apb(1'b1, 16'(addr_of("STATUS")), data, 4'hf, rdata, err, waits, commit);
+    if (err) begin
+      fail("PSLVERR on a STATUS write");
+    end
+  endtask
+
+  task automatic expect_irq(input logic expected, input string what);
+    if (irq !== expected) begin
+      fail($sformatf("irq %b %s, expected %b", irq, what, expected));
+    end
+  endtask
+
+  // Check one set STATUS bit against IRQ_MASK and W1C, leaving STATUS and IRQ_MASK clear
+  task automatic check_status_bit(input logic [31:0] status_bit, input string what);
+    int unsigned status;
+    int unsigned mask;
+    int          waits;
+    status = addr_of("STATUS");
+    mask   = addr_of("IRQ_MASK");
+    check(16'(status), status_bit, $sformatf("after %s", what));
+    expect_irq(1'b0, "with IRQ_MASK clear");
+
+    // Enable every other interrupt, then this one
+    wr(16'(mask), StatusAll & ~status_bit);
+    idle(3);
+    expect_irq(1'b0, "with only the other enables set");
+    wr(16'(mask), status_bit);
+    idle(3);
+    expect_irq(1'b1, "with its enable set");
+
+    // Clear the other bits, then this one
+    write_status(StatusAll & ~status_bit, waits);
+    check(16'(status), status_bit, "after clearing the other bits");
+    expect_irq(1'b1, "after clearing the other bits");
+    write_status(status_bit, waits);
+    check(16'(status), '0, "after its W1C");
+    idle(3);
+    expect_irq(1'b0, "after its W1C");
+    wr(16'(mask), '0);
+  endtask
+
+  task automatic test_status_beam_drop();
+    int unsigned        status;
+    int unsigned        mask;
+    logic        [31:0] drop_bit;
+    int                 waits;
+    int                 later_waits;
+    begin_test("status_beam_drop");
+    status   = addr_of("STATUS");
+    mask     = addr_of("IRQ_MASK");
+    drop_bit = 32'(1) << StatusOutDrop;
+    wr(16'(status), StatusAll);
+    wr(16'(mask), '0);
+    check(16'(status), '0, "before any beam drop");
+
+    for (int l = 0; l < NumLinks; l++) begin
+      // Drop one beam packet with every interrupt masked
+      $display("control_%s: beam drop on link %0d", Config, l);
+      pulse_beam_drop(NumLinks'(1) << l);
+      idle(3);
+      check_status_bit(drop_bit, $sformatf("a beam drop on link %0d", l));
+    end
+
+    // Drop on both links and an antenna packet in one cycle
+    $display("control_%s: beam drops on both links with an antenna drop", Config);
+    wr(16'(mask), drop_bit);
+    beam_drop = '1;
+    stream_events[0].out_drop = 1'b1;
+    @(negedge clk);
+    beam_drop = '0;
+    stream_events = '0;
+    expect_irq(1'b0, "in the cycle after the drops");
+    @(negedge clk);
+    expect_irq(1'b1, "two cycles after the drops");
+    check(16'(status), drop_bit, "after drops from three sources in one cycle");
+
+    // Drop in the clearing cycle, which keeps the bit
+    $display("control_%s: beam drop in the cycle of a W1C", Config);
+    write_status(drop_bit, waits);
+    check(16'(status), '0, "after W1C of the three drops");
+    pulse_beam_drop(NumLinks'(1));
+    idle(2);
+    fork
+      write_status(drop_bit, later_waits);
+      begin
+        idle(longint'(waits));
+        pulse_beam_drop(NumLinks'(1) << (NumLinks - 1));
+      end
+    join
+    if (later_waits != waits) begin
+      fail($sformatf("STATUS write took %0d wait cycles, then %0d", waits, later_waits));
+    end
+    check(16'(status), drop_bit, "after a beam drop in the clearing cycle");
+
+    // Drop one cycle before the clearing cycle, which the write clears
+    if (waits >= 1) begin
+      fork
+        write_status(drop_bit, later_waits);
+        begin
+          idle(longint'(waits - 1));
+          pulse_beam_drop(NumLinks'(1));
+        end
+      join
+    end else begin
+      pulse_beam_drop(NumLinks'(1));
+      write_status(drop_bit, later_waits);
+    end
+    check(16'(status), '0, "after a beam drop in the cycle before the clear");
+    idle(3);
+    expect_irq(1'b0, "after the last clear");
+    wr(16'(mask), '0);
+    end_test("status_beam_drop");
+  endtask
+
+  // Table time-outs in STATUS.table_timeout
+  localparam int unsigned StatusTableTimeout = 11;
+  localparam int unsigned TableTimeoutCycles = 64;
+
+  task automatic test_status_table_timeout();
+    int unsigned        status;
+    int unsigned        mask;
+    logic        [31:0] timeout_bit;
+    logic        [31:0] rdata;
+    begin_test("status_table_timeout");
+    status      = addr_of("STATUS");
+    mask        = addr_of("IRQ_MASK");
+    timeout_bit = 32'(1) << StatusTableTimeout;
+    ram_ready   = 1'b1;
+    wr(16'(status), StatusAll);
+    wr(16'(mask), '0);
+    wr(16'(addr_of("TBL_SEL")), 32'h12);
+    wr(16'(addr_of("TBL_INDEX")), 32'd400);
+    check(16'(status), '0, "before any time-out");
+
+    // Time out a read, which is not a posted write
+    $display("control_%s: table read with no answer", Config);
+    responder_hold = 1'b1;
+    rd(16'(addr_of("TBL_DATA")), rdata, 1'b1);
+    if (rdata !== '0) begin
+      fail($sformatf("timed-out read returned %h", rdata));
+    end
+    check(16'(status), '0, "after a read time-out");
+
+    // Time out a posted write with every interrupt masked
+    $display("control_%s: posted table write with no answer", Config);
+    wr(16'(addr_of("TBL_DATA")), 32'h0004_0000);
+    idle(TableTimeoutCycles + 8);
+    responder_hold = 1'b0;
+    check_status_bit(timeout_bit, "a write time-out");
+
+    // Answer a posted write, which leaves the bit clear
+    $display("control_%s: posted table write with an answer", Config);
+    wr(16'(addr_of("TBL_DATA")), 32'h0004_0001);
+    idle(TableTimeoutCycles + 8);
+    check(16'(status), '0, "after an answered write");
+    expect_irq(1'b0, "after an answered write");
+    wr(16'(addr_of("TBL_SEL")), 32'h10);
+    wr(16'(addr_of("TBL_INDEX")), '0);
+    end_test("status_table_timeout");
+  endtask
+
   initial begin
     $display("control testbench, config %s: %0d streams, MaxLog2N %0d, beams %0d", Config,
              NumStreams, MaxLog2N, BeamEnable);
@@ -1999,6 +2174,8 @@ module tb_control #(
     if (case_on("table_full")) test_table_full();
     if (case_on("reset_mid_transfer")) test_reset_mid_transfer();
     if (case_on("relock_edge")) test_relock_edge();
+    if (case_on("status_beam_drop")) test_status_beam_drop();
+    if (case_on("status_table_timeout")) test_status_table_timeout();
     case_check($sformatf("control_%s", Config));
     if (errors == 0) begin
       $display("control_%s: all tests passed in %0d cycles", Config, cycle);
