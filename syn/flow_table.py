@@ -11,6 +11,12 @@ STREAM_UNITS = {"resampler", "rotator", "pfb", "fft", "channel"}
 BUILD_STREAMS = {"default": 4, "reduced": 2, "correlator": 4}
 ECC_MERGES = 7
 
+# Units with both clocks. Their reports must time the crossings, and a
+# report of any other unit has no crossing to time, so it may leave the
+# line out.
+TWO_CLOCK_UNITS = {"ingest", "top"}
+NO_CROSSINGS = ("0", None, "0")
+
 SYNTH_LINES = [
     ("title", r"Synthesis and slow-corner timing of unit (\S+) \((\S+)\) of the (\S+) build"),
     ("cells", r"Cells \(standard cells and macros\): (\d+)"),
@@ -22,6 +28,7 @@ SYNTH_LINES = [
     ("slack", r"  (core|ingest)\s+(-?[0-9.]+)"),
     ("failing", r"Failing setup endpoints: (\d+), total negative slack (-?[0-9.]+) ps"),
     ("through", r"Outputs reached from an input: (\d+)(?:, worst slack (-?[0-9.]+) ps)?"),
+    ("crossings", r"Crossings: (\d+) bounded(?:, worst slack (-?[0-9.]+) ps)?, (\d+) unlisted"),
     ("unit_head", r"Failing endpoints by unit \(count, worst slack in ps\):"),
     ("unit_none", r"  none"),
     ("unit", r"  (\S+)\s+(\d+)\s+(-?[0-9.]+)"),
@@ -38,6 +45,8 @@ PNR_LINES = [
     ("nets", r"Signal nets: (\d+), unrouted: (\d+)"),
     ("drc", r"Router DRC violations: (\d+)"),
     ("corner", r"Corner (\S+): setup (-?[0-9.]+) ps, hold (-?[0-9.]+) ps"),
+    ("crossings", r"Corner (\S+) crossings: (\d+) bounded(?:, worst slack (-?[0-9.]+) ps)?, "
+     r"(\d+) unlisted"),
     ("blank", r""),
 ]
 
@@ -67,6 +76,14 @@ def only(records, kind, path):
     if len(found) != 1:
         fail(f"{path}: expected one '{kind}' line, found {len(found)}")
     return found[0]
+
+
+def crossing_failed(unit, bounded, worst, unlisted):
+    """A crossing without an exception, a bounded path over its bound, or a
+    unit with both clocks that timed no bounded path."""
+    if int(unlisted) > 0 or (worst or "").startswith("-"):
+        return True
+    return unit in TWO_CLOCK_UNITS and int(bounded) == 0
 
 
 def run_figures(unit_dir):
@@ -112,7 +129,7 @@ def synth_table(build_dir, units, total):
           f"areas in um^2")
     print(f"{'unit':20} {'inst':>4} {'cells':>9} {'macros':>6} {'cell area':>10} "
           f"{'macro area':>10} {'core':>8} {'ingest':>8} {'failing':>7} {'through':>7} "
-          f"{'wall':>8} {'peak GB':>7}")
+          f"{'crossing':>8} {'wall':>8} {'peak GB':>7}")
     totals = {"cells": 0, "macros": 0, "cell_area": 0.0, "macro_area": 0.0}
     failing_units = []
     missing = []
@@ -133,6 +150,10 @@ def synth_table(build_dir, units, total):
         macros = int(only(records, "macros", path)[0])
         failing = int(only(records, "failing", path)[0])
         through = int(only(records, "through", path)[0])
+        if unit in TWO_CLOCK_UNITS or any(kind == "crossings" for kind, _ in records):
+            bounded, crossing_worst, unlisted = only(records, "crossings", path)
+        else:
+            bounded, crossing_worst, unlisted = NO_CROSSINGS
         slack = {}
         for kind, groups in records:
             if kind == "slack":
@@ -156,13 +177,15 @@ def synth_table(build_dir, units, total):
         count = instances(build, unit)
         if failing > 0 or slack["core"].startswith("-") or slack.get("ingest", "").startswith("-"):
             failing_units.append(unit)
+        elif crossing_failed(unit, bounded, crossing_worst, unlisted):
+            failing_units.append(unit)
         totals["cells"] += count * cells
         totals["macros"] += count * macros
         totals["cell_area"] += count * cell_area
         totals["macro_area"] += count * macro_area
         print(f"{unit:20} {count:4} {cells:9} {macros:6} {cell_area:10.0f} {macro_area:10.0f} "
               f"{float(slack['core']):8.1f} {slack.get('ingest', '-'):>8} {failing:7} "
-              f"{through:7} {wall:>8} {peak:7.1f}")
+              f"{through:7} {crossing_worst or '-':>8} {wall:>8} {peak:7.1f}")
 
     # Total the units of a build, each times its instances
     if total:
@@ -185,7 +208,8 @@ def pnr_table(build_dir, partitions):
     build = build_dir.name
     print(f"Place and route of the {build} build, worst slack after routing (ps)")
     print(f"{'partition':14} {'cells':>7} {'macros':>6} {'unrouted':>8} {'drc':>5} "
-          f"{'WC setup':>8} {'WC hold':>8} {'BC setup':>8} {'BC hold':>8}")
+          f"{'WC setup':>8} {'WC hold':>8} {'BC setup':>8} {'BC hold':>8} {'WC cross':>8} "
+          f"{'BC cross':>8}")
     failing_partitions = []
     for partition in partitions:
         path = build_dir / partition / "pnr_report.txt"
@@ -204,17 +228,31 @@ def pnr_table(build_dir, partitions):
                 if groups[0] in corners:
                     fail(f"{path}: two results of corner {groups[0]}")
                 corners[groups[0]] = groups[1:]
+        crossings = {}
+        for kind, groups in records:
+            if kind == "crossings":
+                if groups[0] in crossings:
+                    fail(f"{path}: two crossing results of corner {groups[0]}")
+                crossings[groups[0]] = groups[1:]
+        timed = partition in TWO_CLOCK_UNITS or len(crossings) > 0
         for corner in ("WC", "BC"):
             if corner not in corners:
                 fail(f"{path}: no results of corner {corner}")
+            if corner not in crossings:
+                if timed:
+                    fail(f"{path}: no crossing results of corner {corner}")
+                crossings[corner] = NO_CROSSINGS
 
         # Count a slack printed as -0.0 as negative, because it was below zero before rounding
         slacks = [value for corner in ("WC", "BC") for value in corners[corner]]
         if int(unrouted) > 0 or drc > 0 or any(value.startswith("-") for value in slacks):
             failing_partitions.append(partition)
+        elif any(crossing_failed(partition, *crossings[corner]) for corner in ("WC", "BC")):
+            failing_partitions.append(partition)
         print(f"{partition:14} {cells:7} {macros:6} {unrouted:>8} {drc:5} "
               f"{corners['WC'][0]:>8} {corners['WC'][1]:>8} "
-              f"{corners['BC'][0]:>8} {corners['BC'][1]:>8}")
+              f"{corners['BC'][0]:>8} {corners['BC'][1]:>8} "
+              f"{crossings['WC'][1] or '-':>8} {crossings['BC'][1] or '-':>8}")
     return failing_partitions
 
 
@@ -228,7 +266,8 @@ def main():
     else:
         failing = pnr_table(build_dir, sys.argv[3:])
     if failing:
-        print(f"flow_table: FAIL in {' '.join(failing)} (failing timing or routing, or no report)")
+        print(f"flow_table: FAIL in {' '.join(failing)} (failing timing, routing or crossings, "
+              "or no report)")
         sys.exit(1)
 
 

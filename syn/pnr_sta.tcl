@@ -1,6 +1,7 @@
 # Routed timing at both corners
 
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [info script]] crossing.tcl]
 
 proc fail { message } {
   puts "pnr_sta: ERROR $message"
@@ -90,6 +91,7 @@ foreach corner $::env(CORNERS) {
     lappend slacks $worst
   }
   lappend corner_lines [format "Corner %s: setup %.1f ps, hold %.1f ps" $corner {*}$slacks]
+  lappend corner_lines "Corner $corner crossings: [crossing_text [crossing_paths -scenes $corner]]"
 }
 
 # Write the report

@@ -32,6 +32,8 @@ proc unit_of { name } {
   return [join $units "."]
 }
 
+source [file join [file dirname [info script]] crossing.tcl]
+
 # Load the slow corner and the design
 puts "sta: reading [llength $::env(WC_LIB_FILES)] Liberty files of the slow corner"
 foreach lib $::env(WC_LIB_FILES) {
@@ -149,6 +151,9 @@ foreach path $through_paths {
   }
 }
 
+# Check the paths between the clocks
+set crossings [crossing_paths]
+
 set failing [find_timing_paths -path_delay max -group_path_count 10000000 \
   -endpoint_path_count 1 -slack_max 0.0 -sort_by_slack]
 
@@ -204,6 +209,7 @@ if { $through_count == 0 } {
   puts $out [format "Outputs reached from an input: %d, worst slack %.1f ps" $through_count \
     $through_worst]
 }
+puts $out "Crossings: [crossing_text $crossings]"
 puts $out ""
 puts $out "Failing endpoints by unit (count, worst slack in ps):"
 if { $failing_count == 0 } {
