@@ -17,11 +17,6 @@ if { [llength $core_clock_port] == 0 } {
 create_clock -name core -period $clk_period $core_clock_port
 if { [llength $ingest_clock_port] > 0 } {
   create_clock -name ingest -period $ingest_period $ingest_clock_port
-
-  # The clocks are frequency-locked at 7:4 with an unknown phase. Every signal
-  # that crosses goes through the asynchronous FIFO or a synchronizer wrapper, so
-  # the two clocks are not timed against each other.
-  set_clock_groups -asynchronous -group [get_clocks core] -group [get_clocks ingest]
 }
 
 # Sort the ports by clock domain
@@ -150,4 +145,72 @@ if { $::env(DESIGN_NAME) == "ebc_top" } {
 # EBC_UNBUFFERED_RESET.
 if { [info exists ::env(EBC_UNBUFFERED_RESET)] && $::env(EBC_UNBUFFERED_RESET) == 1 } {
   set_false_path -to [all_registers -async_pins]
+}
+
+# Crossings between the core and ingest clocks. The clocks are not made
+# asynchronous groups, because OpenSTA then treats every crossing as a false
+# path, and a false path overrides a max delay. Each crossing is listed below
+# instead. One that is not listed is timed between the nearest edges of the
+# two clocks, and the timing reports count it as unlisted (syn/crossing.tcl).
+if { [llength $ingest_clock_port] > 0 } {
+  # Bound of every Gray pointer path of the ingest FIFOs. The count entry's
+  # pointer moves 4,000 ps before the data pointer, and a synchronizer may
+  # resolve one core edge (2,285.7 ps) late, so the entry's path may be at
+  # most 1,714 ps slower than the data's. A bound of 1,500 ps on paths that
+  # cannot be shorter than zero keeps that skew 214 ps inside the limit, for
+  # clock skew, and keeps the bits of each pointer within one write interval
+  # (4,000 ps into the core domain, 2,285.7 ps into the ingest domain).
+  set crossing_bound 1500.0
+
+  # List every register once, because the search runs for each instance
+  set crossing_registers {}
+  foreach cell [all_registers -cells] {
+    lappend crossing_registers [get_full_name $cell] $cell
+  }
+
+  # Find the registers of an instance path whichever divider the netlist keeps
+  # (u_data_fifo.u_sync_wr_ptr in a flat netlist, u_read/u_sync_drop where
+  # the module is kept). A missing instance stops the constraints, so that
+  # no crossing goes untimed by a rename.
+  proc crossing_cells { path } {
+    set pattern "(^|\[./\])[join $path {[./]}]\[./\]"
+    set cells {}
+    foreach { name cell } $::crossing_registers {
+      if { [regexp -- $pattern $name] } {
+        lappend cells $cell
+      }
+    }
+    if { [llength $cells] == 0 } {
+      error "constraint.sdc: no registers in [join $path .], so its crossing cannot be constrained"
+    }
+    return $cells
+  }
+
+  # Bound the pointer paths into both synchronizers of both FIFOs. The
+  # option -ignore_clock_latency is OpenSTA's -datapath_only. Hold between
+  # edges of unknown phase means nothing, so it is not checked.
+  foreach fifo {u_data_fifo u_entry_fifo} {
+    foreach { sync launch } {u_sync_wr_ptr ingest u_sync_rd_ptr core} {
+      set cells [crossing_cells [list $fifo $sync]]
+      set_max_delay $crossing_bound -ignore_clock_latency -from [get_clocks $launch] -to $cells
+      set_false_path -hold -from [get_clocks $launch] -to $cells
+    }
+  }
+
+  # Leave the single-bit synchronizers untimed. Only the level of
+  # ram_ready_i matters, and each event toggle holds its level for at least
+  # an ingest cycle, longer than a core cycle, so every change is seen.
+  set_false_path -from [get_clocks core] -to [crossing_cells {u_write u_sync_ram_ready}]
+  set_false_path -from [get_clocks ingest] -to [crossing_cells {u_read u_sync_overflow}]
+  set_false_path -from [get_clocks ingest] -to [crossing_cells {u_read u_sync_drop}]
+
+  # Leave the other domain's reset untimed into and through each reset
+  # synchronizer. Assertion is asynchronous, and release reaches the
+  # domain's flops only from the synchronizer's own last stage.
+  foreach { sync launch } {u_sync_rst_write core u_sync_rst_read ingest} {
+    set cells [crossing_cells [list $sync]]
+    set_false_path -from [get_clocks $launch] -to $cells
+    set_false_path -from [get_clocks $launch] \
+      -through [get_pins -of_objects $cells -filter "direction == output"]
+  }
 }
