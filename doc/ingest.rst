@@ -88,7 +88,11 @@ The count entry is written in the cycle the beat is accepted and the data one
 ingest cycle later from a staging register. The entry's write pointer
 therefore moves a full ingest cycle before the data pointer, so the read side
 never sees a beat before its count entry, whatever the synchronizers resolve
-to.
+to. This holds while the entry pointer's path into its synchronizer is at
+most 1,714 ps slower than the data pointer's (4,000 ps between the writes,
+less one core cycle of late resolution). The constraints bound every pointer
+path of both FIFOs, in both directions, to 1,500 ps, and the layout must meet
+that bound (``syn/README.rst``, Constraints).
 
 TREADY is registered. It is high when the core side is out of reset,
 ``ram_ready_i`` has been seen through a two-flop synchronizer, and the FIFO has
