@@ -663,6 +663,9 @@ class ebc_tb_ring;
   // Compare the ring counters with the model at the end. A stream's beam
   // saturations may exceed the model's by its slack, for rows whose sums are unknown.
   bit check_counts = 1'b1;
+
+  // Beam packets dropped at the output of each node, by link
+  longint unsigned beam_out_drops[4][2];
   longint unsigned sat_slack[4][4];
   ebc_tb_ring_coverage coverage;
 
@@ -677,6 +680,7 @@ class ebc_tb_ring;
     ring = new(num_nodes, num_streams, max_log2n);
     coverage = new();
     foreach (sat_slack[n, s]) sat_slack[n][s] = 0;
+    foreach (beam_out_drops[n, l]) beam_out_drops[n][l] = 0;
     foreach (envs[n]) begin
       envs[n].model.ring = ring.nodes[n];
       for (int b = 0; b < ebc_pkg::NumBeams; b++) begin
@@ -1088,7 +1092,8 @@ class ebc_tb_ring;
         envs[n].compare_counter($sformatf("link %0d packets generated", link), value,
                                 ring.nodes[n].generated[link]);
         cp.read_counter(RegLinkCntBase + LinkCntStride * 16'(link) + LinkBeamOutDrop, value);
-        envs[n].compare_counter($sformatf("link %0d beam output drops", link), value, 0);
+        envs[n].compare_counter($sformatf("link %0d beam output drops", link), value,
+                                beam_out_drops[n][link]);
       end
       for (int s = 0; s < num_streams; s++) begin
         cp.read_counter(RegStreamRingCntBase + StreamCntStride * 16'(s), value);

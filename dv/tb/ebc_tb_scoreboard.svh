@@ -35,6 +35,10 @@ class ebc_tb_scoreboard;
   longint unsigned beam_last[ebc_pkg::NumFlows];
   bit beam_any[ebc_pkg::NumFlows];
 
+  // Beam packets may be dropped under backpressure, and the units dropped are kept per flow
+  bit allow_beam_drops = 1'b0;
+  longint unsigned beam_dropped[ebc_pkg::NumFlows][$];
+
   // Packets between two counts that carry flags, antenna chunks counted, fewest contributors
   longint unsigned quality_from = '1;
   longint unsigned quality_to = '1;
@@ -371,7 +375,8 @@ class ebc_tb_scoreboard;
       return;
     end
     flow = got.beam * 4 + got.stream;
-    if (beam_any[flow] && got.timestamp != beam_last[flow] + ChunkSamples)
+    if (beam_any[flow] && got.timestamp != beam_last[flow] + ChunkSamples &&
+        !(allow_beam_drops && got.timestamp > beam_last[flow]))
       ebc_tb_log::error($sformatf(
                         "%s: beam %0d stream %0d sent unit %0d after unit %0d",
                         name,
@@ -395,6 +400,11 @@ class ebc_tb_scoreboard;
         string why;
         want = model.ring.beam_out[f][0];
         got  = beam_seen[f][0].packet;
+        if (want.timestamp < got.timestamp && allow_beam_drops) begin
+          beam_dropped[f].push_back(want.timestamp);
+          void'(model.ring.beam_out[f].pop_front());
+          continue;
+        end
         if (want.timestamp < got.timestamp) begin
           beam_mismatches++;
           ebc_tb_log::error($sformatf("%s: tail never sent %s", name, want.sprint()));

@@ -137,6 +137,9 @@ class ebc_tb_test;
           "top_spectrometer_ecc":
       ebc_tb_test_spectrometer::run_named(name, seed, envs, num_streams, max_log2n);
       "top_scrub": ebc_tb_test_scrub::run_named(name, seed, envs, num_streams, max_log2n);
+      "top_stopped_lock": test_stopped_lock();
+      "top_beam_out_drop":
+      ebc_tb_test_beam_drop::run_beam_drop(name, seed, envs, num_streams, max_log2n);
       default: ebc_tb_log::error($sformatf("no test named %s", name));
     endcase
   endtask
@@ -1092,6 +1095,97 @@ class ebc_tb_test;
   endtask
 
   // Arms that must be refused leave everything as it was
+  // Lock at the largest playout with every stream stopped, then start one stream
+  task test_stopped_lock();
+    localparam int unsigned Playout = 48;
+    ebc_tb_env env;
+    longint unsigned locked_at;
+    longint unsigned start;
+    longint unsigned first_valid;
+    int unsigned streams[$];
+    int unsigned valid_chunks;
+    bit [31:0] value;
+    env = envs[0];
+    env.keep_packets = 1'b1;
+    if (max_log2n > 10) begin
+      env.first_tap = 7;
+      env.last_tap = 7;
+      env.branches = 2048;
+      env.gain_channels = 1024;
+    end
+
+    // Hold the gateway until the playout is written
+    env.gateway.pause_at(0);
+    $assertoff;
+    #1;
+    env.assert_resets();
+    repeat (4) @(posedge env.nif.clk_core);
+    $asserton;
+    env.sink.armed = 1'b1;
+    env.power_on();
+    env.cp.poll(RegLock, EBC_LOCK_RAM_READY_MASK, EBC_LOCK_RAM_READY_MASK, 20000, "RAMs ready");
+    env.tracker.playout = Playout;
+    env.restore_playout();
+    env.cp.read(RegIngestCfg, value);
+    if (value[5:0] != 6'(Playout))
+      ebc_tb_log::error($sformatf("INGEST_CFG.playout reads %0d after a write of %0d", value[5:0],
+                                  Playout));
+    env.gateway.resume_at(env.gateway.due() + 1);
+    env.bring_up();
+
+    // Four ingest-to-channel latencies pass the FFT delay lines (Nmax - 1 samples) eight times
+    env.cp.read_time(locked_at);
+    ebc_tb_log::info($sformatf("locked with every stream stopped, waiting until count %0d",
+                               locked_at + 4 * (ebc_pkg::ResamplerLatency + 2 * nmax())));
+    env.wait_count(locked_at + 4 * (ebc_pkg::ResamplerLatency + 2 * nmax()));
+
+    // No packet, no status bit, no arm and no event counted but the node's own
+    if (env.sink.beats_total != 0)
+      ebc_tb_log::error($sformatf("%0d output beats with every stream stopped",
+                                  env.sink.beats_total));
+    env.cp.read(RegStatus, value);
+    if (value != 0) ebc_tb_log::error($sformatf("STATUS reads 0x%08h with every stream stopped", value));
+    env.cp.read(RegLock, value);
+    if (value != (EBC_LOCK_LOCKED_MASK | EBC_LOCK_RAM_READY_MASK))
+      ebc_tb_log::error($sformatf("LOCK reads 0x%08h with every stream stopped", value));
+    env.cp.read(RegArmPending, value);
+    if (value != 0) ebc_tb_log::error($sformatf("ARM_PENDING reads 0x%08h with no arm", value));
+    env.cp.read(RegArmDraining, value);
+    if (value != 0) ebc_tb_log::error($sformatf("ARM_DRAINING reads 0x%08h with no arm", value));
+    for (int s = 0; s < num_streams; s++) begin
+      env.cp.read(RegStreamBase + StreamStride * 16'(s) + StreamStatus, value);
+      if ((value & StreamIdleMask) != 0)
+        ebc_tb_log::error($sformatf("stream %0d STREAM_STATUS reads 0x%08h, stopped with no arm",
+                                    s, value));
+    end
+    predict_counters(env, 0, 0, 0);
+    compare_counters(env, 1'b0, "with every stream stopped");
+
+    // Start stream 0 and compare up to its first valid frame and past it
+    env.cp.write_stream(0, env.stream_cfg(0, ebc_pkg::FmtC8, 16'h0F00));
+    streams.push_back(0);
+    env.cp.start_streams(streams, start);
+    first_valid = start + 7 * nmax();
+    env.wait_count(first_valid + 2 * nmax());
+    env.finish(0, 0);
+    valid_chunks = 0;
+    for (longint unsigned t = first_valid; t < first_valid + nmax(); t += ChunkSamples) begin
+      longint unsigned key;
+      key = ebc_tb_env::packet_key(0, t);
+      if (!env.kept.exists(key))
+        ebc_tb_log::error($sformatf("chunk %0d of the first valid frame never left", t));
+      else if (env.kept[key].flags != 0)
+        ebc_tb_log::error($sformatf("chunk %0d of the first valid frame carries flags 0x%02h", t,
+                                    env.kept[key].flags));
+      else valid_chunks++;
+    end
+    if (env.scoreboard.matched[0] < chunks(9))
+      ebc_tb_log::error($sformatf("stream 0 matched %0d chunks, at least %0d needed",
+                                  env.scoreboard.matched[0], chunks(9)));
+    ebc_tb_log::info($sformatf("first valid frame at %0d, %0d of its chunks unflagged and matched",
+                               first_valid, valid_chunks));
+  endtask
+
   task test_arm_past();
     ebc_tb_env env;
     longint unsigned start;
