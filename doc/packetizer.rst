@@ -383,6 +383,19 @@ dropped.
        channels, so that a packet closes over its waiting header. Stream 3
        counts one to four drops, the others none, and every other packet leaves
        exact
+   * - ``early_first``
+     - Chunks broken one to three channels after their first channel, so that
+       the next first channel comes before, in the same cycle as or after the
+       grant of the broken packet's space. Five chunks are sent again whole
+       from their first channel, five get a second first channel inside the
+       chunk, and two rounds of dump packets of every stream are cut after
+       one word. Every broken packet is void and counted, every other packet
+       leaves exact, and no packet holds channels of two chunks
+   * - ``spectrum_close_waiting``
+     - Four-stream builds only. Every stream ends a dump packet in the same
+       cycle, and the last stream's next packet is cut just after its grant
+       while its previous header still waits. Exactly one dump packet is closed
+       over that header and counted, and every other packet leaves exact
    * - ``single_bit``
      - Single-bit errors injected into every FIFO write, packets intact
    * - ``reset``

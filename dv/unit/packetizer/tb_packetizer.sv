@@ -190,6 +190,13 @@ module tb_packetizer #(
   int                   break_slots;
   int                   break_left;
   int                   closed_over_count;
+  bit                   restart_pending;
+  bit                   restart_done;
+  int                   restart_after;
+  bit                   refirst_pending;
+  bit                   refirst_active;
+  bit                   refirst_done;
+  int                   refirst_position;
   bit                   pause_request;
   bit                   pause_done;
   int                   pause_at;
@@ -274,6 +281,14 @@ module tb_packetizer #(
     end else if (time_base.slot) begin
       offset = (longint'(time_base.count) - FeedLatency - feed_shift) % ChunkSamples;
       timestamp = longint'(time_base.count) - FeedLatency - feed_shift - offset;
+      // Send the chunk again from its first channel after a few channels
+      if (restart_pending && feeding && offset == restart_after) begin
+        restart_pending = 1'b0;
+        restart_done = 1'b1;
+        feed_shift += restart_after;
+        offset = 0;
+        $display("  chunk at %h sent again after %0d channels", timestamp, restart_after);
+      end
       if (pause_request && feeding && offset == pause_at) begin
         pause_request = 1'b0;
         pause_done = 1'b1;
@@ -309,6 +324,10 @@ module tb_packetizer #(
           break_done = 1'b1;
           break_left = break_slots;
         end
+        if (refirst_pending && position == 0) begin
+          refirst_pending = 1'b0;
+          refirst_active = 1'b1;
+        end
         for (int s = 0; s < NumStreams; s++) begin
           chan_t channel;
           bit    second;
@@ -336,6 +355,9 @@ module tb_packetizer #(
           if (break_left > 0) begin
             channel.chunk_first = 1'b1;
           end
+          if (refirst_active && position == refirst_position) begin
+            channel.chunk_first = 1'b1;
+          end
           if (log2n[s] == 8) begin
             channel.channel = 13'(position % (ChunkChannels / 2));
           end else begin
@@ -359,6 +381,18 @@ module tb_packetizer #(
           if (break_left > 0) begin
             model.forget(s);
           end
+
+          // A first channel inside the chunk makes both of its parts void
+          if (refirst_active && position == refirst_position) begin
+            model.forget(s);
+          end
+        end
+
+        if (refirst_active && position == refirst_position) begin
+          refirst_active = 1'b0;
+          refirst_done   = 1'b1;
+          $display("  first channel again at position %0d of the chunk at %h", position,
+                   timestamp);
         end
 
         if (break_left > 0) begin
@@ -595,6 +629,23 @@ module tb_packetizer #(
       spec_expected[stream].push_back(packet);
       spec_made++;
     end
+  endtask
+
+  int dumps_running;
+
+  // Send a dump packet cut after its first word, then a whole one
+  task automatic spec_cut_then_whole(int stream, int spec_log2n);
+    spec_out_t value;
+    value = '0;
+    value.chunk_first = 1'b1;
+    value.header.log2n = log2n_t'(spec_log2n);
+    value.word = spec_word_t'({$urandom, $urandom});
+    @(posedge clk);
+    spec_valid_drive[stream] <= 1'b1;
+    spec_drive[stream] <= value;
+    @(posedge clk);
+    spec_valid_drive[stream] <= 1'b0;
+    spec_packets(stream, spec_log2n, 1, 0);
   endtask
 
   task automatic check_spec_packet(packet_t packet);
@@ -1259,6 +1310,131 @@ module tb_packetizer #(
     end_case("broken_burst", 1'b0, break_done && bounded && closed_over_count > 0);
   endtask
 
+  // Chunks broken a few channels after their first channel, so that the
+  // next first channel comes before, with or after the grant of the broken
+  // packet's space. Every broken packet must be void and counted, and no
+  // packet may hold channels of two chunks.
+  task automatic case_early_first();
+    int restarts;
+    int refirsts;
+    int dump_cuts;
+    int positions[5] = '{1, 2, 1, 3, 2};
+    begin_case("early_first");
+    set_streams(FmtC8, FmtC4, FmtC8, FmtC8, 13, 12, 10, 8);
+    ready_percent = 100;
+    restarts = 0;
+    refirsts = 0;
+    dump_cuts = 0;
+    fork
+      run_chunks(36);
+      begin
+        // Send a chunk again from its first channel, the second copy whole
+        foreach (positions[i]) begin
+          repeat (2 * ChunkPeriodCycles) @(posedge clk);
+          restart_after = positions[i];
+          restart_done = 1'b0;
+          restart_pending = 1'b1;
+          wait (restart_done);
+          restarts++;
+        end
+
+        // Mark a channel a few places into the chunk as a first channel
+        foreach (positions[i]) begin
+          repeat (2 * ChunkPeriodCycles) @(posedge clk);
+          refirst_position = positions[i];
+          refirst_done = 1'b0;
+          refirst_pending = 1'b1;
+          wait (refirst_done);
+          refirsts++;
+        end
+      end
+      begin
+        // Cut every stream's dump after one word, all in the same cycle
+        repeat (ChunkPeriodCycles) @(posedge clk);
+        for (int round = 0; round < 2; round++) begin
+          dumps_running = NumStreams;
+          for (int s = 0; s < NumStreams; s++) begin
+            fork
+              automatic int stream = s;
+              automatic int spec_log2n = round == 0 ? 13 : 8;
+              begin
+                spec_cut_then_whole(stream, spec_log2n);
+                dumps_running--;
+              end
+            join_none
+          end
+          wait (dumps_running == 0);
+          dump_cuts++;
+        end
+      end
+    join
+    drain();
+
+    // Each restart leaves one void packet per stream, each marked first
+    // channel two, and each cut dump one
+    for (int s = 0; s < NumStreams; s++) begin
+      missing[s] += restarts + 2 * refirsts;
+      spec_missing[s] += dump_cuts;
+    end
+    $display("  %0d chunks sent again, %0d marked again, %0d dump rounds cut", restarts, refirsts,
+             dump_cuts);
+    end_case("early_first", 1'b0, restarts == 5 && refirsts == 5 && dump_cuts == 2 &&
+             spec_seen == spec_made && spec_seen > 0);
+  endtask
+
+  // Count dump packets that end while their stream's previous header still waits
+  int spec_closed_over_count;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < NumStreams; s++) begin
+        if (dut.g_spectrum.u_spectrum.u_region.closed_over[s]) begin
+          spec_closed_over_count++;
+        end
+      end
+    end
+  end
+
+  // Every stream ends a dump packet in the same cycle, and the last stream's
+  // next packet is cut by a first word just after its space is granted,
+  // while its previous header still waits behind the other streams' beats
+  // and headers. The cut packet must be void and counted, and the waiting
+  // header and the packet after the cut must leave exact.
+  task automatic case_spectrum_close_waiting();
+    int last_stream;
+    begin_case("spectrum_close_waiting");
+    set_streams(FmtC8, FmtC8, FmtC4, FmtC8, 13, 12, 11, 10);
+    ready_percent = 100;
+    last_stream = NumStreams - 1;
+    spec_closed_over_count = 0;
+    fork
+      run_chunks(4);
+      begin
+        repeat (ChunkPeriodCycles) @(posedge clk);
+        dumps_running = NumStreams;
+        for (int s = 0; s < NumStreams; s++) begin
+          fork
+            automatic int stream = s;
+            begin
+              spec_packets(stream, 13, 1, 0);
+              if (stream == last_stream) begin
+                spec_cut_then_whole(stream, 13);
+              end
+              dumps_running--;
+            end
+          join_none
+        end
+        wait (dumps_running == 0);
+      end
+    join
+    drain();
+
+    spec_missing[last_stream] += 1;
+    $display("  %0d dump packets closed over a waiting header", spec_closed_over_count);
+    end_case("spectrum_close_waiting", 1'b0, spec_closed_over_count == 1 &&
+             spec_drops[last_stream] == 1 && total(spec_drops) == 1 && spec_seen == spec_made);
+  endtask
+
   task automatic case_single_bit();
     begin_case("single_bit");
     set_streams(FmtC8, FmtC4, FmtC8, FmtC4, 13, 12, 11, 10);
@@ -1651,8 +1827,6 @@ module tb_packetizer #(
   endtask
 
 
-  int dumps_running;
-
   // Dumps of one stream at the shortest integration (8,192 samples of
   // frames), whose last frame is dumped at the channel rate
   task automatic spec_integrations(int stream, int spec_log2n, int integrations);
@@ -1958,6 +2132,8 @@ module tb_packetizer #(
     if (case_on("long_stall")) case_long_stall();
     if (case_on("cut_chunk")) case_cut_chunk();
     if (NumStreams == 4 && case_on("broken_burst")) case_broken_burst();
+    if (case_on("early_first")) case_early_first();
+    if (NumStreams == 4 && case_on("spectrum_close_waiting")) case_spectrum_close_waiting();
     if (case_on("single_bit")) case_single_bit();
     if (case_on("reset")) case_reset();
     if (case_on("slow_chunk")) case_slow_chunk();
