@@ -293,6 +293,9 @@ other channel count than 448, or no ``chunk_last`` within 1,023 slots of the
 first channel. A void packet keeps its place in the FIFO order, its header is
 marked void, and the reader skips its beats without sending them. It is counted
 as a drop. A new ``chunk_first`` that closes a packet also opens the next one.
+A ``chunk_first`` that arrives before the open packet's space is granted drops
+that packet and counts it, and the new packet asks for space in its place. When
+the grant falls in the same cycle, the reserved space is kept as a void packet.
 
 Each stream has room for one closed packet that waits for its header to be
 written. A packet that ends while its stream's previous header still waits is

@@ -46,6 +46,7 @@ module packetizer_region_formal #(
   logic           [NumStreams-1:0]                   take;
   logic           [NumStreams-1:0]                   close;
   logic           [NumStreams-1:0]                   abort;
+  logic           [NumStreams-1:0]                   cancel;
   logic           [NumStreams-1:0]                   waiting_q;
   logic           [NumStreams-1:0]                   closed_over;
   logic           [NumStreams-1:0]                   region_closing;
@@ -171,7 +172,8 @@ module packetizer_region_formal #(
         .start_o   (start[s]),
         .take_o    (take[s]),
         .close_o   (close[s]),
-        .abort_o   (abort[s])
+        .abort_o   (abort[s]),
+        .cancel_o  (cancel[s])
     );
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -368,6 +370,17 @@ module packetizer_region_formal #(
           chosen_whole_q <= close[s] && words_q[s] == 3'(Words - 1) && !closed_over[s];
         end
       end
+
+      // A packet dropped in the cycle of its grant closes void at once
+      if (dut.alloc_any && dut.alloc_fits && cancel[dut.alloc_stream]) begin
+        entry_closed_q[dut.order_tail_index] <= 1'b1;
+        entry_void_q[dut.order_tail_index] <= 1'b1;
+        if (alloc_count_q == chosen) begin
+          open_chosen_q[dut.alloc_stream] <= 1'b0;
+          chosen_closed_q <= 1'b1;
+          chosen_whole_q <= 1'b0;
+        end
+      end
       if (desc_pop) begin
         desc_count_q <= desc_count_q + 1'b1;
       end
@@ -439,6 +452,7 @@ module packetizer_region_formal #(
 
       // Tie each stream's open packet to the harness and to its order entry
       for (int s = 0; s < int'(NumStreams); s++) begin
+        assert (!(take[s] && first[s]));
         assert (!dut.alloc_req_q[s] || (dut.open_q[s] && !dut.granted_q[s]));
         assert (!dut.granted_q[s] || dut.open_q[s]);
         if (dut.open_q[s]) begin

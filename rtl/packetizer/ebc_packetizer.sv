@@ -96,6 +96,7 @@ module ebc_packetizer #(
   logic         [     NumStreams-1:0]                  take;
   logic         [     NumStreams-1:0]                  close;
   logic         [     NumStreams-1:0]                  abort;
+  logic         [     NumStreams-1:0]                  cancel;
   logic         [     NumStreams-1:0]                  region_open;
   logic         [     NumStreams-1:0]                  region_granted;
   logic         [     NumStreams-1:0][CountWidth9-1:0] region_count;
@@ -227,8 +228,13 @@ module ebc_packetizer #(
         .start_o   (start[s]),
         .take_o    (take[s]),
         .close_o   (close[s]),
-        .abort_o   (abort[s])
+        .abort_o   (abort[s]),
+        .cancel_o  (cancel[s])
     );
+
+    // A dropped packet has no header, and start and take already follow it
+    logic unused_cancel;
+    assign unused_cancel = cancel[s];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

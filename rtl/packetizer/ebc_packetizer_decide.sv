@@ -18,7 +18,8 @@ module ebc_packetizer_decide #(
     output logic                  start_o,
     output logic                  take_o,
     output logic                  close_o,
-    output logic                  abort_o
+    output logic                  abort_o,
+    output logic                  cancel_o
 );
 
   `include "ebc_assert.svh"
@@ -27,9 +28,13 @@ module ebc_packetizer_decide #(
   // overruns or when it outlives the age limit
   assign abort_o = open_i && granted_i &&
       ((valid_i && (first_i || count_i == expected_i)) || (slot_i && aged_i));
-  assign take_o = valid_i && open_i && !abort_o && !refused_i;
+
+  // Drop a packet whose space is not yet granted when the next one starts
+  assign cancel_o = valid_i && first_i && open_i && !granted_i;
+
+  assign take_o = valid_i && open_i && !abort_o && !cancel_o && !refused_i;
   assign close_o = take_o && granted_i && last_i;
-  assign start_o = valid_i && first_i && enable_i && ready_i && (!open_i || abort_o);
+  assign start_o = valid_i && first_i && enable_i && ready_i && (!open_i || abort_o || cancel_o);
 
   `EBC_ASSERT_INIT(count_width_a, CountWidth >= 2)
 

@@ -103,6 +103,7 @@ module ebc_packetizer_region #(
   logic           [               NumStreams-1:0] take;
   logic           [               NumStreams-1:0] close;
   logic           [               NumStreams-1:0] abort;
+  logic           [               NumStreams-1:0] cancel;
   logic           [               NumStreams-1:0] refused;
   logic           [               NumStreams-1:0] closed_over;
   logic           [               NumStreams-1:0] void_written;
@@ -169,7 +170,8 @@ module ebc_packetizer_region #(
         .start_o   (start[s]),
         .take_o    (take[s]),
         .close_o   (close[s]),
-        .abort_o   (abort[s])
+        .abort_o   (abort[s]),
+        .cancel_o  (cancel[s])
     );
 
     assign open_o[s] = open_q[s];
@@ -186,7 +188,7 @@ module ebc_packetizer_region #(
         !(pick_valid_o && pick_stream == stream_id_t'(s));
 
     // Shift by the open packet's width, or by the new word's on a start
-    assign half = HalfWords && (open_q[s] && !abort[s] ? half_open_i[s] : half_i[s]);
+    assign half = HalfWords && (open_q[s] && !abort[s] && !cancel[s] ? half_open_i[s] : half_i[s]);
 
     // Shift the word in from the top
     assign shifted = half ? {half_word_i[s], assembly_q[s][OutWidth-1:WordBits/2]} :
@@ -240,9 +242,14 @@ module ebc_packetizer_region #(
         end
 
         // Close the packet
-        if (close[s] || abort[s]) begin
+        if (close[s] || abort[s] || cancel[s]) begin
           open_q[s] <= 1'b0;
           granted_q[s] <= 1'b0;
+        end
+
+        // Withdraw the request of a dropped packet
+        if (cancel[s]) begin
+          alloc_req_q[s] <= 1'b0;
         end
         if ((close[s] || abort[s]) && !closed_over[s]) begin
           closing_valid_q[s] <= 1'b1;
@@ -290,7 +297,7 @@ module ebc_packetizer_region #(
         drop_owed_q[s] <= '0;
         drop_o[s] <= 1'b0;
       end else begin
-        drop_owed_q[s] <= drop_owed_q[s] + 3'(refused[s]) + 3'(void_written[s]) +
+        drop_owed_q[s] <= drop_owed_q[s] + 3'(refused[s] || cancel[s]) + 3'(void_written[s]) +
             3'(closed_over[s]) - 3'(drop_owed_q[s] != '0);
         drop_o[s] <= drop_owed_q[s] != '0;
       end
@@ -304,6 +311,9 @@ module ebc_packetizer_region #(
         closed_over[s] && (entry_q[s] == closing_q[s].entry || order_done_q[entry_q[s]]), clk_i,
         rst_ni)
     `EBC_ASSERT_NEVER(drop_owed_overflow_a, drop_owed_q[s] == 3'd7, clk_i, rst_ni)
+    `EBC_ASSERT_NEVER(first_taken_a, take[s] && first_i[s], clk_i, rst_ni)
+    `EBC_ASSERT_NEVER(cancel_after_beat_a, cancel[s] && beat_q[s] != '0, clk_i, rst_ni)
+    `EBC_ASSERT_NEVER(request_without_packet_a, alloc_req_q[s] && !open_q[s], clk_i, rst_ni)
   end
 
   // Grant space to the first waiting stream
@@ -375,6 +385,12 @@ module ebc_packetizer_region #(
           order_done_q[entry_q[stream]] <= 1'b1;
           order_void_q[entry_q[stream]] <= 1'b1;
         end
+      end
+
+      // A packet dropped in the cycle of its grant leaves its space as a void entry
+      if (alloc_any && alloc_fits && cancel[alloc_stream]) begin
+        order_done_q[order_tail_index] <= 1'b1;
+        order_void_q[order_tail_index] <= 1'b1;
       end
       if (order_pop) begin
         order_head_q <= order_head_q + 1'b1;
@@ -519,6 +535,10 @@ module ebc_packetizer_region #(
           shadow_closed_q[entry_q[stream]] <= 1'b1;
           shadow_void_q[entry_q[stream]] <= abort[stream] || closed_over[stream] ||
               shadow_words_q[stream] + 1 != int'(expected_i[stream]);
+        end
+        if (cancel[stream] && alloc_grant[stream] && alloc_fits) begin
+          shadow_closed_q[order_tail_index] <= 1'b1;
+          shadow_void_q[order_tail_index]   <= 1'b1;
         end
       end
     end

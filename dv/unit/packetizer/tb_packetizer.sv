@@ -326,7 +326,7 @@ module tb_packetizer #(
         end
         if (refirst_pending && position == 0) begin
           refirst_pending = 1'b0;
-          refirst_active = 1'b1;
+          refirst_active  = 1'b1;
         end
         for (int s = 0; s < NumStreams; s++) begin
           chan_t channel;
@@ -391,8 +391,7 @@ module tb_packetizer #(
         if (refirst_active && position == refirst_position) begin
           refirst_active = 1'b0;
           refirst_done   = 1'b1;
-          $display("  first channel again at position %0d of the chunk at %h", position,
-                   timestamp);
+          $display("  first channel again at position %0d of the chunk at %h", position, timestamp);
         end
 
         if (break_left > 0) begin
@@ -1318,7 +1317,7 @@ module tb_packetizer #(
     int restarts;
     int refirsts;
     int dump_cuts;
-    int positions[5] = '{1, 2, 1, 3, 2};
+    int positions [5] = '{1, 2, 1, 3, 2};
     begin_case("early_first");
     set_streams(FmtC8, FmtC4, FmtC8, FmtC8, 13, 12, 10, 8);
     ready_percent = 100;
@@ -1365,6 +1364,9 @@ module tb_packetizer #(
           end
           wait (dumps_running == 0);
           dump_cuts++;
+
+          // Let the dump region drain, so that the next round finds room
+          repeat (ChunkPeriodCycles) @(posedge clk);
         end
       end
     join
@@ -1378,7 +1380,8 @@ module tb_packetizer #(
     end
     $display("  %0d chunks sent again, %0d marked again, %0d dump rounds cut", restarts, refirsts,
              dump_cuts);
-    end_case("early_first", 1'b0, restarts == 5 && refirsts == 5 && dump_cuts == 2 &&
+    end_case("early_first", 1'b0,
+             restarts == 5 && refirsts == 5 && dump_cuts == 2 &&
              spec_seen == spec_made && spec_seen > 0);
   endtask
 
@@ -1431,8 +1434,9 @@ module tb_packetizer #(
 
     spec_missing[last_stream] += 1;
     $display("  %0d dump packets closed over a waiting header", spec_closed_over_count);
-    end_case("spectrum_close_waiting", 1'b0, spec_closed_over_count == 1 &&
-             spec_drops[last_stream] == 1 && total(spec_drops) == 1 && spec_seen == spec_made);
+    end_case("spectrum_close_waiting", 1'b0,
+             spec_closed_over_count == 1 && spec_drops[last_stream] == 1 && total(spec_drops
+             ) == 1 && spec_seen == spec_made);
   endtask
 
   task automatic case_single_bit();

@@ -226,7 +226,7 @@ does not install:
 | Ring link load, six beams in one direction at 256 points | 88 % in the ring specification (Ring load), no drop | 88.32 % to 88.36 % on the three loaded links, no drop, every packet equal to the model | `make test-ring` (`ring_six_beams_256`) |
 | Slow-corner setup slack by unit after synthesis, default build, cell delays only, each unit port budgeted at 55 % of the period (`syn/README.rst`) | no negative slack at 437.5 MHz (core) and 250 MHz (ingest) | ring +101.5 ps (1,089,119 cells, 932 macros, on the RTL before the receive queue kept the lock state per packet), packetizer +300.6 ps (179,422, 90), fft +55.8 ps (143,398, 127), control +280.6 ps (97,540), resampler +252.8 ps (74,207, 9), pfb +82.8 ps (61,523, 60), spectrometer +19.7 ps (60,847, 224), model_eval +138.4 ps (28,523), rotator +360.3 ps (16,139), channel +314.0 ps (14,031, 7), ingest +443.0 ps core and +1,075.3 ps ingest (10,145, 3), ecc_merge +695.8 ps (448), scrub +817.3 ps (140); no failing endpoint in any unit; the whole build at least 2,706,064 cells and 2,061 macros without the top's own logic, summed from these reports (`make synth-table` fails until the ring is synthesized again) | `make synth-<unit>` (outside CI) |
 | The same for the reduced build | as above | ring +102.6 ps (750,215 cells, 364 macros), packetizer +468.5 ps (147,877, 54), fft +482.5 ps (93,468, 15), control +283.9 ps (81,333), resampler +252.8 ps (74,207, 9), pfb +85.9 ps (59,112, 111), spectrometer +433.8 ps (18,938, 14), model_eval +167.5 ps (16,157), rotator +360.3 ps (16,139), channel +313.5 ps (13,849, 1), ingest +333.2 ps core (8,184, 3), ecc_merge +763.0 ps (364), scrub +817.3 ps (132); the whole build at least 1,538,934 cells and 707 macros without the top's own logic (`make synth-table SYNTH_BUILD=reduced`) | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
-| Layout of the reduced build's partitions, every net routed, no router DRC, setup and hold at the slow (WC) and fast (BC) corners | no violation, no negative slack | 31 partitions pass, WC setup / hold and BC setup / hold in ps: `packetizer_region` (26,277, 18 macros, on the RTL before the close over a waiting header) +94.0 / +31.5, +533.9 / +20.6; `resampler_mac` (25,061) +875.1 / +20.3, +963.5 / +19.2; `packetizer_beam` (24,881) +123.8 / +21.7, +583.7 / +19.3; `spectrometer` (20,515, 14 macros) +266.7 / +25.3, +684.2 / +14.1; `pfb_mac` (17,252) +718.6 / +16.4, +975.4 / +21.2; `packetizer_stage` (15,197) +274.3 / +31.8, +623.7 / +20.6; `fft_twiddle5` (11,752) +472.7 / +18.1, +776.8 / +16.8; `fft_twiddle7` (11,131) +453.5 / +29.5, +807.3 / +21.6; `fft_stage7` (10,602) +22.3 / +41.8, +553.6 / +23.4; `fft_stage8` (6,280) +92.3 / +30.7, +604.0 / +18.9; `control_stream_bank` (6,144) +280.7 / +27.0, +675.2 / +32.5; `fft_reorder` (4,876, 8 macros) +288.2 / +16.8, +679.9 / +16.7; `fft_stage9` (4,288) +32.2 / +27.1, +565.8 / +20.8; `control_beam_bank` (4,035) +428.6 / +31.3, +750.2 / +22.0; `fft_stage4` (3,962, 4 macros) +342.0 / +17.9, +682.3 / +16.5; `fft_stage5` (3,820, 2 macros) +461.4 / +31.7, +761.8 / +19.8; `fft_stage6` (3,456, 1 macro) +541.8 / +20.6, +780.5 / +19.6; `fft_stage10` (2,991) +85.7 / +30.6, +598.6 / +22.5; `fft_stage11` (2,844) +37.3 / +32.4, +568.6 / +19.8; `fft_stage13` (2,655) +22.4 / +35.0, +563.3 / +23.5; `fft_own` (2,625) +358.7 / +18.4, +714.9 / +20.0; `resampler_window` (2,603, 1 macro) +293.9 / +32.2, +693.9 / +21.0; `fft_stage12` (2,237) +80.5 / +35.9, +588.2 / +20.3; `control_table_port` (1,704) +568.6 / +25.9, +815.2 / +18.9; `pfb_cfg` (1,676) +331.2 / +34.3, +711.1 / +25.8; `ecc_merge` (403) +616.7 / +23.8, +821.9 / +19.1; `scrub` (144) +838.9 / +31.0, +937.4 / +25.3; and, before the 20 ps hold margin, `model_eval` (16,784) +90.0 / +2.6, +596.7 / +7.0, `rotator` (15,979) +317.0 / +4.3, +697.6 / +8.8, `channel` (14,140, 1 macro) +259.1 / +7.7, +672.2 / +10.5, `ingest` (8,106, 3 macros) +260.8 / +8.6, +671.8 / +8.7; the other partitions not laid out (Known issues) | `make pnr-<partition>` (outside CI) |
+| Layout of the reduced build's partitions, every net routed, no router DRC, setup and hold at the slow (WC) and fast (BC) corners | no violation, no negative slack | 31 partitions pass, WC setup / hold and BC setup / hold in ps: `packetizer_region` (26,277, 18 macros, on the RTL before the close over a waiting header and before a first channel ahead of the grant dropped the open packet) +94.0 / +31.5, +533.9 / +20.6; `resampler_mac` (25,061) +875.1 / +20.3, +963.5 / +19.2; `packetizer_beam` (24,881) +123.8 / +21.7, +583.7 / +19.3; `spectrometer` (20,515, 14 macros) +266.7 / +25.3, +684.2 / +14.1; `pfb_mac` (17,252) +718.6 / +16.4, +975.4 / +21.2; `packetizer_stage` (15,197) +274.3 / +31.8, +623.7 / +20.6; `fft_twiddle5` (11,752) +472.7 / +18.1, +776.8 / +16.8; `fft_twiddle7` (11,131) +453.5 / +29.5, +807.3 / +21.6; `fft_stage7` (10,602) +22.3 / +41.8, +553.6 / +23.4; `fft_stage8` (6,280) +92.3 / +30.7, +604.0 / +18.9; `control_stream_bank` (6,144) +280.7 / +27.0, +675.2 / +32.5; `fft_reorder` (4,876, 8 macros) +288.2 / +16.8, +679.9 / +16.7; `fft_stage9` (4,288) +32.2 / +27.1, +565.8 / +20.8; `control_beam_bank` (4,035) +428.6 / +31.3, +750.2 / +22.0; `fft_stage4` (3,962, 4 macros) +342.0 / +17.9, +682.3 / +16.5; `fft_stage5` (3,820, 2 macros) +461.4 / +31.7, +761.8 / +19.8; `fft_stage6` (3,456, 1 macro) +541.8 / +20.6, +780.5 / +19.6; `fft_stage10` (2,991) +85.7 / +30.6, +598.6 / +22.5; `fft_stage11` (2,844) +37.3 / +32.4, +568.6 / +19.8; `fft_stage13` (2,655) +22.4 / +35.0, +563.3 / +23.5; `fft_own` (2,625) +358.7 / +18.4, +714.9 / +20.0; `resampler_window` (2,603, 1 macro) +293.9 / +32.2, +693.9 / +21.0; `fft_stage12` (2,237) +80.5 / +35.9, +588.2 / +20.3; `control_table_port` (1,704) +568.6 / +25.9, +815.2 / +18.9; `pfb_cfg` (1,676) +331.2 / +34.3, +711.1 / +25.8; `ecc_merge` (403) +616.7 / +23.8, +821.9 / +19.1; `scrub` (144) +838.9 / +31.0, +937.4 / +25.3; and, before the 20 ps hold margin, `model_eval` (16,784) +90.0 / +2.6, +596.7 / +7.0, `rotator` (15,979) +317.0 / +4.3, +697.6 / +8.8, `channel` (14,140, 1 macro) +259.1 / +7.7, +672.2 / +10.5, `ingest` (8,106, 3 macros) +260.8 / +8.6, +671.8 / +8.7; the other partitions not laid out (Known issues) | `make pnr-<partition>` (outside CI) |
 | Line and branch coverage of the default build's RTL (Verilator's line and branch points), per RTL folder and in total, and the test plan's cover points | at least 90 % of lines and 90 % of branches per unit and in total, every cover point hit | over the CI tests of one `.ci/run` of this release: 99.0 % of lines (936 of 945) and 98.2 % of branches (1,382 of 1,407), every folder at or above 96.8 % of lines and 90.9 % of branches (the rotator's 20 of 22); every cover bin of the single-node and four-node covergroups hit, with `change_cg` counting only real length changes, 30 of them, which `top_lengths_c` takes | `make coverage` |
 | Four-node ring against the reference model | bit-exact | every ring, beam and antenna packet equal in every passing four-node test | `make test-ring` |
 
@@ -264,7 +264,9 @@ Targets not met or not measured:
   -612.4 ps (539 paths from the output stage's level to the regions'
   `read_free_i`, input to output) and `control_own` -587.9 ps (48 paths from
   input to output, joining the banks' write errors into their commits in the
-  same APB cycle). Each needs a register on one side of the partition port,
+  same APB cycle). The `packetizer_own` figure is from the RTL before a
+  first channel ahead of the grant dropped the open packet. Each needs a
+  register on one side of the partition port,
   which for `control_own` moves PSLVERR by a cycle. Timing is before
   placement, with cell delays only, and the glue of the top level between
   units is budgeted but not timed.
@@ -272,7 +274,8 @@ Targets not met or not measured:
   routed, no router DRC, no negative setup or hold slack at WC and BC),
   listed under Measured results, and `make pnr-table` fails because the
   others have no report. Of those 31, `packetizer_region` was laid out on the
-  RTL before it closed a packet over a waiting header as void, and
+  RTL before it closed a packet over a waiting header as void and before a
+  first channel ahead of the grant dropped the open packet, and
   `model_eval`, `rotator`, `channel` and `ingest` before the 20 ps hold
   margin (their RTL is unchanged and their hold slack positive without it).
   Not laid out: `resampler_own`, `control_commit`, `packetizer_beams`,
@@ -293,8 +296,9 @@ Targets not met or not measured:
   default ring was synthesized on the RTL before its receive queues kept the
   lock state of each packet, and its run on the final RTL was stopped to give
   the CI run the machine, so `make synth-table` of the default build fails
-  until `make synth-ring` runs again. The packetizer of both builds and the
-  reduced ring were synthesized on the final RTL.
+  until `make synth-ring` runs again. The reduced ring was synthesized on the
+  final RTL, and the packetizer of both builds on the RTL before a first
+  channel ahead of the grant dropped the open packet.
 - The whole reduced netlist (`make synth-top SYNTH_BUILD=reduced`) has not
   been synthesized from this RTL. `make netlist-top-test NETLIST_BUILD=reduced`
   ran `top_basic` on the reduced harness with the netlist of each of the 12
@@ -437,13 +441,6 @@ Weaknesses found and not fixed:
   relock. The engine's catch-up state is kept across a relock, and no test
   shows whether a packet left in a catch-up trips the `due_after_catch_a`
   assertion when it is decided again.
-- Packetizer: a `chunk_first` that arrives while its stream's packet is open
-  but before its space is granted (one to `NumStreams` cycles after the
-  packet's own `chunk_first`) is taken as a payload word, so after two
-  broken chunks in a row a packet can leave whole with channels of two
-  chunks. This was seen in a unit testbench run and is in no committed test.
-  A dump packet closed over a waiting header (the spectrum region has the
-  same guard as the antenna region) is reached by no test.
 - Packetizer: the unit case `mixed_load` checks every drop against the drop
   rules from the ports, and drops inside the read window (at most 16 beats)
   cannot be decided there, so they are counted, not judged. The reader's
