@@ -441,6 +441,10 @@ Weaknesses found and not fixed:
   relock. The engine's catch-up state is kept across a relock, and no test
   shows whether a packet left in a catch-up trips the `due_after_catch_a`
   assertion when it is decided again.
+- Packetizer: broken chunks on every stream at once fill the order queue of
+  2 x `NumStreams` packets with void entries, so the whole chunk that
+  follows on the last stream can be refused and counted, as the drop rules
+  allow. The default run of `early_first` shows one such drop.
 - Packetizer: the unit case `mixed_load` checks every drop against the drop
   rules from the ports, and drops inside the read window (at most 16 beats)
   cannot be decided there, so they are counted, not judged. The reader's
