@@ -21,6 +21,7 @@ package ebc_tb_pkg;
   `include "ebc_tb_test_ring_overflow.svh"
   `include "ebc_tb_test_ring_ram.svh"
   `include "ebc_tb_test_ring_rules.svh"
+  `include "ebc_tb_test_ring_lock.svh"
   `include "ebc_tb_test_spectrometer.svh"
   `include "ebc_tb_test_scrub.svh"
   `include "ebc_tb_test_random.svh"
