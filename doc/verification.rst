@@ -505,6 +505,35 @@ the copy in the shadow bank.
        stream and timestamp of a packet with a failing CRC to be the model's,
        which holds while bits 300 and 420 fall in the reserved bits of a
        header.
+   * - ``ring_lock_loss``
+     - Loss of lock and relock of a middle node on seed 70, with the beams,
+       roles, directions, lengths and formats drawn as in ``ring_faults_a``.
+       The node that is a middle node of the most beams loses lock while
+       every beam runs: its gateway leaves out 400 samples, so the run of
+       filled slots passes the loss-of-lock limit of 256 once and T runs on.
+       The fill of count G + 256, where G is the first count of the gap,
+       raises it, and the model restarts that node's flows at T = G + 257,
+       as the ring document's Direction engine section gives for a loss of
+       lock. The test first logs when the node's member
+       packets arrive and places the gap so that no arrival, launch,
+       deadline or readiness of its member flows falls within 8 samples
+       before or 24 samples after the restart, and the model fails any
+       decision that does. CNT_LOSS_OF_LOCK must read 1 and LOCK must stay
+       locked. The node's streams are then stopped by an arm, its counters
+       of the stream datapath cleared, its four links taken down between its
+       packets, and RELOCK written in the middle of a gateway packet while
+       its gateway falls 100 samples behind, so that T moves back at the new
+       lock. The node model starts over with the same tables, the ring model
+       restarts the node's flows at the lock count that the tracker
+       predicts, and the links come back once T has been read again. The
+       streams restart by an arm 8 Nmax + 512 samples after the lock. Every
+       packet on every link, every beam packet, every antenna packet and
+       every ring counter is compared with the model. The node must combine
+       units again after the restart, CNT_LOSS_OF_LOCK must read 1 on the
+       node and 0 on the others, and every tail must send every flow at
+       least 4 units past the restart. Packets that arrive while the node
+       is unlocked are not covered, because its inputs are down then. It
+       fails, as ``dv/known_failures.txt`` says.
    * - ``ring_late_across_arm``
      - A beam arm takes node 2 out of beam 0. Node 1's packet of the last unit
        before C is held on link 1E until node 2 has released the old bank, and

@@ -348,8 +348,8 @@ Targets not met or not measured:
   repository.
 
 
-No test case fails and stays in. `dv/known_failures.txt` lists only
-deliberate test bugs.
+One test case fails and stays in, `ring_lock_loss` (see the weaknesses
+below). Every other line of `dv/known_failures.txt` is a deliberate test bug.
 
 The long forms (`make test-long`) ran twice. On the RTL before this
 release's last two RTL changes (the packetizer region's close over a waiting
@@ -427,16 +427,23 @@ Weaknesses found and not fixed:
   packet in that window is accepted only where the outcome does not depend
   on the lock instant. `ring_faults_b` still estimates when skew rows are
   written, with a 100-sample margin around an injection.
-- Ring: doc/ring.rst restarts the flows of the direction engines after a
-  relock or a loss of lock, while a loss of lock leaves T running
-  (doc/ingest.rst), so a loss-of-lock pulse would restart every flow while
-  beams run. No test makes a loss of lock or a relock on a node whose beams
-  run across it, and `top_relock` relocks a single node.
-- Ring: the deadline check of a packet that arrived while the time base was
-  unlocked is not reached by any test, because it needs T to move back at a
-  relock. The engine's catch-up state is kept across a relock, and no test
-  shows whether a packet left in a catch-up trips the `due_after_catch_a`
-  assertion when it is decided again.
+- Ring: the Direction engine section of doc/ring.rst restarts the flows of
+  the direction engines after a relock or a loss of lock, while a loss of
+  lock leaves T running (doc/ingest.rst), and its Flow state section names
+  only the lock and the relock. `ring_lock_loss` raises one loss of lock on
+  a middle node while its beams run, and the node does not restart its
+  flows. It still sends the units that were ready but not yet due at the
+  pulse, which the model, following the Direction engine section, passes
+  over. The test fails and is listed in `dv/known_failures.txt`. Either the
+  engine or that sentence of the specification must change.
+- Ring: `ring_lock_loss` relocks a node whose beams run across it, with its
+  streams stopped, and moves its time base back by about 100 samples. Its
+  links are down from before the relock until its time base has been read
+  again, so the deadline check of a packet that arrived while the time base
+  was unlocked is still not reached by any test. The engine's catch-up
+  state is kept across a relock, and no test shows whether a packet left in
+  a catch-up trips the `due_after_catch_a` assertion when it is decided
+  again.
 - Packetizer: a `chunk_first` that arrives while its stream's packet is open
   but before its space is granted (one to `NumStreams` cycles after the
   packet's own `chunk_first`) is taken as a payload word, so after two
@@ -502,8 +509,8 @@ Weaknesses found and not fixed:
   in a 32-phase band with slow rates. The random tests of
   `ebc_tb_test_random` draw playout delays from 8 to 48, because the tracker
   decides a beat only 8 samples inside the playout. `top_relock` arms and
-  relocks on one node only, so whether a relock resets the ring flows is not
-  checked. The scoreboard's check that every output follows the landing in
+  relocks on one node only. `ring_lock_loss` checks the ring flows after a
+  relock. The scoreboard's check that every output follows the landing in
   force for its count was shown to fail on a copy of the model that lands a
   change one frame late and on one that applies it to the neighbouring
   stream (`dv/tb/README.rst`).
