@@ -325,18 +325,6 @@ class ebc_ref_ring_node;
   // Drops of packets whose unit is at or after claim_to
   longint unsigned drops_after_claims = 0;
 
-  // A loss of lock restarts every flow at restart_at, which the testbench
-  // knows only to within restart_from to restart_to
-  longint unsigned restart_at = '1;
-  longint unsigned restart_from = '1;
-  longint unsigned restart_to = '1;
-  int unsigned restarts = 0;
-  longint unsigned restart_skipped = 0;
-
-  // Arrival counts of packets of flows that this node combines or ends
-  bit log_arrivals = 1'b0;
-  longint unsigned member_arrivals[$];
-
   function new(int unsigned node, int unsigned num_streams, int unsigned max_log2n);
     ebc_pkg::beam_cfg_t off;
     this.node = node;
@@ -794,66 +782,13 @@ class ebc_ref_ring_node;
   // Deadlines kept from the old time base no longer apply.
   function void relock();
     locked = 1'b0;
-    restart_at = '1;
-    restart_from = '1;
     for (int d = 0; d < 2; d++)
       for (int f = 0; f < ebc_pkg::NumFlows; f++) by_deadline[d][f].delete();
   endfunction
 
-  // Restart every flow after a loss of lock, which T does not stop
-  function void lose_lock(longint unsigned at, longint unsigned from, longint unsigned to);
-    restart_at = at;
-    restart_from = from;
-    restart_to = to;
-  endfunction
-
-  local function bit in_restart_window(longint unsigned count);
-    return restart_from != '1 && count >= restart_from && count <= restart_to;
-  endfunction
-
-  // Count at which the unit of a flow falls due, or all ones when the node is not a member
-  local function longint unsigned due_count(int unsigned d, int unsigned beam, longint unsigned t);
-    ebc_pkg::beam_cfg_t cfg;
-    cfg = beam_at(beam, t);
-    if (!member(d, cfg)) return '1;
-    if (cfg.role == ebc_pkg::RoleHead) return ready(t) + cfg.launch_delay;
-    return ready(t) + cfg.deadline;
-  endfunction
-
-  local function void restart_flows();
-    longint unsigned first;
-    first = restart_at >= 2 * nmax + ebc_pkg::RingReadyMargin ?
-        ((restart_at - 2 * nmax - ebc_pkg::RingReadyMargin) / 512 + 1) * 512 : 0;
-    for (int d = 0; d < 2; d++) begin
-      for (int unsigned flow = 0; flow < ebc_pkg::NumFlows; flow++) begin
-        if (flow % 4 >= num_streams) continue;
-
-        // A unit that falls due inside the window may have gone out before the restart
-        if (next[d][flow] < first && in_restart_window(due_count(d, flow / 4, next[d][flow])))
-          unclear($sformatf("flow %0d unit %0d falls due at %0d, next to the flow restart at %0d",
-                            flow, next[d][flow], due_count(d, flow / 4, next[d][flow]),
-                            restart_at));
-        for (longint unsigned u = next[d][flow]; u < first; u += 512)
-          if (member(d, beam_at(flow / 4, u))) restart_skipped++;
-        next[d][flow] = first;
-      end
-    end
-    restarts++;
-    restart_at = '1;
-  endfunction
-
-  // Decide every unit whose time has come at time-base count now, with a
-  // pending flow restart at its count
+  // Decide every unit whose time has come at time-base count now
   function void advance(longint unsigned now);
     if (!locked || in_reset) return;
-    if (restart_at != '1 && now >= restart_at) begin
-      scan(restart_at - 1);
-      restart_flows();
-    end
-    scan(now);
-  endfunction
-
-  local function void scan(longint unsigned now);
     for (int d = 0; d < 2; d++) begin
       for (int unsigned flow = 0; flow < ebc_pkg::NumFlows; flow++) begin
         int unsigned beam;
@@ -870,15 +805,9 @@ class ebc_ref_ring_node;
             if (now < ready(t)) break;
           end else if (cfg.role == ebc_pkg::RoleHead) begin
             if (now < ready(t) + cfg.launch_delay) break;
-            if (in_restart_window(ready(t) + cfg.launch_delay))
-              unclear($sformatf("flow %0d unit %0d launches at %0d, next to a flow restart",
-                                flow, t, ready(t) + cfg.launch_delay));
             generate_unit(d, beam, stream, t, "launch");
           end else begin
             if (now < ready(t) + cfg.deadline) break;
-            if (in_restart_window(ready(t) + cfg.deadline))
-              unclear($sformatf("flow %0d unit %0d falls due at %0d, next to a flow restart",
-                                flow, t, ready(t) + cfg.deadline));
             generate_unit(d, beam, stream, t, "deadline");
             by_deadline[d][flow][t] = 1'b1;
           end
@@ -947,10 +876,6 @@ class ebc_ref_ring_node;
       count_drop(d, ebc_pkg::DropMismatch, packet.timestamp);
       return;
     end
-
-    if (log_arrivals) member_arrivals.push_back(now);
-    if (in_restart_window(now))
-      unclear($sformatf("flow %0d unit %0d arrived at %0d, next to a flow restart", flow, p, now));
 
     // No unit is ready while the time base is unlocked
     if (!locked) begin
