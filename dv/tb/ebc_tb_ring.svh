@@ -114,6 +114,7 @@ class ebc_tb_link_agent;
   int unsigned rewrites = 0;
   int unsigned arrivals = 0;
   int unsigned actions[string];
+  bit matched_units[ebc_pkg::NumFlows][longint unsigned];
   longint unsigned flits_seen = 0;
   longint unsigned window_flits = 0;
   longint unsigned window_cycles = 0;
@@ -332,6 +333,7 @@ class ebc_tb_link_agent;
       matched++;
       if (!actions.exists(want.action)) actions[want.action] = 0;
       actions[want.action]++;
+      matched_units[flow][header.timestamp] = 1'b1;
     end
     check_parts(header, want);
   endfunction

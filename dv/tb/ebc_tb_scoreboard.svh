@@ -34,6 +34,7 @@ class ebc_tb_scoreboard;
   longint unsigned beam_stop_before = '1;
   longint unsigned beam_last[ebc_pkg::NumFlows];
   bit beam_any[ebc_pkg::NumFlows];
+  bit beam_matched_units[ebc_pkg::NumFlows][longint unsigned];
 
   // Beam packets may be dropped under backpressure, and the units dropped are kept per flow
   bit allow_beam_drops = 1'b0;
@@ -432,6 +433,7 @@ class ebc_tb_scoreboard;
           ebc_tb_log::info($sformatf("%s:   seen     %s", name, got.sprint()));
         end else begin
           beam_matched++;
+          beam_matched_units[f][got.timestamp] = 1'b1;
         end
         if (got.timestamp >= quality_from && got.timestamp < quality_to) begin
           if (got.flags != 0) beam_flagged++;

@@ -3,16 +3,14 @@
 class ebc_tb_test_ring_lock extends ebc_tb_test_ring_faults;
   localparam int unsigned GapSamples = 400;
   localparam int unsigned LatencyStep = 100;
-  // Counts around the model's flow restart in which the node's own restart may fall
-  localparam int unsigned WindowBefore = 8;
-  localparam int unsigned WindowAfter = 24;
   localparam int unsigned IngestPeriod = 28;
   localparam bit [15:0] StreamBookOffsets[4] = '{CntClamp, CntJump, CntFftOverflow, CntRequantSat};
 
   int unsigned lost_node;
   longint unsigned gap_from;
-  longint unsigned restart_flows_at;
-  int unsigned quiet_samples;
+  longint unsigned lol_count;
+  longint unsigned pending_units[2][ebc_pkg::NumFlows][$];
+  int unsigned pending_total;
   longint unsigned stop_count = '1;
   longint unsigned relock_count;
   longint unsigned old_count_at_lock;
@@ -56,80 +54,52 @@ class ebc_tb_test_ring_lock extends ebc_tb_test_ring_faults;
     return best;
   endfunction
 
-  // Signed distance of a phase past the restart phase, modulo the unit period
-  static function int offset_of(longint unsigned count, int unsigned phase);
-    int offset;
-    offset = int'((count + 512 - phase) % 512);
-    return offset > 256 ? offset - 512 : offset;
-  endfunction
-
-  // Put the flow restart where no arrival, launch, deadline or readiness of the
-  // node's member flows falls within the window around it
-  function void pick_restart_phase(output int unsigned phase, output int unsigned quiet);
-    longint unsigned points[$];
+  // Member units of the node that are ready but not yet due at count
+  function void find_pending(longint unsigned count);
     ebc_ref_ring_node node;
+    longint unsigned first;
     node = ring.ring.nodes[lost_node];
-    points.push_back(0);
-    for (int b = 0; b < ebc_pkg::NumBeams; b++) begin
-      ebc_pkg::beam_cfg_t cfg;
-      cfg = plan[lost_node][b];
-      if (cfg.role == ebc_pkg::RoleHead) points.push_back(longint'(cfg.launch_delay));
-      if (cfg.role inside {ebc_pkg::RoleMiddle, ebc_pkg::RoleTail})
-        points.push_back(longint'(cfg.deadline));
-    end
-    foreach (node.member_arrivals[i]) points.push_back(node.member_arrivals[i]);
-    phase = 256;
-    quiet = 0;
-    for (int unsigned candidate = 0; candidate < 512; candidate += 2) begin
-      int unsigned nearest;
-      nearest = 512;
-      foreach (points[i]) begin
-        int offset;
-        int unsigned distance;
-        offset = offset_of(points[i], candidate);
-        if (offset >= -int'(WindowBefore) && offset <= int'(WindowAfter)) distance = 0;
-        else if (offset > int'(WindowAfter)) distance = unsigned'(offset - int'(WindowAfter));
-        else distance = unsigned'(-int'(WindowBefore) - offset);
-        if (distance < nearest) nearest = distance;
+    pending_total = 0;
+
+    // Start at the oldest unit whose launch or deadline can still lie ahead
+    first = node.ready(node.longest_wait()) <= count ?
+        (count - node.ready(node.longest_wait())) / 512 * 512 : 0;
+    for (int d = 0; d < 2; d++)
+      for (int unsigned flow = 0; flow < ebc_pkg::NumFlows; flow++) begin
+        pending_units[d][flow].delete();
+        if (flow % 4 >= num_streams) continue;
+        for (longint unsigned t = first; node.ready(t) <= count; t += 512) begin
+          ebc_pkg::beam_cfg_t cfg;
+          longint unsigned due;
+          cfg = node.beam_at(flow / 4, t);
+          if (!node.member(d, cfg)) continue;
+          due = node.ready(t) + (cfg.role == ebc_pkg::RoleHead ? cfg.launch_delay : cfg.deadline);
+          if (due <= count) continue;
+          pending_units[d][flow].push_back(t);
+          pending_total++;
+        end
       end
-      if (nearest > quiet) begin
-        quiet = nearest;
-        phase = candidate;
-      end
-    end
   endfunction
 
   // A gateway gap longer than the loss-of-lock limit gives one run of fills and
   // one loss-of-lock pulse, at the fill of count gap_from + limit. T runs on.
   task lose_lock();
-    int unsigned phase;
     longint unsigned now;
-    ebc_ref_ring_node node;
-    node = ring.ring.nodes[lost_node];
 
-    // Learn when the member packets of the node arrive
-    node.member_arrivals.delete();
-    node.log_arrivals = 1'b1;
+    // Let every beam run for a few units
     wait_all(ring.ring.nodes[0].ready(beams_at) + 3 * 512);
-    node.log_arrivals = 1'b0;
-    pick_restart_phase(phase, quiet_samples);
-    ebc_tb_log::info($sformatf("node%0d: flow restart at phase %0d of the unit period, %0d samples clear of %0d arrivals and due counts",
-                               lost_node, phase, quiet_samples, node.member_arrivals.size()));
-    if (quiet_samples == 0)
-      ebc_tb_log::info($sformatf("node%0d: no phase is clear, the model calls what falls next to the restart",
-                                 lost_node));
 
-    // Leave the gap and tell the model where the flows restart
+    // Leave the gap and note what the node still owes at the pulse
     now = ring.now(lost_node);
-    restart_flows_at = (now + 4 * 512) / 512 * 512 + phase;
-    gap_from = restart_flows_at - ebc_pkg::LossOfLockDefault - 1;
-    node.lose_lock(restart_flows_at, restart_flows_at - WindowBefore,
-                   restart_flows_at + WindowAfter);
+    gap_from = (now + 4 * 512) / 512 * 512;
+    lol_count = gap_from + ebc_pkg::LossOfLockDefault;
+    find_pending(lol_count);
+    ebc_tb_log::info($sformatf("node%0d: %0d member units are ready but not yet due at the loss of lock",
+                               lost_node, pending_total));
     envs[lost_node].gateway.skip(gap_from, gap_from + GapSamples);
     envs[lost_node].coverage.sample_impairment(0);
     ebc_tb_log::info($sformatf("node%0d: gateway gap from %0d to %0d, loss of lock expected at the fill of %0d",
-                               lost_node, gap_from, gap_from + GapSamples,
-                               gap_from + ebc_pkg::LossOfLockDefault));
+                               lost_node, gap_from, gap_from + GapSamples, lol_count));
     envs[lost_node].wait_count(gap_from + GapSamples + 2000);
 
     // One pulse, and the lock stays
@@ -148,11 +118,6 @@ class ebc_tb_test_ring_lock extends ebc_tb_test_ring_faults;
                                     lost_node, value));
     end
     envs[lost_node].coverage.sample_loss_of_lock(lol_after_gap);
-    if (node.restarts != 1)
-      ebc_tb_log::error($sformatf("node%0d: the model restarted the flows %0d times", lost_node,
-                                  node.restarts));
-    ebc_tb_log::info($sformatf("node%0d: the flow restart at %0d passed over %0d member units",
-                               lost_node, restart_flows_at, node.restart_skipped));
   endtask
 
   // Stop every stream of the node by arm and wait until the stop is released and drained
@@ -399,8 +364,18 @@ class ebc_tb_test_ring_lock extends ebc_tb_test_ring_faults;
                                lost_node, missing_after - missing_before));
     if (missing_after == missing_before)
       ebc_tb_log::error($sformatf("hits: node%0d forwarded no unit without local data", lost_node));
-    if (ring.ring.nodes[lost_node].restart_skipped == 0)
-      ebc_tb_log::error($sformatf("hits: the loss of lock passed over no unit of node%0d", lost_node));
+
+    // The flows went on through the loss of lock
+    if (pending_total == 0)
+      ebc_tb_log::error($sformatf("hits: node%0d owed no member unit at the loss of lock", lost_node));
+    for (int d = 0; d < 2; d++)
+      foreach (pending_units[d][flow])
+        foreach (pending_units[d][flow][i])
+          if (!sent_unit(d, flow, pending_units[d][flow][i]))
+            ebc_tb_log::error($sformatf("hits: node%0d never sent flow %0d unit %0d as the model predicts, which was ready but not yet due at the loss of lock",
+                                        lost_node, flow, pending_units[d][flow][i]));
+    ebc_tb_log::info($sformatf("hits: node%0d sent the %0d member units it owed at the loss of lock",
+                               lost_node, pending_total));
 
     // Loss of lock counted once, on this node only
     foreach (envs[n]) begin
@@ -422,6 +397,13 @@ class ebc_tb_test_ring_lock extends ebc_tb_test_ring_faults;
       end
     end
   endtask
+
+  // A unit of the node matched the model on its ring link, or in a beam packet at a tail
+  function bit sent_unit(int unsigned d, int unsigned flow, longint unsigned t);
+    if (ring.ring.nodes[lost_node].beam_at(flow / 4, t).role == ebc_pkg::RoleTail)
+      return envs[lost_node].scoreboard.beam_matched_units[flow].exists(t);
+    return ring.agent(lost_node, d).matched_units[flow].exists(t);
+  endfunction
 
   function int unsigned role_hits_of(int unsigned node, byte role);
     role_hits_of = 0;
