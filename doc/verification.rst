@@ -522,15 +522,13 @@ the copy in the shadow bank.
        every beam runs: its gateway leaves out 400 samples, so the run of
        filled slots passes the loss-of-lock limit of 256 once and T runs on.
        The fill of count G + 256, where G is the first count of the gap,
-       raises it, and the model restarts that node's flows at T = G + 257,
-       as the ring document's Direction engine section gives for a loss of
-       lock. The test first logs when the node's member
-       packets arrive and places the gap so that no arrival, launch,
-       deadline or readiness of its member flows falls within 8 samples
-       before or 24 samples after the restart, and the model fails any
-       decision that does. CNT_LOSS_OF_LOCK must read 1 and LOCK must stay
-       locked. The node's streams are then stopped by an arm, its counters
-       of the stream datapath cleared, its four links taken down between its
+       raises it. CNT_LOSS_OF_LOCK must read 1 and LOCK must stay locked.
+       The node's flows go on without a restart, so every member unit of
+       the node that is ready but not yet due at count G + 256 must match
+       the model on the node's ring link, or in a beam packet where the node
+       is the tail, and there must be at least one such unit. The node's
+       streams are then stopped by an arm, its counters of the stream
+       datapath cleared, its four links taken down between its
        packets, and RELOCK written in the middle of a gateway packet while
        its gateway falls 100 samples behind, so that T moves back at the new
        lock. The node model starts over with the same tables, the ring model
@@ -542,8 +540,7 @@ the copy in the shadow bank.
        units again after the restart, CNT_LOSS_OF_LOCK must read 1 on the
        node and 0 on the others, and every tail must send every flow at
        least 4 units past the restart. Packets that arrive while the node
-       is unlocked are not covered, because its inputs are down then. It
-       fails, as ``dv/known_failures.txt`` says.
+       is unlocked are not covered, because its inputs are down then.
    * - ``ring_late_across_arm``
      - A beam arm takes node 2 out of beam 0. Node 1's packet of the last unit
        before C is held on link 1E until node 2 has released the old bank, and

@@ -353,8 +353,7 @@ Targets not met or not measured:
   repository.
 
 
-One test case fails and stays in, `ring_lock_loss` (see the weaknesses
-below). Every other line of `dv/known_failures.txt` is a deliberate test bug.
+Every line of `dv/known_failures.txt` is a deliberate test bug.
 
 The long forms (`make test-long`) ran twice. On the RTL before this
 release's last two RTL changes (the packetizer region's close over a waiting
@@ -432,15 +431,6 @@ Weaknesses found and not fixed:
   packet in that window is accepted only where the outcome does not depend
   on the lock instant. `ring_faults_b` still estimates when skew rows are
   written, with a 100-sample margin around an injection.
-- Ring: the Direction engine section of doc/ring.rst restarts the flows of
-  the direction engines after a relock or a loss of lock, while a loss of
-  lock leaves T running (doc/ingest.rst), and its Flow state section names
-  only the lock and the relock. `ring_lock_loss` raises one loss of lock on
-  a middle node while its beams run, and the node does not restart its
-  flows. It still sends the units that were ready but not yet due at the
-  pulse, which the model, following the Direction engine section, passes
-  over. The test fails and is listed in `dv/known_failures.txt`. Either the
-  engine or that sentence of the specification must change.
 - Ring: `ring_lock_loss` relocks a node whose beams run across it, with its
   streams stopped, and moves its time base back by about 100 samples. Its
   links are down from before the relock until its time base has been read
@@ -515,8 +505,8 @@ Weaknesses found and not fixed:
   in a 32-phase band with slow rates. The random tests of
   `ebc_tb_test_random` draw playout delays from 8 to 48, because the tracker
   decides a beat only 8 samples inside the playout. `top_relock` arms and
-  relocks on one node only. `ring_lock_loss` checks the ring flows after a
-  relock. The scoreboard's check that every output follows the landing in
+  relocks on one node only. `ring_lock_loss` checks the ring flows through a
+  loss of lock and after a relock. The scoreboard's check that every output follows the landing in
   force for its count was shown to fail on a copy of the model that lands a
   change one frame late and on one that applies it to the neighbouring
   stream (`dv/tb/README.rst`).
