@@ -3,6 +3,8 @@
 class ebc_tb_test_ring_lock extends ebc_tb_test_ring_faults;
   localparam int unsigned GapSamples = 400;
   localparam int unsigned LatencyStep = 100;
+  // The model's flow state is read this many samples before the loss-of-lock pulse
+  localparam int unsigned PendingLead = 64;
   localparam int unsigned IngestPeriod = 28;
   localparam bit [15:0] StreamBookOffsets[4] = '{CntClamp, CntJump, CntFftOverflow, CntRequantSat};
 
@@ -54,21 +56,16 @@ class ebc_tb_test_ring_lock extends ebc_tb_test_ring_faults;
     return best;
   endfunction
 
-  // Member units of the node that are ready but not yet due at count
+  // Member units of the node that are undecided, ready at count and not yet due then
   function void find_pending(longint unsigned count);
     ebc_ref_ring_node node;
-    longint unsigned first;
     node = ring.ring.nodes[lost_node];
     pending_total = 0;
-
-    // Start at the oldest unit whose launch or deadline can still lie ahead
-    first = node.ready(node.longest_wait()) <= count ?
-        (count - node.ready(node.longest_wait())) / 512 * 512 : 0;
     for (int d = 0; d < 2; d++)
       for (int unsigned flow = 0; flow < ebc_pkg::NumFlows; flow++) begin
         pending_units[d][flow].delete();
         if (flow % 4 >= num_streams) continue;
-        for (longint unsigned t = first; node.ready(t) <= count; t += 512) begin
+        for (longint unsigned t = node.next[d][flow]; node.ready(t) <= count; t += 512) begin
           ebc_pkg::beam_cfg_t cfg;
           longint unsigned due;
           cfg = node.beam_at(flow / 4, t);
@@ -89,17 +86,20 @@ class ebc_tb_test_ring_lock extends ebc_tb_test_ring_faults;
     // Let every beam run for a few units
     wait_all(ring.ring.nodes[0].ready(beams_at) + 3 * 512);
 
-    // Leave the gap and note what the node still owes at the pulse
+    // Leave the gap
     now = ring.now(lost_node);
     gap_from = (now + 4 * 512) / 512 * 512;
     lol_count = gap_from + ebc_pkg::LossOfLockDefault;
-    find_pending(lol_count);
-    ebc_tb_log::info($sformatf("node%0d: %0d member units are ready but not yet due at the loss of lock",
-                               lost_node, pending_total));
     envs[lost_node].gateway.skip(gap_from, gap_from + GapSamples);
     envs[lost_node].coverage.sample_impairment(0);
     ebc_tb_log::info($sformatf("node%0d: gateway gap from %0d to %0d, loss of lock expected at the fill of %0d",
                                lost_node, gap_from, gap_from + GapSamples, lol_count));
+
+    // Note what the node still owes just before the pulse
+    envs[lost_node].wait_count(lol_count - PendingLead);
+    find_pending(lol_count);
+    ebc_tb_log::info($sformatf("node%0d: %0d member units are undecided, ready and not yet due at the loss of lock",
+                               lost_node, pending_total));
     envs[lost_node].wait_count(gap_from + GapSamples + 2000);
 
     // One pulse, and the lock stays
@@ -342,6 +342,7 @@ class ebc_tb_test_ring_lock extends ebc_tb_test_ring_faults;
   task check_lock_hits();
     longint unsigned combined_after;
     longint unsigned missing_after;
+    int unsigned owed_missed;
     int unsigned actions[string];
     foreach (ring.agents[i])
       foreach (ring.agents[i].actions[action]) begin
@@ -368,14 +369,17 @@ class ebc_tb_test_ring_lock extends ebc_tb_test_ring_faults;
     // The flows went on through the loss of lock
     if (pending_total == 0)
       ebc_tb_log::error($sformatf("hits: node%0d owed no member unit at the loss of lock", lost_node));
+    owed_missed = 0;
     for (int d = 0; d < 2; d++)
       foreach (pending_units[d][flow])
         foreach (pending_units[d][flow][i])
-          if (!sent_unit(d, flow, pending_units[d][flow][i]))
+          if (!sent_unit(d, flow, pending_units[d][flow][i])) begin
+            owed_missed++;
             ebc_tb_log::error($sformatf("hits: node%0d never sent flow %0d unit %0d as the model predicts, which was ready but not yet due at the loss of lock",
                                         lost_node, flow, pending_units[d][flow][i]));
-    ebc_tb_log::info($sformatf("hits: node%0d sent the %0d member units it owed at the loss of lock",
-                               lost_node, pending_total));
+          end
+    ebc_tb_log::info($sformatf("hits: node%0d sent %0d of the %0d member units it owed at the loss of lock as the model predicts",
+                               lost_node, pending_total - owed_missed, pending_total));
 
     // Loss of lock counted once, on this node only
     foreach (envs[n]) begin
