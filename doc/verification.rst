@@ -523,13 +523,15 @@ the copy in the shadow bank.
        filled slots passes the loss-of-lock limit of 256 once and T runs on.
        The fill of count G + 256, where G is the first count of the gap,
        raises it. CNT_LOSS_OF_LOCK must read 1 and LOCK must stay locked.
-       The node's flows go on without a restart, so every member unit of
-       the node that is ready but not yet due at count G + 256 must match
-       the model on the node's ring link, or in a beam packet where the node
-       is the tail, and there must be at least one such unit. The node's
-       streams are then stopped by an arm, its counters of the stream
-       datapath cleared, its four links taken down between its
-       packets, and RELOCK written in the middle of a gateway packet while
+       The node's flows go on without a restart. The test reads the model's
+       flow state 64 samples before count G + 256 and lists the member units
+       of the node that are undecided then, ready at G + 256 and not yet due.
+       Each must match the model on the node's ring link, or in a beam
+       packet where the node is the tail, and the list must not be empty.
+       A copy of the model that restarted the flows at G + 257 failed this
+       check on every listed unit. The node's streams are then stopped by
+       an arm, its counters of the stream datapath cleared, its four links
+       taken down between its packets, and RELOCK written in the middle of a gateway packet while
        its gateway falls 100 samples behind, so that T moves back at the new
        lock. The node model starts over with the same tables, the ring model
        restarts the node's flows at the lock count that the tracker
