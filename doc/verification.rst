@@ -531,9 +531,9 @@ the copy in the shadow bank.
        A copy of the model that restarted the flows at G + 257 failed this
        check on every listed unit. The node's streams are then stopped by
        an arm, its counters of the stream datapath cleared, its four links
-       taken down between its packets, and RELOCK written in the middle of a gateway packet while
-       its gateway falls 100 samples behind, so that T moves back at the new
-       lock. The node model starts over with the same tables, the ring model
+       taken down between its packets, and RELOCK written in the middle of
+       a gateway packet while its gateway falls 100 samples behind, so that
+       T moves back at the new lock. The node model starts over with the same tables, the ring model
        restarts the node's flows at the lock count that the tracker
        predicts, and the links come back once T has been read again. The
        streams restart by an arm 8 Nmax + 512 samples after the lock. Every
