@@ -7,14 +7,19 @@ FORMAL_BUILD := $(BUILD)/formal
 # -t), which a loaded machine does not stretch as it does wall-clock time,
 # with a wide wall-clock limit behind it. The receive queue's proof keeps a
 # larger limit and starts first, although at 8 data slots it took 13 s of
-# processor time (make formal-ring_rx).
+# processor time (make formal-ring_rx). The region's bounded data proof
+# keeps a larger limit too, because its harness follows a packet dropped
+# before its grant and took about 540 s of processor time at depth 19.
 FORMAL_CPU ?= 540
 FORMAL_RING_RX_CPU ?= 900
+FORMAL_REGION_DATA_CPU ?= 1200
 FORMAL_TIMEOUT ?= 3600
 FORMAL_PROOFS := ring_rx packetizer_region_data packetizer_region packetizer_region_overrun \
   ring_tx_order commit ring_tx mac_sum \
   ingest_read ingest_read_cover ingest_time ingest_write ingest_write_cover fifo_async
-formal_cpu = $(if $(filter ring_rx,$(1)),$(FORMAL_RING_RX_CPU),$(FORMAL_CPU))
+formal_cpu_ring_rx := $(FORMAL_RING_RX_CPU)
+formal_cpu_packetizer_region_data := $(FORMAL_REGION_DATA_CPU)
+formal_cpu = $(or $(formal_cpu_$(1)),$(FORMAL_CPU))
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
