@@ -1091,8 +1091,8 @@ target with that proof has not been timed.
        their places
      - ``ebc_packetizer_region``, as above (``packetizer_region_data``)
      - Bounded, 19
-     - 48 s (44 s of processor time) by
-       ``make formal-packetizer_region_data``
+     - 1,043 s (623 s of processor time) by
+       ``make formal-packetizer_region_data``, beside the CI run
      - none, the packetizer tests compare every packet
    * - A stream never closes a packet while the header of its previous packet
        still waits to be offered
