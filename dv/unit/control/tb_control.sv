@@ -169,6 +169,18 @@ module tb_control #(
     end
   endfunction
 
+  // Copy a released beam bank into the other bank of the mirror
+  function automatic void release_beam_bank(int n);
+    int unsigned base;
+    base = 32'h2000 + 32'h100 * n + 32'h80 * active_bank[MaxStreams+n];
+    active_bank[MaxStreams+n] = !active_bank[MaxStreams+n];
+    for (int word = 0; word < BeamBankWords; word++) begin
+      if (by_addr.exists(base + 4 * word)) begin
+        mirror[base+4*word] = mirror[(base+4*word)^32'h80];
+      end
+    end
+  endfunction
+
   task automatic check_mirror(input int unsigned addr);
     check(16'(addr), mirror[addr], regs[by_addr[addr]].name);
   endtask
@@ -1553,14 +1565,7 @@ module tb_control #(
 
     // Flip the banks and copy the new active bank into the released one
     for (int n = 0; n < NumBeams; n++) begin
-      int unsigned base;
-      base = 32'h2000 + 32'h100 * n + 32'h80 * active_bank[MaxStreams+n];
-      active_bank[MaxStreams+n] = !active_bank[MaxStreams+n];
-      for (int word = 0; word < BeamBankWords; word++) begin
-        if (by_addr.exists(base + 4 * word)) begin
-          mirror[base+4*word] = mirror[(base+4*word)^32'h80];
-        end
-      end
+      release_beam_bank(n);
     end
     check(16'(addr_of("ARM_DRAINING")), '0, "beam arm released");
     wr(16'(addr_of("STATUS")), 32'h600);
@@ -1909,20 +1914,13 @@ module tb_control #(
 
   // Let a refused relock's arm land and release, then copy the bank in the mirror
   task automatic release_edge_arm(input int target, input count_t at);
-    int unsigned base;
     if (target < MaxStreams) begin
       wait_drain(target, at);
     end else begin
       time_base.count = at + Drain;
       idle(8);
       if (edge_pending(target)) fail($sformatf("target %0d: arm not released", target));
-      base = 32'h2000 + 32'h100 * (target - MaxStreams) + 32'h80 * active_bank[target];
-      active_bank[target] = !active_bank[target];
-      for (int word = 0; word < BeamBankWords; word++) begin
-        if (by_addr.exists(base + 4 * word)) begin
-          mirror[base+4*word] = mirror[(base+4*word)^32'h80];
-        end
-      end
+      release_beam_bank(target - MaxStreams);
     end
     wr(16'(addr_of("STATUS")), 32'h600);
   endtask
