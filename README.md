@@ -316,16 +316,20 @@ Targets not met or not measured:
   NETLIST_KNOWN='valid|last|init_done|drop|ecc_o'`).
 - CI aims at half an hour for `.ci/run` on the 8-core machine and at under
   100 minutes on two cores (`taskset -c 0,1 .ci/run`). The run of this
-  release on a clean clone of the final tree, on the 8-core machine with up
-  to four layouts, two syntheses and the long forms beside it at lower
-  priority for its first hour, took 4,760 s (79 minutes) for its parts side
-  by side: `make lint elab` 976 s, `make formal` 2,051 s, `make test`
-  3,691 s, `make coverage` 4 s and `make mutants` 4,756 s. It ended with
-  `517 passed, 0 failed`, with 50 known failures, every one a deliberate
-  test bug listed in `dv/known_failures.txt`. The half-hour aim was
-  therefore missed in this run and not shown on a quiet machine, and the
-  two-core aim is unmeasured. The run of the previous release, with three
-  layouts beside it, took 2,426 s.
+  release on a clean clone of the tree, on the 8-core machine with two to
+  three layouts, two syntheses and the long forms beside it at lower
+  priority, took 3,378 s (56 minutes) for its parts side by side: `make
+  lint elab` 558 s, `make formal` 1,244 s, `make test` 2,088 s, `make
+  coverage` 4 s and `make mutants` 3,378 s. It ended with `529 passed,
+  1 failed`, with 51 known failures, every one a deliberate test bug listed
+  in `dv/known_failures.txt`. The failure was `formal_packetizer_region_data`,
+  which reached its limit of 540 s of processor time after the region's
+  harness began to follow a packet dropped before its grant. That proof now
+  has a limit of 1,200 s, and `make formal-packetizer_region_data` then
+  passed as a single target beside the CI run in 1,043 s (623 s of
+  processor time); the whole CI run was
+  not repeated. The half-hour aim was therefore missed in this run and not
+  shown on a quiet machine, and the two-core aim is unmeasured.
 - The changes behind that were measured one by one, in processor time,
   because the machine was shared (load average about 19):
 
@@ -384,8 +388,9 @@ details in `dv/mutants/survivors.rst`):
   sequential proof was made.
 - M05, M08, M09, M11, M13, M14, M22, M23, M24, M33, M37, M38, M41, M43, M44, M45,
   M46, M48, M49, M50, M56, M58, M59, M63, M65, M66, M67, M70, M72, M79, M81,
-  M84, M85, M91, M96 and H2 can no longer be placed, because their lines were
-  rewritten or moved to other files. Each fault runs again as a new row on
+  M84, M85, M91, M96, M134 and H2 can no longer be placed, because their
+  lines were rewritten or moved to other files, or (M134) its text stands
+  three times in its file and a new port moved its line. Each fault runs again as a new row on
   the line that now does its job, and the old rows stay in the table. M144,
   one of these new rows, does not build, because its sum of a 16-bit and an
   8-bit operand is a width warning that the unit build treats as an error,
