@@ -281,10 +281,10 @@ Targets not met or not measured:
   `packetizer_region`, `packetizer_spectrum` and `packetizer_beams`, whose
   runs were ended by the kernel at 8.7 to 11.6 GB in detailed routing beside
   other layouts and the CI run, `resampler_coef` (ended the same way at
-  10.5 GB in an earlier release), `resampler_own` (not started), and
-  `pfb_own`, `packetizer_own` and `control_own`, which miss their port
-  budget. The run of `channel` with the margin had not finished when this
-  release closed. The ring has no partitions (its
+  10.5 GB in an earlier release), `resampler_own` (its run had not
+  finished when this release closed), and `pfb_own`, `packetizer_own` and
+  `control_own`, which miss their port budget. The run of `channel` with the
+  margin had not finished either. The ring has no partitions (its
   receive queues and beam lanes are each past 40,000 cells with no
   submodule to split at), and the reduced skew buffer spent more than four
   hours in clock tree synthesis in an earlier run (`syn/README.rst`,
