@@ -78,6 +78,17 @@ def only(records, kind, path):
     return found[0]
 
 
+def by_corner(records, kind, path):
+    """The groups of each record of a kind, by corner, at most one a corner."""
+    found = {}
+    for record_kind, groups in records:
+        if record_kind == kind:
+            if groups[0] in found:
+                fail(f"{path}: two {kind} results of corner {groups[0]}")
+            found[groups[0]] = groups[1:]
+    return found
+
+
 def crossing_failed(unit, bounded, worst, unlisted):
     """A crossing without an exception, a bounded path over its bound, or a
     unit with both clocks that timed no bounded path."""
@@ -222,18 +233,8 @@ def pnr_table(build_dir, partitions):
         macros = int(only(records, "macros", path)[0])
         _, unrouted = only(records, "nets", path)
         drc = int(only(records, "drc", path)[0])
-        corners = {}
-        for kind, groups in records:
-            if kind == "corner":
-                if groups[0] in corners:
-                    fail(f"{path}: two results of corner {groups[0]}")
-                corners[groups[0]] = groups[1:]
-        crossings = {}
-        for kind, groups in records:
-            if kind == "crossings":
-                if groups[0] in crossings:
-                    fail(f"{path}: two crossing results of corner {groups[0]}")
-                crossings[groups[0]] = groups[1:]
+        corners = by_corner(records, "corner", path)
+        crossings = by_corner(records, "crossings", path)
         timed = partition in TWO_CLOCK_UNITS or len(crossings) > 0
         for corner in ("WC", "BC"):
             if corner not in corners:
