@@ -338,6 +338,69 @@ module ebc_control #(
 
   assign commit_write = commit && req_q.write;
 
+  // Form the bank, counter, arm and table inputs again from registered terms,
+  // with the submodule outputs in the last gates, because each of these paths
+  // crosses two partition budgets. The sequencer above tests the late inputs
+  // first, so it stays for the registers only, and the assertions at the end
+  // compare every input with it.
+  logic                  value_error;
+  logic                  relock_request;
+  logic                  exec_ok;
+  logic                  counter_only;
+  logic                  stream_plain;
+  logic                  stream_checked;
+  logic                  stream_miss;
+  logic                  beam_plain;
+  logic                  beam_checked;
+  logic                  beam_miss;
+  logic [NumStreams-1:0] stream_free;
+  logic [  NumBeams-1:0] beam_free;
+  logic                  global_write;
+  logic                  global_clear;
+  logic                  counter_clear;
+  logic                  table_push;
+  logic                  table_read;
+
+  assign global_error = value_error || (relock_request && !relock_ok);
+  assign exec_ok = state_q == StExec && !strobe_error && aligned;
+
+  // Sort bank accesses by the late input they need
+  assign stream_plain = exec_ok && stream_word_hit && !(req_q.write && stream_in_bank);
+  assign stream_checked = exec_ok && stream_word_hit && req_q.write && stream_in_bank && !log2n_bad;
+  assign stream_miss = exec_ok && !stream_word_hit;
+  assign beam_plain = exec_ok && beam_hit && !req_q.write;
+  assign beam_checked = exec_ok && beam_hit && req_q.write && !delay_bad;
+  assign beam_miss = exec_ok && !beam_hit;
+
+  for (genvar s = 0; s < NumStreams; s++) begin : gen_stream_free
+    assign stream_free[s] = bank_half != target_active[s] && !target_locked[s];
+  end
+
+  for (genvar b = 0; b < NumBeams; b++) begin : gen_beam_free
+    assign beam_free[b] = bank_half != target_active[MaxStreams+b] && !target_locked[MaxStreams+b];
+  end
+
+  // Clear counters on every committed write
+  assign counter_only = exec_ok && !global_sel && !is_tbl_data && !table_hit && !stream_hit &&
+      !beam_hit;
+  assign global_write = exec_ok && global_sel && req_q.write;
+  assign global_clear = global_write && !value_error && (!relock_request || relock_ok) &&
+      (global_hit || counter_hit) && (!is_arm_cmd || (ram_ready_i && tbl_empty)) &&
+      !(arm_wait && arm_busy);
+
+  assign counter_clear = global_clear ||
+      (exec_ok && req_q.write && table_hit && !is_tbl_data) ||
+      (counter_only && req_q.write && counter_hit) ||
+      (stream_hit && stream_plain && req_q.write) ||
+      (stream_checked && |(stream_selected & stream_free)) ||
+      (beam_checked && |(beam_addressed & beam_free));
+
+  // Push or read the table data word
+  assign table_push = exec_ok && is_tbl_data && req_q.write && ram_ready_i && !tbl_full &&
+      !tbl_error;
+  assign table_read = exec_ok && is_tbl_data && !req_q.write && ram_ready_i && tbl_empty &&
+      !tbl_error;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q     <= StIdle;
@@ -366,40 +429,41 @@ module ebc_control #(
       .BeamEnable        (BeamEnable),
       .SpectrometerEnable(SpectrometerEnable)
   ) u_regs (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .select_i       (global_sel),
-      .word_i         (global_word),
-      .write_i        (req_q.write),
-      .wdata_i        (req_q.wdata),
-      .commit_i       (commit),
-      .time_i         (time_i),
-      .ram_ready_i    (ram_ready_i),
-      .relock_ok_i    (relock_ok),
-      .arm_result_i   (arm_result),
-      .armed_i        (target_armed),
-      .draining_i     (target_draining),
-      .active_i       (target_active),
-      .arm_reject_i   (arm_reject),
-      .arm_landed_i   (arm_landed),
-      .table_timeout_i(tbl_write_timeout),
-      .ingest_status_i(ingest_status_i),
-      .stream_events_i(stream_events_i),
-      .ecc_i          (ecc_i),
-      .beam_drop_i    (beam_drop_i),
-      .hit_o          (global_hit),
-      .error_o        (global_error),
-      .arm_cmd_o      (is_arm_cmd),
-      .arm_wait_o     (arm_wait),
-      .rdata_o        (global_rdata),
-      .irq_o          (irq_o),
-      .ingest_cfg_o   (ingest_cfg_o),
-      .node_id_o      (node_id_o),
-      .inject_o       (inject_o),
-      .scrub_rate_o   (scrub_rate_o),
-      .ring_cfg_o     (ring_cfg_o),
-      .arm_targets_o  (arm_targets),
-      .arm_count_o    (arm_count)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .select_i        (global_sel),
+      .word_i          (global_word),
+      .write_i         (req_q.write),
+      .wdata_i         (req_q.wdata),
+      .commit_i        (commit),
+      .time_i          (time_i),
+      .ram_ready_i     (ram_ready_i),
+      .relock_ok_i     (relock_ok),
+      .arm_result_i    (arm_result),
+      .armed_i         (target_armed),
+      .draining_i      (target_draining),
+      .active_i        (target_active),
+      .arm_reject_i    (arm_reject),
+      .arm_landed_i    (arm_landed),
+      .table_timeout_i (tbl_write_timeout),
+      .ingest_status_i (ingest_status_i),
+      .stream_events_i (stream_events_i),
+      .ecc_i           (ecc_i),
+      .beam_drop_i     (beam_drop_i),
+      .hit_o           (global_hit),
+      .error_o         (value_error),
+      .arm_cmd_o       (is_arm_cmd),
+      .arm_wait_o      (arm_wait),
+      .relock_request_o(relock_request),
+      .rdata_o         (global_rdata),
+      .irq_o           (irq_o),
+      .ingest_cfg_o    (ingest_cfg_o),
+      .node_id_o       (node_id_o),
+      .inject_o        (inject_o),
+      .scrub_rate_o    (scrub_rate_o),
+      .ring_cfg_o      (ring_cfg_o),
+      .arm_targets_o   (arm_targets),
+      .arm_count_o     (arm_count)
   );
 
   assign unused_prot = ^pprot_i;
@@ -415,8 +479,8 @@ module ebc_control #(
       .index_i           (tbl_index_q),
       .write_i           (req_q.write),
       .wdata_i           (req_q.wdata),
-      .push_i            (tbl_push),
-      .read_i            (tbl_read),
+      .push_i            (table_push),
+      .read_i            (table_read),
       .running_i         (stream_running),
       .locked_i          (stream_locked),
       .active_gain_bank_i(gain_bank_active),
@@ -495,7 +559,7 @@ module ebc_control #(
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .addr_i          (paddr_i),
-      .clear_i         (commit_write),
+      .clear_i         (counter_clear),
       .time_i          (time_i),
       .stream_pending_i(counter_pending),
       .stream_at_i     (counter_at),
@@ -512,8 +576,10 @@ module ebc_control #(
       .rdata_o         (counter_rdata)
   );
 
-  // Commit engine
-  assign cmd_valid = commit_write && is_arm_cmd && req_q.wdata[1:0] != '0;
+  // Commit engine. The arm command word always hits and always waits for the
+  // engine, so only the value check and the late inputs remain.
+  assign cmd_valid = exec_ok && is_arm_cmd && !value_error && req_q.wdata[1:0] != '0 &&
+      ram_ready_i && tbl_empty && !arm_busy;
 
   ebc_commit #(
       .NumStreams(NumStreams),
@@ -543,13 +609,14 @@ module ebc_control #(
       .at_o          (target_at)
   );
 
-  // Allow a relock only while every stream is stopped and no stream arm changes that
+  // Allow a relock only while every stream is stopped and no stream arm starts one
   assign relock_ok = enable_active == '0 && !landing_near &&
-      (target_armed[NumStreams-1:0] & (enable_active ^ enable_shadow)) == '0;
+      (target_armed[NumStreams-1:0] & enable_shadow) == '0;
 
   // Stream banks
   for (genvar s = 0; s < NumStreams; s++) begin : gen_stream
-    assign stream_commit[s] = commit && stream_selected[s];
+    assign stream_commit[s] = stream_selected[s] &&
+        (stream_plain || (stream_checked && stream_free[s]) || (stream_miss && counter_hit));
     assign stream_running[s] = stream_active[s].enable;
     assign log2n_active[s] = stream_active[s].log2n;
     assign log2n_shadow[s] = stream_shadow[s].log2n;
@@ -603,7 +670,8 @@ module ebc_control #(
     beam_cfg_t [NumBeams-1:0] beam_next;
 
     for (genvar b = 0; b < NumBeams; b++) begin : gen_beam
-      assign beam_commit[b] = commit && beam_addressed[b];
+      assign beam_commit[b] = beam_addressed[b] &&
+          (beam_plain || (beam_checked && beam_free[b]) || (beam_miss && counter_hit));
 
       ebc_beam_bank #(
           .NumStreams(NumStreams),
@@ -639,6 +707,8 @@ module ebc_control #(
         beam_rdata = beam_rdata | beam_rdata_vec[b];
       end
     end
+
+    `EBC_ASSERT(BeamCommitMatches, beam_commit == (commit ? beam_addressed : '0), clk_i, rst_ni)
   end else begin : gen_no_beams
     logic unused_beam_targets;
     assign unused_beam_targets = ^{
@@ -660,6 +730,12 @@ module ebc_control #(
       state_q != StIdle |-> paddr_i == req_q.addr && pwrite_i == req_q.write && pstrb_i == req_q.strb && (!pwrite_i || pwdata_i == req_q.wdata),
       clk_i, rst_ni)
   `EBC_ASSERT(ArmNotDuringTable, cmd_valid |-> tbl_empty, clk_i, rst_ni)
+  `EBC_ASSERT(StreamCommitMatches, stream_commit == (commit ? stream_selected : '0), clk_i, rst_ni)
+  `EBC_ASSERT(ClearMatches, counter_clear == commit_write, clk_i, rst_ni)
+  `EBC_ASSERT(ArmMatches, cmd_valid == (commit_write && is_arm_cmd && req_q.wdata[1:0] != '0),
+              clk_i, rst_ni)
+  `EBC_ASSERT(TablePushMatches, table_push == tbl_push, clk_i, rst_ni)
+  `EBC_ASSERT(TableReadMatches, table_read == tbl_read, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(ReadyKnown, pready_o, clk_i, rst_ni)
 
 endmodule

@@ -32,6 +32,7 @@ module ebc_control_regs #(
     output logic                                                error_o,
     output logic                                                arm_cmd_o,
     output logic                                                arm_wait_o,
+    output logic                                                relock_request_o,
     output logic                    [                     31:0] rdata_o,
     output logic                                                irq_o,
     output ebc_pkg::ingest_cfg_t                                ingest_cfg_o,
@@ -114,15 +115,14 @@ module ebc_control_regs #(
   assign arm_wait_o = select_i && ((write_i && word_i == WordArmCmd) ||
                                    (!write_i && word_i == WordArmResult) ||
                                    (write_i && word_i == WordRelock));
+  assign relock_request_o = select_i && write_i && word_i == WordRelock && wdata_i[0];
 
-  // Check the written value
+  // Check the written value. A relock request also needs relock_ok_i, which
+  // arrives late, so ebc_control refuses it outside this check.
   always_comb begin
     error_o = 1'b0;
     if (select_i && write_i) begin
       if (word_i == WordIngestCfg && (wdata_i[5:0] < PlayoutLow || wdata_i[5:0] > PlayoutLimit)) begin
-        error_o = 1'b1;
-      end
-      if (word_i == WordRelock && wdata_i[0] && !relock_ok_i) begin
         error_o = 1'b1;
       end
       if (word_i == WordArmCmd && wdata_i[1:0] == 2'b11) begin
