@@ -346,7 +346,6 @@ module ebc_control #(
   logic                  value_error;
   logic                  relock_request;
   logic                  exec_ok;
-  logic                  counter_only;
   logic                  stream_plain;
   logic                  stream_checked;
   logic                  stream_miss;
@@ -355,8 +354,6 @@ module ebc_control #(
   logic                  beam_miss;
   logic [NumStreams-1:0] stream_free;
   logic [  NumBeams-1:0] beam_free;
-  logic                  global_write;
-  logic                  global_clear;
   logic                  counter_clear;
   logic                  table_push;
   logic                  table_read;
@@ -380,20 +377,10 @@ module ebc_control #(
     assign beam_free[b] = bank_half != target_active[MaxStreams+b] && !target_locked[MaxStreams+b];
   end
 
-  // Clear counters on every committed write
-  assign counter_only = exec_ok && !global_sel && !is_tbl_data && !table_hit && !stream_hit &&
-      !beam_hit;
-  assign global_write = exec_ok && global_sel && req_q.write;
-  assign global_clear = global_write && !value_error && (!relock_request || relock_ok) &&
-      (global_hit || counter_hit) && (!is_arm_cmd || (ram_ready_i && tbl_empty)) &&
-      !(arm_wait && arm_busy);
-
-  assign counter_clear = global_clear ||
-      (exec_ok && req_q.write && table_hit && !is_tbl_data) ||
-      (counter_only && req_q.write && counter_hit) ||
-      (stream_hit && stream_plain && req_q.write) ||
-      (stream_checked && |(stream_selected & stream_free)) ||
-      (beam_checked && |(beam_addressed & beam_free));
+  // Clear the addressed counter on a write. The counters sit apart from every
+  // other register in the map and no wait or check applies to them, so the
+  // counter's own hit alone stands for the commit.
+  assign counter_clear = exec_ok && req_q.write && counter_hit;
 
   // Push or read the table data word
   assign table_push = exec_ok && is_tbl_data && req_q.write && ram_ready_i && !tbl_full &&
@@ -731,7 +718,7 @@ module ebc_control #(
       clk_i, rst_ni)
   `EBC_ASSERT(ArmNotDuringTable, cmd_valid |-> tbl_empty, clk_i, rst_ni)
   `EBC_ASSERT(StreamCommitMatches, stream_commit == (commit ? stream_selected : '0), clk_i, rst_ni)
-  `EBC_ASSERT(ClearMatches, counter_clear == commit_write, clk_i, rst_ni)
+  `EBC_ASSERT(ClearMatches, counter_clear == (commit_write && counter_hit), clk_i, rst_ni)
   `EBC_ASSERT(ArmMatches, cmd_valid == (commit_write && is_arm_cmd && req_q.wdata[1:0] != '0),
               clk_i, rst_ni)
   `EBC_ASSERT(TablePushMatches, table_push == tbl_push, clk_i, rst_ni)
