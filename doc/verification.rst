@@ -59,6 +59,32 @@ Test targets
        set, and is kept when it arrives in the cycle of the W1C. A posted
        table write that times out sets STATUS.table_timeout, and a read that
        times out or a write that is answered does not.
+       The race cases hold T and time each transfer to its cycle. In
+       ``lock_window`` a bank write, a bank read, a gain table write, a write
+       to another target and a write to the active bank commit 3 to 6 cycles
+       after an ARM_CMD that a stream or beam target accepts or refuses. A
+       write in the four cycles after the ARM_CMD, or at any time under an
+       accepted arm, must be refused and change nothing, and every other
+       write must take effect. In ``arm_sees_write`` the check must use a
+       length written in the transfer before ARM_CMD and never one written in
+       the transfer after it. ``release_window`` commits one access per arm
+       in cycles k + 1 to k + 6 of a landing and of a release, for a stream
+       and a beam: writes and reads of both banks, ARM_PENDING, ARM_DRAINING,
+       ACTIVE_BANKS and STREAM_STATUS. A write to the released bank from
+       k + 4 must survive the copy. ``release_status`` reads STATUS.arm_landed
+       and watches the interrupt there, and fails as
+       ``dv/known_failures.txt`` says. ``relock_release`` writes RELOCK in
+       k + 2 to k + 5 of the release of a stop, a start and an arm of a
+       stopped stream. ``bank_refusals`` writes every word of the active bank
+       and of a locked shadow of every target, lengths 0, 1, 7, MaxLog2N + 1
+       and 15, and delays over the limit, in both bank states, and the limits
+       themselves with the reserved bits set. ``check_waits`` checks that
+       ARM_RESULT reads and ARM_CMD and RELOCK writes 0 to 3 idle cycles after
+       an ARM_CMD commit in the fifth cycle after it or later, with the
+       decided arm seen, and that register, bank and table transfers do not
+       wait. ``counter_clear_edge`` clears three counters with their event 2
+       cycles before to 2 cycles after the commit, and clears CNT_ARM_REJECT
+       and STATUS.arm_reject before and after a refused arm's check.
    * - ``test-counters``
      - The counter set against a model of the counter rule, with the counter
        list and addresses taken from the register description. The set holds

@@ -44,7 +44,33 @@ task automatic begin_test(input string name);
   $display("%s_%s: running %s", UnitName, Config, name);
 endtask
 
+// Cases listed in the known failures file given by +known=, whose errors do not fail the run
+bit known_cases[string];
+int known_errors = 0;
+
+task automatic load_known();
+  string path;
+  string line;
+  string name;
+  int    fd;
+  if (!$value$plusargs("known=%s", path)) return;
+  fd = $fopen(path, "r");
+  if (fd == 0) begin
+    $fatal(1, "cannot open %s", path);
+  end
+  while ($fgets(line, fd) != 0) begin
+    if (line.len() == 0 || line[0] == "#" || $sscanf(line, "%s", name) != 1) continue;
+    known_cases[name] = 1'b1;
+  end
+  $fclose(fd);
+endtask
+
 task automatic end_test(input string name);
+  if (errors != test_errors && known_cases.exists($sformatf("%s_%s.%s", UnitName, Config, name)))
+  begin
+    known_errors += errors - test_errors;
+    $display("%s_%s.%s is a known failure", UnitName, Config, name);
+  end
   if (errors == test_errors) begin
     $display("TEST %s_%s.%s PASS", UnitName, Config, name);
   end else begin

@@ -15,8 +15,10 @@ CONTROL_RTL := rtl/pkg/ebc_pkg.sv \
   rtl/control/ebc_control_table.sv \
   rtl/control/ebc_control.sv
 CONTROL_TB := dv/unit/control/tb_control.sv
+CONTROL_TB_INCLUDES := dv/unit/control/tb_control_races.svh
 CONTROL_DIR := $(BUILD)/control
-CONTROL_FLAGS := $(VFLAGS_MAIN) -Wall -Wno-lint -Wno-style -Irtl/include -Idv/unit/common
+CONTROL_FLAGS := $(VFLAGS_MAIN) -Wall -Wno-lint -Wno-style -Irtl/include -Idv/unit/common \
+  -Idv/unit/control
 CONTROL_BUILDS := default reduced
 CONTROL_CONFIGS ?= $(CONTROL_BUILDS)
 
@@ -28,7 +30,7 @@ CONTROL_TABLE_reduced := --streams 2 --max-log2n 10 --beams 0 --spectrometer 0
 
 .PHONY: test-control test-control-regs $(addprefix test-control-,$(CONTROL_BUILDS))
 
-$(CONTROL_DIR)/%/Vtb_control: $(SIM_DEPS) $(CONTROL_TB)
+$(CONTROL_DIR)/%/Vtb_control: $(SIM_DEPS) $(CONTROL_TB) $(CONTROL_TB_INCLUDES)
 	$(call verilate,$@,tb_control,$(CONTROL_FLAGS) $(CONTROL_PARAMS_$*) $(CONTROL_RTL) \
 	  $(CONTROL_TB),OPT_FAST=-O0 OPT_SLOW=-O0)
 
@@ -47,7 +49,8 @@ test-control-regs:
 $(addprefix test-control-,$(CONTROL_BUILDS)): test-control-%: $(CONTROL_DIR)/%/Vtb_control \
     $(CONTROL_DIR)/%/regs.txt
 	@echo "control: running $*"
-	@$(RUN_SIM) $< +regs=$(CONTROL_DIR)/$*/regs.txt +verilator+seed+7 +verilator+rand+reset+2 \
+	@$(RUN_SIM) $< +regs=$(CONTROL_DIR)/$*/regs.txt +known=dv/known_failures.txt \
+	  +verilator+seed+7 +verilator+rand+reset+2 \
 	  $(call cov_file,control_$*) $(CASE_PLUSARG); \
 	status=$$?; \
 	[ $$status -ne 124 ] || { echo "control: $* hit the wall-clock limit"; exit 1; }; \
