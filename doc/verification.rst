@@ -81,8 +81,9 @@ Test targets
        themselves with the reserved bits set. ``check_waits`` checks that
        ARM_RESULT reads and ARM_CMD and RELOCK writes 0 to 3 idle cycles after
        an ARM_CMD commit in the fifth cycle after it or later, with the
-       decided arm seen, and that register, bank and table transfers do not
-       wait. ``counter_clear_edge`` clears three counters with their event 2
+       decided arm seen (an arm right behind the cancel of the same arm is
+       accepted and locks its target), and that register, bank and table
+       transfers do not wait. ``counter_clear_edge`` clears three counters with their event 2
        cycles before to 2 cycles after the commit, and clears CNT_ARM_REJECT
        and STATUS.arm_reject before and after a refused arm's check.
    * - ``test-counters``

@@ -26,5 +26,6 @@ package ebc_tb_pkg;
   `include "ebc_tb_test_spectrometer.svh"
   `include "ebc_tb_test_scrub.svh"
   `include "ebc_tb_test_random.svh"
+  `include "ebc_tb_test_release.svh"
   `include "ebc_tb_test.svh"
 endpackage

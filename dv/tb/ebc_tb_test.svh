@@ -140,6 +140,8 @@ class ebc_tb_test;
       ebc_tb_test_spectrometer::run_named(name, seed, envs, num_streams, max_log2n);
       "top_scrub": ebc_tb_test_scrub::run_named(name, seed, envs, num_streams, max_log2n);
       "top_stopped_lock": test_stopped_lock();
+      "top_arm_release_sweep":
+      ebc_tb_test_release::run(this, name, seed, envs, num_streams, max_log2n);
       "top_beam_out_drop":
       ebc_tb_test_beam_drop::run_beam_drop(name, seed, envs, num_streams, max_log2n);
       default: ebc_tb_log::error($sformatf("no test named %s", name));

@@ -879,6 +879,26 @@
       check(16'(addr_of("ARM_RESULT")), 32'(ReasonBusy), what);
       check(16'(addr_of("ARM_PENDING")), 32'h1, what);
 
+      // A cancel and a new arm of the same registers back to back, then a write to the target
+      what = $sformatf("arm %0d idle cycles after the cancel of the same arm", gap);
+      cancel_now(at);
+      arm_now(32'h1, at, arm_commit);
+      apb(1'b1, 16'(addr_of("ARM_CMD")), 32'h2, 4'hf, rdata, err, waits, arm_commit);
+      waiting_access(arm_commit, gap, 1'b1, 16'(addr_of("ARM_CMD")), 32'h1, rdata, err, what);
+      begin
+        int unsigned epoch;
+        longint unsigned write_commit;
+        epoch = addr_of($sformatf("STREAM_EPOCH[0][%0d]", !active_bank[0]));
+        apb(1'b1, 16'(epoch), 32'h77, 4'hf, rdata, err, waits, write_commit);
+        if (!err || waits != 1) begin
+          fail($sformatf("%s: write to the shadow 3 cycles later, PSLVERR %0d with %0d wait cycles",
+                         what, err, waits));
+        end
+        if (!err) register_written(16'(epoch), 32'h77);
+      end
+      check(16'(addr_of("ARM_RESULT")), '0, what);
+      check(16'(addr_of("ARM_PENDING")), 32'h1, what);
+
       // The first ARM_CMD after the result shows sees the arm at its count
       if (NumStreams > 1) begin
         what = "ARM_CMD of another stream at the count of an arm decided one cycle before";
