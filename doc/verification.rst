@@ -85,7 +85,10 @@ Test targets
        accepted and locks its target), and that register, bank and table
        transfers do not wait. ``counter_clear_edge`` clears three counters with their event 2
        cycles before to 2 cycles after the commit, and clears CNT_ARM_REJECT
-       and STATUS.arm_reject before and after a refused arm's check.
+       and STATUS.arm_reject before and after a refused arm's check. In
+       ``table_wait_release`` a gain table write waits for room in a full
+       buffer while the arm of its stream is released, and it must be taken
+       or refused by the rules that hold in its commit cycle.
    * - ``test-counters``
      - The counter set against a model of the counter rule, with the counter
        list and addresses taken from the register description. The set holds

@@ -1148,3 +1148,125 @@
     time_base.count = '0;
     end_test("release_status");
   endtask
+
+  function automatic string bank_holder_name(bit shadow);
+    return shadow ? "shadow" : "active bank";
+  endfunction
+
+  function automatic string arm_kind_name(bit start);
+    return start ? "start" : "stopped arm";
+  endfunction
+
+  // A gain table write that waits for room in the buffer while its stream's arm is released.
+  // The lock and running rules apply in its commit cycle, after the release.
+  task automatic test_table_wait_release();
+    int              streams[$];
+    longint unsigned arm_commit;
+    count_t          t;
+    count_t          at;
+    begin_test("table_wait_release");
+    ram_ready = 1'b1;
+    time_base.locked = 1'b1;
+    t = 64'd100_000_000;
+    quiesce(t);
+    streams.push_back(0);
+    for (int variant = 0; variant < 4; variant++) begin
+      bit              start;
+      bit              shadow_bank;
+      bit              probe_bank;
+      bit              expect_err;
+      int unsigned     ctrl;
+      int              logged;
+      int              found;
+      longint          k;
+      logic   [31:0]   rdata;
+      bit              err;
+      int              waits;
+      longint unsigned commit;
+      string           what;
+
+      // Arm a start or an arm that keeps the stream stopped, with the other gain bank
+      start = variant[1];
+      ctrl = addr_of($sformatf("STREAM_CTRL[0][%0d]", !active_bank[0]));
+      shadow_bank = !mirror[addr_of($sformatf("STREAM_CTRL[0][%0d]", active_bank[0]))][8];
+      probe_bank = variant[0] ? shadow_bank : !shadow_bank;
+      expect_err = start && probe_bank == shadow_bank;
+      what = $sformatf("write to the gain bank of the %s waiting across the release of a %s",
+                       bank_holder_name(variant[0]), arm_kind_name(start));
+      $display("control_%s: %s", Config, what);
+      wr(16'(ctrl), 32'(start) | (32'(MaxLog2N) << 1) | (32'(shadow_bank) << 8));
+      time_base.count = t;
+      at = expected_start(t);
+      arm_now(32'h1, at, arm_commit);
+      check(16'(addr_of("ARM_RESULT")), '0, what);
+      time_base.count = at;
+      idle(8);
+      time_base.count = at + Drain - 1;
+      idle(8);
+
+      // Fill the buffer with slow writes to stream 1, then write stream 0 across the release
+      responder_min_delay = 50;
+      responder_max_delay = 50;
+      wr(16'(addr_of("TBL_SEL")), 32'h0 | (32'h2 << 4));
+      wr(16'(addr_of("TBL_INDEX")), 32'd600);
+      waits = 1;
+      for (int w = 0; w < 8 && waits == 1; w++) begin
+        apb(1'b1, 16'(addr_of("TBL_DATA")), 32'h0600_0000 + 32'(w), 4'hf, rdata, err, waits,
+            commit);
+        if (err) fail($sformatf("%s: write %0d to stream 1 refused", what, w));
+      end
+      if (waits == 1) fail($sformatf("%s: eight writes to stream 1 never filled the buffer", what));
+      wr(16'(addr_of("TBL_SEL")), 32'h0 | (32'h1 << 4) | (32'(probe_bank) << 8));
+      wr(16'(addr_of("TBL_INDEX")), 32'(700 + variant));
+      logged = transaction_log.size();
+      k = 0;
+      fork
+        apb(1'b1, 16'(addr_of("TBL_DATA")), 32'h0700_0000 + 32'(variant), 4'hf, rdata, err, waits,
+            commit);
+        begin
+          idle(12);
+          k = cycle;
+          time_base.count = at + Drain;
+        end
+      join
+      if (longint'(commit) - waits >= k || longint'(commit) < k + 4) begin
+        fail($sformatf("test timing: %s, access from cycle %0d to %0d, release in k = %0d", what,
+                       longint'(commit) - waits + 1, commit, k));
+      end
+      if (err != expect_err) fail($sformatf("%s: PSLVERR %0d, expected %0d", what, err, expect_err));
+      idle(10 * 60);
+      mirror_release(0);
+      found = 0;
+      for (int i = logged; i < transaction_log.size(); i++) begin
+        if (transaction_log[i].streams == 4'h1) begin
+          found++;
+          if (!transaction_log[i].write || transaction_log[i].bank !== probe_bank
+              || transaction_log[i].index !== 16'(700 + variant)
+              || transaction_log[i].wdata !== 32'h0700_0000 + 32'(variant)) begin
+            fail($sformatf("%s: table write with the wrong fields", what));
+          end
+        end
+      end
+      if (found != (err ? 0 : 1)) fail($sformatf("%s: %0d table writes to stream 0", what, found));
+      check(16'(addr_of("TBL_INDEX")), 32'(700 + variant + (err ? 0 : 1)), what);
+      responder_min_delay = 0;
+      responder_max_delay = 6;
+      wr(16'(addr_of("STATUS")), StatusArmLanded | StatusArmReject);
+      t = at + Drain + 64'd8192;
+
+      // Stop the stream after a start
+      if (start) begin
+        set_shadow_enable(0, 1'b0);
+        time_base.count = t;
+        at = expected_start(t);
+        arm_now(32'h1, at, arm_commit);
+        land_release(streams, at);
+        t = at + Drain + 64'd8192;
+      end
+      check_target(0, what);
+    end
+    wr(16'(addr_of("TBL_SEL")), 32'h10);
+    wr(16'(addr_of("TBL_INDEX")), '0);
+    time_base.count = '0;
+    end_test("table_wait_release");
+  endtask
