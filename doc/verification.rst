@@ -89,6 +89,10 @@ Test targets
        ``table_wait_release`` a gain table write waits for room in a full
        buffer while the arm of its stream is released, and it must be taken
        or refused by the rules that hold in its commit cycle.
+       ``cancel_window`` writes the shadow and reads ARM_PENDING 3 to 6
+       cycles after a cancel of a stream and a beam arm (the arm holds
+       through the fourth cycle), and writes the shadow in the transfer right
+       after a relock that cancels the arm.
    * - ``test-counters``
      - The counter set against a model of the counter rule, with the counter
        list and addresses taken from the register description. The set holds

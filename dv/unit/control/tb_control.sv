@@ -2186,6 +2186,7 @@ module tb_control #(
     if (case_on("check_waits")) test_check_waits();
     if (case_on("counter_clear_edge")) test_counter_clear_edge();
     if (case_on("table_wait_release")) test_table_wait_release();
+    if (case_on("cancel_window")) test_cancel_window();
     case_check($sformatf("control_%s", Config));
     if (errors == 0) begin
       $display("control_%s: all tests passed in %0d cycles", Config, cycle);

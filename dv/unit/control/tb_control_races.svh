@@ -163,7 +163,8 @@
     wr(16'(addr_of("STATUS")), StatusArmReject | StatusArmLanded);
   endtask
 
-  // Stop every running stream and check that no arm is left, from time base t on
+  // Stop every running stream, clear every shadow enable and check that no arm is left, from
+  // time base t on
   task automatic quiesce(inout count_t t);
     int          running[$];
     logic [31:0] mask;
@@ -179,8 +180,8 @@
       if (stream_sw[s].cur.enable) begin
         running.push_back(s);
         mask |= target_bit(s);
-        set_shadow_enable(s, 1'b0);
       end
+      if (stream_sw[s].next.enable) set_shadow_enable(s, 1'b0);
     end
     if (running.size() == 0) return;
     time_base.count = t;
@@ -1269,4 +1270,100 @@
     wr(16'(addr_of("TBL_INDEX")), '0);
     time_base.count = '0;
     end_test("table_wait_release");
+  endtask
+
+  // Shadow writes and ARM_PENDING reads right after a cancel and after a relock that cancels
+  task automatic test_cancel_window();
+    int     targets[$];
+    count_t t;
+    count_t at;
+    begin_test("cancel_window");
+    ram_ready = 1'b1;
+    time_base.locked = 1'b1;
+    t = 64'd110_000_000;
+    quiesce(t);
+    time_base.count = t;
+    at = expected_start(t);
+    targets.push_back(NumStreams - 1);
+    if (BeamEnable) targets.push_back(MaxStreams + 3);
+    foreach (targets[i]) begin
+      int target;
+      int words[$];
+      target = targets[i];
+      target_words(target, words);
+      $display("control_%s: cancel window, target %0d", Config, target);
+      for (int probe = 0; probe < 8; probe++) begin
+        int                     gap;
+        int                     offset;
+        int unsigned            addr;
+        logic            [31:0] data;
+        logic            [31:0] rdata;
+        bit                     err;
+        bit                     write;
+        int                     waits;
+        longint unsigned        arm_commit;
+        longint unsigned        commit;
+        string                  what;
+
+        // Cancel an accepted arm, then write the shadow or read ARM_PENDING offset cycles later
+        gap = probe % 4;
+        offset = 3 + gap;
+        write = probe < 4;
+        what = $sformatf("target %0d, %s %0d cycles after a cancel", target,
+                         write ? string'("shadow write") : string'("ARM_PENDING read"), offset);
+        addr = target_addr(target, !active_bank[target], words[probe % words.size()]);
+        data = legal_value(target, words[probe % words.size()], mirror[addr]);
+        arm_now(target_bit(target), at, arm_commit);
+        check(16'(addr_of("ARM_RESULT")), '0, what);
+        apb(1'b1, 16'(addr_of("ARM_CMD")), 32'h2, 4'hf, rdata, err, waits, arm_commit);
+        if (write) begin
+          apb_at(longint'(arm_commit) + offset, 1'b1, 16'(addr), data, rdata, err, waits, commit);
+          if (err != (offset <= 4)) begin
+            fail($sformatf("%s: PSLVERR %0d, expected %0d", what, err, offset <= 4));
+          end
+          if (!err) register_written(16'(addr), data);
+        end else begin
+          apb_at(longint'(arm_commit) + offset, 1'b0, 16'(addr_of("ARM_PENDING")), '0, rdata, err,
+                 waits, commit);
+          if (rdata !== (offset <= 4 ? target_bit(target) : 32'h0)) begin
+            fail($sformatf("%s: read %h", what, rdata));
+          end
+        end
+        if (commit != arm_commit + 64'(offset) || waits != 1) begin
+          fail($sformatf("%s: committed %0d cycles after the cancel with %0d wait cycles", what,
+                         commit - arm_commit, waits));
+        end
+        check(16'(addr_of("ARM_RESULT")), 32'h10, what);
+        check(16'(addr_of("ARM_PENDING")), '0, what);
+        check_target(target, what);
+      end
+
+      // A relock that cancels the arm frees the shadow for the next transfer
+      begin
+        int unsigned            addr;
+        logic            [31:0] data;
+        logic            [31:0] rdata;
+        bit                     err;
+        int                     waits;
+        longint unsigned        arm_commit;
+        longint unsigned        commit;
+        string                  what;
+        what = $sformatf("target %0d, shadow write 3 cycles after a relock that cancels", target);
+        addr = target_addr(target, !active_bank[target], words[0]);
+        data = legal_value(target, words[0], mirror[addr]);
+        arm_now(target_bit(target), at, arm_commit);
+        check(16'(addr_of("ARM_RESULT")), '0, what);
+        apb(1'b1, 16'(addr_of("RELOCK")), 32'h1, 4'hf, rdata, err, waits, arm_commit);
+        if (err) fail($sformatf("%s: RELOCK refused", what));
+        apb(1'b1, 16'(addr), data, 4'hf, rdata, err, waits, commit);
+        if (commit != arm_commit + 3 || waits != 1) fail($sformatf("test timing: %s", what));
+        if (err) fail($sformatf("%s: PSLVERR", what));
+        else register_written(16'(addr), data);
+        check(16'(addr_of("ARM_RESULT")), 32'h10 | ReasonRelock, what);
+        check_target(target, what);
+        wr(16'(addr_of("STATUS")), StatusArmReject);
+      end
+    end
+    time_base.count = '0;
+    end_test("cancel_window");
   endtask
