@@ -179,7 +179,9 @@ sine table alone took the tb10 harness from 1.28 to 0.88 million lines of C++.
 
 A test that fails and stays in is listed in `dv/known_failures.txt` by the name
 of its `TEST` line, with its reason. CI reports it on its own line and does not
-count it as failed. A listed test that passes is counted as passed and
+count it as failed. The control unit testbench reads the list as well
+(`+known=`), so that a listed case prints its `TEST ... FAIL` line without
+ending the simulation with an error. A listed test that passes is counted as passed and
 reported as `ci: known failure <name> now passes, remove its line`, so that
 its line is removed. CI counts as failed:
 
