@@ -2091,6 +2091,124 @@ module tb_control #(
     end_test("status_beam_drop");
   endtask
 
+  // Antenna and dump drops of one stream in STATUS.out_drop
+  task automatic pulse_stream_drop(input int s, input bit dump);
+    stream_events[s].spec_drop = dump;
+    stream_events[s].out_drop  = !dump;
+    @(negedge clk);
+    stream_events = '0;
+  endtask
+
+  // Every drop counter but the named one must read 0, and the named one 1
+  task automatic check_drop_counters(input string name, input string what);
+    for (int s = 0; s < NumStreams; s++) begin
+      string counter;
+      counter = $sformatf("CNT_OUT_DROP[%0d]", s);
+      check(16'(addr_of(counter)), counter == name, $sformatf("%s after %s", counter, what));
+      if (SpectrometerEnable) begin
+        counter = $sformatf("CNT_SPEC_DROP[%0d]", s);
+        check(16'(addr_of(counter)), counter == name, $sformatf("%s after %s", counter, what));
+      end
+    end
+    if (BeamEnable) begin
+      for (int l = 0; l < NumLinks; l++) begin
+        string counter;
+        counter = $sformatf("CNT_LINK_BEAM_OUT_DROP[%0d]", l);
+        check(16'(addr_of(counter)), '0, $sformatf("%s after %s", counter, what));
+      end
+    end
+    wr(16'(addr_of(name)), '0);
+  endtask
+
+  task automatic test_status_stream_drop();
+    int unsigned        status;
+    int unsigned        mask;
+    logic        [31:0] drop_bit;
+    int                 waits;
+    int                 later_waits;
+    int                 kinds;
+    begin_test("status_stream_drop");
+    status   = addr_of("STATUS");
+    mask     = addr_of("IRQ_MASK");
+    drop_bit = 32'(1) << StatusOutDrop;
+    kinds    = SpectrometerEnable ? 2 : 1;
+    wr(16'(status), StatusAll);
+    wr(16'(mask), '0);
+    check(16'(status), '0, "before any drop");
+
+    for (int kind = 0; kind < kinds; kind++) begin
+      string label;
+      string prefix;
+      label  = kind == 1 ? "dump" : "antenna";
+      prefix = kind == 1 ? "CNT_SPEC_DROP" : "CNT_OUT_DROP";
+      for (int s = 0; s < NumStreams; s++) begin
+        // Drop one packet of one stream with every interrupt masked
+        $display("control_%s: %s drop on stream %0d", Config, label, s);
+        pulse_stream_drop(s, kind == 1);
+        idle(3);
+        check_status_bit(drop_bit, $sformatf("a %s drop on stream %0d", label, s));
+        check_drop_counters($sformatf("%s[%0d]", prefix, s), $sformatf("a %s drop on stream %0d",
+                                                                        label, s));
+      end
+
+      // Interrupt two cycles after the drop, with its enable set beforehand
+      $display("control_%s: %s drop with the interrupt enabled", Config, label);
+      wr(16'(mask), drop_bit);
+      idle(2);
+      expect_irq(1'b0, $sformatf("before a %s drop", label));
+      pulse_stream_drop(NumStreams - 1, kind == 1);
+      expect_irq(1'b0, $sformatf("in the cycle after a %s drop", label));
+      @(negedge clk);
+      expect_irq(1'b1, $sformatf("two cycles after a %s drop", label));
+      check(16'(status), drop_bit, $sformatf("after a %s drop", label));
+
+      // Drop in the clearing cycle, which keeps the bit
+      $display("control_%s: %s drop in the cycle of a W1C", Config, label);
+      write_status(drop_bit, waits);
+      check(16'(status), '0, $sformatf("after W1C of a %s drop", label));
+      fork
+        write_status(drop_bit, later_waits);
+        begin
+          idle(longint'(waits));
+          pulse_stream_drop(0, kind == 1);
+        end
+      join
+      if (later_waits != waits) begin
+        fail($sformatf("STATUS write took %0d wait cycles, then %0d", waits, later_waits));
+      end
+      check(16'(status), drop_bit, $sformatf("after a %s drop in the clearing cycle", label));
+
+      // Drop one cycle before the clearing cycle, which the write clears
+      if (waits >= 1) begin
+        fork
+          write_status(drop_bit, later_waits);
+          begin
+            idle(longint'(waits - 1));
+            pulse_stream_drop(0, kind == 1);
+          end
+        join
+      end else begin
+        pulse_stream_drop(0, kind == 1);
+        write_status(drop_bit, later_waits);
+      end
+      check(16'(status), '0, $sformatf("after a %s drop in the cycle before the clear", label));
+      idle(3);
+      expect_irq(1'b0, $sformatf("after the last %s clear", label));
+      wr(16'(mask), '0);
+
+      // The two drops on stream 0 around the clears and the one on the last stream were counted
+      check(16'(addr_of($sformatf("%s[0]", prefix))), NumStreams == 1 ? 3 : 2, $sformatf(
+            "after the %s drops around the clears", label));
+      wr(16'(addr_of($sformatf("%s[0]", prefix))), '0);
+      if (NumStreams > 1) begin
+        check(16'(addr_of($sformatf("%s[%0d]", prefix, NumStreams - 1))), 1,
+              $sformatf("after one %s drop", label));
+        wr(16'(addr_of($sformatf("%s[%0d]", prefix, NumStreams - 1))), '0);
+      end
+    end
+    end_test("status_stream_drop");
+  endtask
+
   // Table time-outs in STATUS.table_timeout
   localparam int unsigned StatusTableTimeout = 11;
   localparam int unsigned TableTimeoutCycles = 64;
@@ -2173,6 +2291,7 @@ module tb_control #(
     if (case_on("reset_mid_transfer")) test_reset_mid_transfer();
     if (case_on("relock_edge")) test_relock_edge();
     if (case_on("status_beam_drop")) test_status_beam_drop();
+    if (case_on("status_stream_drop")) test_status_stream_drop();
     if (case_on("status_table_timeout")) test_status_table_timeout();
     case_check($sformatf("control_%s", Config));
     if (errors == 0) begin
