@@ -401,12 +401,96 @@ module tb_packetizer #(
     end
   end
 
+  // TREADY patterns besides the random share of ready_percent
+  typedef enum int {
+    ReadyRandom,
+    ReadySingleLow,
+    ReadyEveryNth,
+    ReadyLowAtLast,
+    ReadyLowAtFirst,
+    ReadyLowAtBoth,
+    ReadyRuns
+  } ready_pattern_e;
+
+  ready_pattern_e ready_pattern = ReadyRandom;
+  int             ready_period = 2;
+  int             ready_hold_max = 4;
+  int             ready_run_max = 8;
+  bit             pattern_in_packet;
+  int             pattern_left;
+  bit             pattern_boundary;
+  int             pattern_hold;
+  bit             pattern_low;
+  int             pattern_run;
+  int             boundary_stalls;
+
+  // Follow the packet on the output, so that the next beat is known to be a header or a last beat
+  function automatic void follow_beat();
+    if (!rst_n) begin
+      pattern_in_packet = 1'b0;
+      return;
+    end
+    if (!(tvalid && tready)) begin
+      return;
+    end
+    pattern_boundary = 1'b0;
+    if (!pattern_in_packet) begin
+      out_hdr_t header;
+      header = out_hdr_t'(tdata);
+      pattern_left = int'(header.payload_beats);
+      pattern_in_packet = pattern_left != 0;
+    end else begin
+      pattern_left--;
+      pattern_in_packet = pattern_left != 0;
+    end
+  endfunction
+
+  // Hold the boundary beat for 1 to ready_hold_max cycles in which it is valid
+  function automatic bit boundary_ready(bit boundary);
+    if (!boundary) begin
+      pattern_boundary = 1'b0;
+      return $urandom_range(99, 0) < ready_percent;
+    end
+    if (!pattern_boundary) begin
+      pattern_boundary = 1'b1;
+      pattern_hold = $urandom_range(ready_hold_max, 1);
+    end
+    if (tvalid && !tready && pattern_hold > 0) begin
+      pattern_hold--;
+      boundary_stalls += int'(pattern_hold == 0);
+    end
+    return pattern_hold == 0;
+  endfunction
+
   // Drive TREADY
   always @(posedge clk) begin
+    bit next_first;
+    bit next_last;
+    follow_beat();
+    next_first = !pattern_in_packet;
+    next_last  = pattern_in_packet && pattern_left == 1;
     if (ready_hold_low) begin
       tready <= 1'b0;
     end else begin
-      tready <= $urandom_range(99, 0) < ready_percent;
+      case (ready_pattern)
+        ReadySingleLow: begin
+          pattern_low = !pattern_low && $urandom_range(99, 0) >= ready_percent;
+          tready <= !pattern_low;
+        end
+        ReadyEveryNth: tready <= (cycle + 1) % ready_period == 0;
+        ReadyLowAtLast: tready <= boundary_ready(next_last);
+        ReadyLowAtFirst: tready <= boundary_ready(next_first);
+        ReadyLowAtBoth: tready <= boundary_ready(next_first || next_last);
+        ReadyRuns: begin
+          if (pattern_run == 0) begin
+            pattern_low = !pattern_low;
+            pattern_run = $urandom_range(ready_run_max, 1);
+          end
+          pattern_run--;
+          tready <= !pattern_low;
+        end
+        default: tready <= $urandom_range(99, 0) < ready_percent;
+      endcase
     end
   end
 
@@ -570,6 +654,7 @@ module tb_packetizer #(
   int      spec_drops   [NumStreams];
   int      spec_seen;
   int      spec_made;
+  longint  spec_drop_cycles[NumStreams] [$];
   longint  spec_stamp;
 
   // Send dump packets of one stream at up to one word per two cycles
@@ -867,6 +952,9 @@ module tb_packetizer #(
       end
       for (int s = 0; s < NumStreams; s++) begin
         spec_drops[s] += int'(spec_drop[s]);
+        if (spec_drop[s]) begin
+          spec_drop_cycles[s].push_back(cycle);
+        end
       end
       sec_events += int'(ecc.sec);
       if (ecc.sec || ecc.ded) begin
@@ -900,6 +988,7 @@ module tb_packetizer #(
       spec_expected[s].delete();
       spec_missing[s] = 0;
       spec_drops[s]   = 0;
+      spec_drop_cycles[s].delete();
     end
     spec_seen = 0;
     spec_made = 0;
@@ -1831,6 +1920,202 @@ module tb_packetizer #(
   endtask
 
 
+  // Every TREADY pattern in turn against antenna chunks of both formats, dumps
+  // and both engines. Each step lasts two chunk periods.
+  typedef struct {
+    ready_pattern_e pattern;
+    int             percent;
+    int             period;
+    int             hold_max;
+    int             run_max;
+  } ready_step_t;
+
+  task automatic walk_ready_patterns();
+    ready_step_t steps[$];
+    steps = '{
+        '{ReadySingleLow, 90, 0, 0, 0},
+        '{ReadySingleLow, 40, 0, 0, 0},
+        '{ReadyEveryNth, 100, 2, 0, 0},
+        '{ReadyEveryNth, 100, 3, 0, 0},
+        '{ReadyEveryNth, 100, 4, 0, 0},
+        '{ReadyEveryNth, 100, 7, 0, 0},
+        '{ReadyLowAtLast, 100, 0, 1, 0},
+        '{ReadyLowAtLast, 100, 0, 7, 0},
+        '{ReadyLowAtFirst, 100, 0, 1, 0},
+        '{ReadyLowAtFirst, 100, 0, 7, 0},
+        '{ReadyLowAtBoth, 100, 0, 3, 0},
+        '{ReadyLowAtBoth, 60, 0, 2, 0},
+        '{ReadyRuns, 100, 0, 0, 3},
+        '{ReadyRuns, 100, 0, 0, 8},
+        '{ReadyRuns, 100, 0, 0, 40},
+        '{ReadyEveryNth, 100, 6, 0, 0}
+    };
+    foreach (steps[i]) begin
+      ready_pattern = steps[i].pattern;
+      ready_percent = steps[i].percent;
+      ready_period = steps[i].period;
+      ready_hold_max = steps[i].hold_max;
+      ready_run_max = steps[i].run_max;
+      $display("  TREADY %s, ready %0d%%, period %0d, hold up to %0d, runs up to %0d",
+               steps[i].pattern.name(), steps[i].percent, steps[i].period, steps[i].hold_max,
+               steps[i].run_max);
+      repeat (2 * ChunkPeriodCycles) @(posedge clk);
+    end
+    ready_pattern = ReadyRandom;
+    ready_percent = 100;
+  endtask
+
+  task automatic case_ready_patterns();
+    begin_case("ready_patterns");
+    set_streams(FmtC8, FmtC4, FmtC8, FmtC4, 13, 10, 8, 12);
+    ready_percent = 100;
+    boundary_stalls = 0;
+    fork
+      run_chunks(34);
+      walk_ready_patterns();
+      begin
+        repeat (ChunkPeriodCycles / 3) @(posedge clk);
+        fork
+          beam_run(0, 420, 25, 10, 40);
+          beam_run(1, 420, 25, 10, 40);
+        join
+      end
+      begin
+        repeat (ChunkPeriodCycles / 5) @(posedge clk);
+        dumps_running = NumStreams;
+        for (int s = 0; s < NumStreams; s++) begin
+          fork
+            automatic int stream = s;
+            begin
+              spec_integrations(stream, log2n[stream], 2);
+              dumps_running--;
+            end
+          join_none
+        end
+        wait (dumps_running == 0);
+      end
+    join
+    drain();
+    $display("  %0d boundary beats held with TREADY low", boundary_stalls);
+    end_case("ready_patterns", 1'b0, drops_allowed() && boundary_stalls > 0 && beam_seen > 0 &&
+             spec_seen > 0 && total(packets_seen) > 0);
+  endtask
+
+  // After a stall of 2,000 cycles at least two chunk boundaries in 8+8 (30
+  // beats a stream) wait complete, and they must leave at one beat per cycle
+  // once TREADY rises
+  task automatic case_back_to_back();
+    int bubbles;
+    int beats;
+    begin_case("back_to_back");
+    set_streams(FmtC8, FmtC8, FmtC8, FmtC8, 13, 11, 10, 8);
+    ready_percent = 100;
+    bubbles = 0;
+    fork
+      run_chunks(42);
+      begin
+        for (int trial = 0; trial < 8; trial++) begin
+          repeat (2 * ChunkPeriodCycles + trial * ChunkPeriodCycles / 8) @(posedge clk);
+          ready_hold_low = 1'b1;
+          repeat (2000) @(posedge clk);
+          ready_hold_low = 1'b0;
+          wait (tready);
+          beats = 0;
+          while (beats < 25 * NumStreams) begin
+            @(posedge clk);
+            if (tvalid && tready) begin
+              beats++;
+            end else begin
+              bubbles++;
+              $display("  trial %0d: TVALID %b TREADY %b after %0d beats of the backlog", trial,
+                       tvalid, tready, beats);
+              break;
+            end
+          end
+        end
+      end
+    join
+    drain();
+    end_case("back_to_back", 1'b1, bubbles == 0);
+  endtask
+
+  // Each dump drop pulse must follow the first word of a dump packet that
+  // never left, before the next first word of its stream
+  function automatic int misplaced_spec_drops();
+    int misplaced;
+    misplaced = 0;
+    for (int s = 0; s < NumStreams; s++) begin
+      longint dropped[$];
+      longint next_offer[$];
+      for (int i = 0; i < offers[RegionDump].size(); i++) begin
+        if (offers[RegionDump][i].stream != s || offers[RegionDump][i].received) begin
+          continue;
+        end
+        dropped.push_back(offers[RegionDump][i].cycle);
+        next_offer.push_back(64'h7fff_ffff_ffff_ffff);
+        for (int j = i + 1; j < offers[RegionDump].size(); j++) begin
+          if (offers[RegionDump][j].stream == s) begin
+            next_offer[$] = offers[RegionDump][j].cycle;
+            break;
+          end
+        end
+      end
+      if (dropped.size() != spec_drop_cycles[s].size()) begin
+        misplaced++;
+        $display("  stream %0d: %0d dump packets dropped, %0d drop pulses", s, dropped.size(),
+                 spec_drop_cycles[s].size());
+        continue;
+      end
+      foreach (dropped[i]) begin
+        if (spec_drop_cycles[s][i] + 1 < dropped[i] || spec_drop_cycles[s][i] >= next_offer[i])
+            begin
+          misplaced++;
+          $display("  stream %0d: drop pulse in cycle %0d, its packet started in cycle %0d",
+                   s, spec_drop_cycles[s][i], dropped[i]);
+        end
+      end
+    end
+    return misplaced;
+  endfunction
+
+  // A stall shorter than the absorb figure while every stream dumps back to
+  // back at 8,192 points drops dump packets only
+  task automatic case_spec_drop_only();
+    int stall_cycles;
+    bit placed;
+    begin_case("spec_drop_only");
+    set_streams(FmtC8, FmtC8, FmtC8, FmtC8, 13, 13, 12, 10);
+    ready_percent = 100;
+    stall_cycles = 2000;
+    void'($value$plusargs("spec_stall_cycles=%d", stall_cycles));
+    fork
+      run_chunks(13);
+      begin
+        repeat (ChunkPeriodCycles) @(posedge clk);
+        fork
+          spec_packets(0, 13, 8, 0);
+          spec_packets(1, 13, 8, 0);
+          spec_packets(2, 13, 8, 0);
+          spec_packets(3 % NumStreams, 13, 8, 0);
+          begin
+            repeat (2 * ChunkPeriodCycles + 100) @(posedge clk);
+            $display("  TREADY low for %0d cycles", stall_cycles);
+            ready_hold_low = 1'b1;
+            repeat (stall_cycles) @(posedge clk);
+            ready_hold_low = 1'b0;
+          end
+        join
+      end
+    join
+    drain();
+    placed = misplaced_spec_drops() == 0;
+    if (total(drops) != 0 || beam_drops[0] != 0 || beam_drops[1] != 0) begin
+      $display("  antenna or beam packets dropped in a stall of %0d cycles", stall_cycles);
+    end
+    end_case("spec_drop_only", 1'b0, placed && total(spec_drops) > 0 && total(drops) == 0 &&
+             beam_drops[0] == 0 && beam_drops[1] == 0 && drops_allowed());
+  endtask
+
   // Dumps of one stream at the shortest integration (8,192 samples of
   // frames), whose last frame is dumped at the channel rate
   task automatic spec_integrations(int stream, int spec_log2n, int integrations);
@@ -2152,6 +2437,9 @@ module tb_packetizer #(
     if (NumStreams == 4 && case_on("spec_mixed")) case_spec_mixed();
     if (NumStreams == 4 && case_on("spec_full")) case_spec_full();
     if (case_on("mixed_load")) case_mixed_load();
+    if (case_on("ready_patterns")) case_ready_patterns();
+    if (case_on("back_to_back")) case_back_to_back();
+    if (NumStreams == 4 && case_on("spec_drop_only")) case_spec_drop_only();
     if (case_on("ram_errors")) case_ram_errors();
 
     case_check("packetizer");
