@@ -2136,6 +2136,19 @@ module tb_control #(
     wr(16'(mask), '0);
     check(16'(status), '0, "before any drop");
 
+    // Clear the drop counters that earlier cases left counting
+    for (int s = 0; s < NumStreams; s++) begin
+      wr(16'(addr_of($sformatf("CNT_OUT_DROP[%0d]", s))), '0);
+      if (SpectrometerEnable) begin
+        wr(16'(addr_of($sformatf("CNT_SPEC_DROP[%0d]", s))), '0);
+      end
+    end
+    if (BeamEnable) begin
+      for (int l = 0; l < NumLinks; l++) begin
+        wr(16'(addr_of($sformatf("CNT_LINK_BEAM_OUT_DROP[%0d]", l))), '0);
+      end
+    end
+
     for (int kind = 0; kind < kinds; kind++) begin
       string label;
       string prefix;
