@@ -10,8 +10,10 @@ class ebc_tb_scoreboard;
   int unsigned playout_guard = 8;
   longint unsigned core_period = 16;
 
-  // Drops are allowed under backpressure, and then counted
+  // Drops are allowed under backpressure, and then counted. A test can allow
+  // dump drops alone.
   bit allow_drops = 1'b0;
+  bit allow_spec_drops = 1'b0;
 
   // A stream whose stop was refused keeps running, and its unsent predictions are dropped
   bit still_running[4];
@@ -469,7 +471,7 @@ class ebc_tb_scoreboard;
         got  = spec_seen[s][0].packet;
         if (dump_key(want) < dump_key(got)) begin
           spec_missing[s]++;
-          if (!allow_drops) begin
+          if (!allow_drops && !allow_spec_drops) begin
             spec_mismatches++;
             ebc_tb_log::error($sformatf(
                               "%s: stream %0d never sent dump packet %s", name, s, want.sprint()));
@@ -613,7 +615,7 @@ class ebc_tb_scoreboard;
       end
     end
     for (int s = 0; s < num_streams; s++) begin
-      if (allow_drops && !still_running[s]) begin
+      if ((allow_drops || allow_spec_drops) && !still_running[s]) begin
         spec_missing[s] += spec_expected[s].size();
         spec_expected[s].delete();
       end

@@ -15,6 +15,35 @@ class ebc_tb_sink;
   int unsigned stall_cycles = 0;
   bit ever_stalled = 1'b0;
 
+  // TREADY patterns: single low cycles at low_percent, ready in one cycle of
+  // every period, the next header or last beat held for 1 to hold_max of its
+  // valid cycles, or alternating runs of 1 to run_max cycles
+  typedef enum int {
+    ReadyRandom,
+    ReadySingleLow,
+    ReadyEveryNth,
+    ReadyLowAtLast,
+    ReadyLowAtFirst,
+    ReadyLowAtBoth,
+    ReadyRuns
+  } ready_pattern_e;
+  ready_pattern_e pattern = ReadyRandom;
+  int unsigned period = 2;
+  int unsigned hold_max = 4;
+  int unsigned run_max = 8;
+  int unsigned boundary_holds = 0;
+  longint unsigned cycle = 0;
+  local bit boundary_active = 1'b0;
+  local int unsigned boundary_left = 0;
+  local bit run_low = 1'b0;
+  local int unsigned run_left = 0;
+
+  // Antenna packets leave in the order of their reservations, by timestamp and then stream
+  bit check_antenna_order = 1'b0;
+  bit antenna_any = 1'b0;
+  longint unsigned antenna_last_key;
+  int unsigned order_errors = 0;
+
   ebc_tb_seen packets[$];
   bit [511:0] beats[$];
   longint unsigned header_time;
@@ -46,6 +75,7 @@ class ebc_tb_sink;
                                  beats.size()));
     beats.delete();
     previous_valid = 1'b0;
+    antenna_any = 1'b0;
   endfunction
 
   local function void take_beat();
@@ -87,6 +117,19 @@ class ebc_tb_sink;
     foreach (beats[i]) seen.packet.beats.push_back(beats[i]);
     seen.packet.decode();
     seen.header_time = header_time;
+    if (check_antenna_order && seen.packet.kind == int'(ebc_pkg::PktAntenna)) begin
+      longint unsigned key;
+      key = seen.packet.timestamp * 4 + longint'(seen.packet.stream);
+      if (antenna_any && key <= antenna_last_key) begin
+        order_errors++;
+        ebc_tb_log::error($sformatf(
+                          "%s: antenna packet of stream %0d at %0d left after stream %0d at %0d",
+                          name, seen.packet.stream, seen.packet.timestamp, antenna_last_key % 4,
+                          antenna_last_key / 4));
+      end
+      antenna_any = 1'b1;
+      antenna_last_key = key;
+    end
     packets.push_back(seen);
     packets_total++;
     beats.delete();
@@ -114,17 +157,59 @@ class ebc_tb_sink;
       if (vif.rst_n === 1'b1 && vif.tvalid === 1'b1 && vif.tready === 1'b1) take_beat();
 
       // Drive ready for the next cycle
+      cycle++;
+      if (vif.rst_n === 1'b1 && vif.tvalid === 1'b1 && vif.tready === 1'b1)
+        boundary_active = 1'b0;
       if (stall_cycles > 0) begin
         stall_cycles--;
         vif.tready <= 1'b0;
       end else begin
-        if (prng.chance(low_percent)) begin
-          vif.tready <= 1'b0;
-          ever_stalled = 1'b1;
-        end else begin
-          vif.tready <= 1'b1;
-        end
+        bit ready;
+        ready = next_ready();
+        if (!ready) ever_stalled = 1'b1;
+        vif.tready <= ready;
       end
     end
   endtask
+
+  // The next beat is a header when no packet is open, and a last beat when one beat is left
+  local function bit next_ready();
+    bit next_first;
+    bit next_last;
+    next_first = beats.size() == 0;
+    next_last = beats.size() > 0 && beats.size() == int'(beats[0][159:152]);
+    case (pattern)
+      ReadySingleLow: begin
+        run_low = !run_low && prng.chance(low_percent);
+        return !run_low;
+      end
+      ReadyEveryNth: return (cycle + 1) % period == 0;
+      ReadyLowAtLast: return hold_boundary(next_last);
+      ReadyLowAtFirst: return hold_boundary(next_first);
+      ReadyLowAtBoth: return hold_boundary(next_first || next_last);
+      ReadyRuns: begin
+        if (run_left == 0) begin
+          run_low  = !run_low;
+          run_left = 1 + prng.below(run_max);
+        end
+        run_left--;
+        return !run_low;
+      end
+      default: return !prng.chance(low_percent);
+    endcase
+  endfunction
+
+  // Keep TREADY low at a boundary beat until it has been valid for 1 to hold_max cycles
+  local function bit hold_boundary(bit boundary);
+    if (!boundary) return !prng.chance(low_percent);
+    if (!boundary_active) begin
+      boundary_active = 1'b1;
+      boundary_left = 1 + prng.below(hold_max);
+    end
+    if (vif.tvalid === 1'b1 && vif.tready !== 1'b1 && boundary_left > 0) begin
+      boundary_left--;
+      if (boundary_left == 0) boundary_holds++;
+    end
+    return boundary_left == 0;
+  endfunction
 endclass

@@ -142,6 +142,8 @@ class ebc_tb_test;
       "top_stopped_lock": test_stopped_lock();
       "top_beam_out_drop":
       ebc_tb_test_beam_drop::run_beam_drop(name, seed, envs, num_streams, max_log2n);
+      "top_output_absorb", "top_output_ready", "top_output_spec_drop", "ring_output_ready":
+      ebc_tb_test_output::run_output(name, seed, envs, num_streams, max_log2n);
       default: ebc_tb_log::error($sformatf("no test named %s", name));
     endcase
   endtask
