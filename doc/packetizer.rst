@@ -333,9 +333,9 @@ Verification
 default build (four streams, ``MaxLog2N`` 13 and P = 128).
 ``make test-packetizer-reduced`` runs it with those of the reduced build (two
 streams, ``MaxLog2N`` 10, ``SkewRows`` 256 and P = 64), where streams take at
-most 1,024 points and the cases ``spec_mixed`` and ``spec_full``, which need four
-streams, are left out. Both first check that the ring package gives the
-build's P. A model class in the testbench builds each expected packet from
+most 1,024 points and the cases ``spec_mixed``, ``spec_full`` and
+``spec_drop_only``, which need four streams, are left out. Both first check
+that the ring package gives the build's P. A model class in the testbench builds each expected packet from
 the channels it feeds.
 Every packet on the output must be whole, correctly framed by TLAST, and equal to
 the next expected packet of its stream. An expected packet that never appears
@@ -350,8 +350,9 @@ In every case the testbench also checks the order rules. Packets of the
 antenna region must leave in the order of their reservations, those of each
 beam bank in the order of their engine, and dumps in the order of their first
 words, give or take ``NumStreams`` cycles, because the order of dumps that
-start together is not stated. In ``long_stall``, ``beam_full``, ``spec_full``
-and ``mixed_load`` it checks every drop against the drop rules. For every
+start together is not stated. In ``long_stall``, ``beam_full``, ``spec_full``,
+``mixed_load``, ``ready_patterns`` and ``spec_drop_only`` it checks every drop
+against the drop rules. For every
 dropped packet the testbench bounds the space and the order queue entries in
 use when the packet was offered. Beats and packets that have left the output are free, which gives
 the upper bound. Beats read but not yet sent, and the reads until the
@@ -447,6 +448,27 @@ dropped.
        back to back, 48 skip headers back to back and 80 mixed units. Every
        packet exact and in order, drops counted per stream and engine, and
        every drop allowed by the drop rules as above
+   * - ``ready_patterns``
+     - Four streams (8+8 and 4+4, N = 256 to 8,192), two integrations of
+       dumps of every stream at the shortest integration and both engines
+       with data and skip units, while TREADY walks 16 patterns for two chunk
+       periods each: single low cycles, ready in one of every 2, 3, 4, 6 or 7
+       cycles, the last beat, the header or both held low for 1 to 7 of
+       their valid cycles, and alternating runs of up to 3, 8 and 40 cycles.
+       Every packet exact, drops counted per stream and engine and allowed
+       by the drop rules, and at least one boundary beat held
+   * - ``back_to_back``
+     - Four streams in 8+8, TREADY low for 2,000 cycles at eight phases.
+       At least two chunk boundaries are then complete, and the first
+       25 x ``NumStreams`` beats after TREADY rises must leave in as many
+       cycles
+   * - ``spec_drop_only``
+     - Four-stream builds only. Four streams in 8+8 and dumps of 448 words
+       back to back on every stream at one word per two cycles, with TREADY
+       low for 2,000 cycles (below the 2,560 of the table above). Dump
+       packets are dropped and no antenna or beam packet, and each
+       ``spec_drop_o`` pulse of a stream falls after the first word of a
+       dropped packet of that stream and before its next first word
    * - ``ram_errors``
      - After a reset, single-bit and then double-bit errors injected into
        the writes of each RAM in turn (antenna, engine 0 bank, engine 1 bank,

@@ -56,7 +56,10 @@ Test targets
        C - 256 four cycles before the commit must be refused.
        A beam packet dropped on either link
        sets STATUS.out_drop, raises the interrupt only with its IRQ_MASK bit
-       set, and is kept when it arrives in the cycle of the W1C. A posted
+       set, and is kept when it arrives in the cycle of the W1C. So does an
+       antenna or a dump packet dropped on any stream alone (case
+       ``status_stream_drop``), which also counts one in that stream's
+       CNT_OUT_DROP or CNT_SPEC_DROP and in no other drop counter. A posted
        table write that times out sets STATUS.table_timeout, and a read that
        times out or a write that is answered does not.
    * - ``test-counters``
@@ -315,6 +318,11 @@ the copy in the shadow bank.
        outcome cannot be called. Every counter of every node, the
        neighbours' drops by cause and skip packets included, is compared with
        the model. It fails, as ``dv/known_failures.txt`` says.
+   * - ``ring_output_ready``
+     - TREADY patterns and a long stall at the output of node 3, the tail of
+       four beams from both sides and a middle node of a fifth, with antenna
+       packets of both formats and dumps at the shortest integration
+       (``dv/tb/README.rst``).
    * - ``ring_tail_ram_error``
      - Beam 0 runs from node 0 to its tail, node 3, while two other beams
        run on nodes 0 to 2 only. Double-bit errors are injected into RAM

@@ -430,6 +430,14 @@ Weaknesses found and not fixed:
   state is kept across a relock, and no test shows whether a packet left in
   a catch-up trips the `due_after_catch_a` assertion when it is decided
   again.
+- Packetizer: the output tests (`top_output_absorb`, `top_output_ready`,
+  `top_output_spec_drop`, `ring_output_ready` and the packetizer cases
+  `ready_patterns`, `back_to_back` and `spec_drop_only`) check the output
+  against the specification and the model under many TREADY patterns. They
+  do not show that a change of the output stage keeps every port equal cycle
+  for cycle, which needs an equivalence check of the old and new RTL. The
+  top-level tests check that each drop is whole and counted, and only the
+  unit cases check that the space left allowed it.
 - Packetizer: broken chunks on every stream at once fill the order queue of
   2 x `NumStreams` packets with void entries, so the whole chunk that
   follows on the last stream can be refused and counted, as the drop rules
