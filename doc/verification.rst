@@ -106,8 +106,11 @@ Test targets
        while antenna packets are read, a lost row flagged in the header, a
        cut packet and a full FIFO.
        Spectrometer dump packets mixed with both, and a full dump region.
-       All of them at once under random backpressure, with the order and
-       drop rules checked, and RAM errors in each output RAM checked for
+       All of them at once under random backpressure and under TREADY
+       patterns (single low cycles, one ready cycle in N, the header or the
+       last beat held), with the order and drop rules checked. A backlog
+       sent back to back after a stall, dump packets dropped alone with each
+       drop pulse placed, and RAM errors in each output RAM checked for
        their address.
    * - ``test-packetizer-reduced``
      - The packetizer testbench with the reduced build's parameters, so
