@@ -179,7 +179,9 @@ sine table alone took the tb10 harness from 1.28 to 0.88 million lines of C++.
 
 A test that fails and stays in is listed in `dv/known_failures.txt` by the name
 of its `TEST` line, with its reason. CI reports it on its own line and does not
-count it as failed. A listed test that passes is counted as passed and
+count it as failed. The control unit testbench reads the list as well
+(`+known=`), so that a listed case prints its `TEST ... FAIL` line without
+ending the simulation with an error. A listed test that passes is counted as passed and
 reported as `ci: known failure <name> now passes, remove its line`, so that
 its line is removed. CI counts as failed:
 
@@ -430,6 +432,14 @@ Weaknesses found and not fixed:
   state is kept across a relock, and no test shows whether a packet left in
   a catch-up trips the `due_after_catch_a` assertion when it is decided
   again.
+- Packetizer: the output tests (`top_output_absorb`, `top_output_ready`,
+  `top_output_spec_drop`, `ring_output_ready` and the packetizer cases
+  `ready_patterns`, `back_to_back` and `spec_drop_only`) check the output
+  against the specification and the model under many TREADY patterns. They
+  do not show that a change of the output stage keeps every port equal cycle
+  for cycle, which needs an equivalence check of the old and new RTL. The
+  top-level tests check that each drop is whole and counted, and only the
+  unit cases check that the space left allowed it.
 - Packetizer: broken chunks on every stream at once fill the order queue of
   2 x `NumStreams` packets with void entries, so the whole chunk that
   follows on the last stream can be refused and counted, as the drop rules
