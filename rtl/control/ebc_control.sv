@@ -153,6 +153,7 @@ module ebc_control #(
   logic        [           4:0] arm_result;
   logic                         arm_reject;
   logic                         arm_landed;
+  logic                         engine_landed;
   logic                         cmd_valid;
   logic        [NumTargets-1:0] target_active;
   logic        [NumTargets-1:0] target_armed;
@@ -349,11 +350,7 @@ module ebc_control #(
   logic                  stream_plain;
   logic                  stream_checked;
   logic                  stream_miss;
-  logic                  beam_plain;
-  logic                  beam_checked;
-  logic                  beam_miss;
   logic [NumStreams-1:0] stream_free;
-  logic [  NumBeams-1:0] beam_free;
   logic                  counter_clear;
   logic                  table_push;
   logic                  table_read;
@@ -361,20 +358,13 @@ module ebc_control #(
   assign global_error = value_error || (relock_request && !relock_ok);
   assign exec_ok = state_q == StExec && !strobe_error && aligned;
 
-  // Sort bank accesses by the late input they need
+  // Sort stream accesses by the late input they need
   assign stream_plain = exec_ok && stream_word_hit && !(req_q.write && stream_in_bank);
   assign stream_checked = exec_ok && stream_word_hit && req_q.write && stream_in_bank && !log2n_bad;
   assign stream_miss = exec_ok && !stream_word_hit;
-  assign beam_plain = exec_ok && beam_hit && !req_q.write;
-  assign beam_checked = exec_ok && beam_hit && req_q.write && !delay_bad;
-  assign beam_miss = exec_ok && !beam_hit;
 
   for (genvar s = 0; s < NumStreams; s++) begin : gen_stream_free
     assign stream_free[s] = bank_half != target_active[s] && !target_locked[s];
-  end
-
-  for (genvar b = 0; b < NumBeams; b++) begin : gen_beam_free
-    assign beam_free[b] = bank_half != target_active[MaxStreams+b] && !target_locked[MaxStreams+b];
   end
 
   // Clear the addressed counter on a write. The counters sit apart from every
@@ -586,7 +576,7 @@ module ebc_control #(
       .busy_o        (arm_busy),
       .result_o      (arm_result),
       .reject_o      (arm_reject),
-      .landed_o      (arm_landed),
+      .landed_o      (engine_landed),
       .landing_near_o(landing_near),
       .active_o      (target_active),
       .armed_o       (target_armed),
@@ -595,6 +585,11 @@ module ebc_control #(
       .release_o     (target_release),
       .at_o          (target_at)
   );
+
+  // Set STATUS.arm_landed from the release itself, so that it shows in the
+  // same cycle as the flipped banks and the copy. The engine's landed_o is the
+  // same pulse a cycle later.
+  assign arm_landed = |target_release;
 
   // Allow a relock only while every stream is stopped and no stream arm starts one
   assign relock_ok = enable_active == '0 && !landing_near &&
@@ -655,6 +650,20 @@ module ebc_control #(
     logic      [NumBeams-1:0] beam_commit;
     beam_cfg_t [NumBeams-1:0] beam_cur;
     beam_cfg_t [NumBeams-1:0] beam_next;
+    logic                     beam_plain;
+    logic                     beam_checked;
+    logic                     beam_miss;
+    logic      [NumBeams-1:0] beam_free;
+
+    // Sort beam accesses by the late input they need
+    assign beam_plain = exec_ok && beam_hit && !req_q.write;
+    assign beam_checked = exec_ok && beam_hit && req_q.write && !delay_bad;
+    assign beam_miss = exec_ok && !beam_hit;
+
+    for (genvar b = 0; b < NumBeams; b++) begin : gen_beam_free
+      assign beam_free[b] = bank_half != target_active[MaxStreams+b] &&
+          !target_locked[MaxStreams+b];
+    end
 
     for (genvar b = 0; b < NumBeams; b++) begin : gen_beam
       assign beam_commit[b] = beam_addressed[b] &&
@@ -723,6 +732,7 @@ module ebc_control #(
               clk_i, rst_ni)
   `EBC_ASSERT(TablePushMatches, table_push == tbl_push, clk_i, rst_ni)
   `EBC_ASSERT(TableReadMatches, table_read == tbl_read, clk_i, rst_ni)
+  `EBC_ASSERT(LandedFollowsRelease, engine_landed == $past(arm_landed), clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(ReadyKnown, pready_o, clk_i, rst_ni)
 
 endmodule
