@@ -824,7 +824,7 @@ class ebc_ref_ring_node;
 
   // Take a packet that arrived travelling in direction d at time-base count now
   function void receive(int unsigned d, ebc_ref_ring_packet packet, bit crc_good,
-                        longint unsigned now);
+                        longint unsigned now, bit arrived_unlocked = 1'b0);
     ebc_pkg::beam_cfg_t cfg;
     ebc_ref_stream_setting setting;
     ebc_ref_ring_packet out;
@@ -833,10 +833,15 @@ class ebc_ref_ring_node;
     longint unsigned p;
     longint unsigned n;
     bit first;
+    bit at_lock;
 
     // A node in reset drops what arrives and counts nothing
     if (in_reset) return;
-    advance(now);
+
+    // Take the lock state of the arrival, which the receive queue keeps with
+    // the packet, so a packet that arrived unlocked stays unlocked after a lock
+    at_lock = locked && !arrived_unlocked;
+    if (at_lock) advance(now);
     if (!crc_good) begin
       count_drop(d, ebc_pkg::DropCrc, packet.timestamp);
       return;
@@ -857,7 +862,7 @@ class ebc_ref_ring_node;
 
     // A packet that arrives the build's limit after its unit was ready is
     // late, whatever the settings of its unit
-    if (locked && now >= ready(p) + ebc_ref_delay_limit(max_log2n)) begin
+    if (at_lock && now >= ready(p) + ebc_ref_delay_limit(max_log2n)) begin
       count_drop(d, ebc_pkg::DropLate, packet.timestamp);
       return;
     end
@@ -878,7 +883,7 @@ class ebc_ref_ring_node;
     end
 
     // No unit is ready while the time base is unlocked
-    if (!locked) begin
+    if (!at_lock) begin
       count_drop(d, ebc_pkg::DropEarly, packet.timestamp);
       return;
     end

@@ -81,6 +81,7 @@ class ebc_tb_flight;
   bit held = 1'b0;
   bit extra = 1'b0;
   bit tx_error = 1'b0;
+  bit unlocked = 1'b0;
   ebc_tb_flight source;
   longint unsigned position;
   longint unsigned last_time;
@@ -253,6 +254,7 @@ class ebc_tb_link_agent;
         ebc_tb_log::error($sformatf("%s: a packet arrived at node %0d, whose time base has not been read",
                                     name, receiver));
       flight.arrival_count = 0;
+      flight.unlocked = 1'b1;
       if (!ring.nodes[receiver].in_reset) unclocked.push_back(flight);
     end
     arrivals++;
@@ -535,7 +537,7 @@ class ebc_tb_link_agent;
       if (flight.model == null) continue;
       ring.nodes[receiver].receive(dir, flight.rewritten ? as_delivered(flight) : flight.model,
                                    flight.delivered == flight.length && !flight.flipped &&
-                                   !flight.tx_error, flight.arrival_count);
+                                   !flight.tx_error, flight.arrival_count, flight.unlocked);
     end
     while (flights.size() > 0 && flights[0].closed && flights[0].checked &&
            (flights[0].handled || flights[0].delivered == 0))
@@ -666,6 +668,13 @@ class ebc_tb_ring;
   // saturations may exceed the model's by its slack, for rows whose sums are unknown.
   bit check_counts = 1'b1;
 
+  // A node that waits for a lock with its links up, after a relock or a core
+  // reset, waits for the count it locks to and keeps the packets that arrived
+  // before that lock by input direction
+  bit relocking[4];
+  longint unsigned relock_value[4];
+  ebc_tb_flight unlocked_arrivals[4][2][$];
+
   // Beam packets dropped at the output of each node, by link
   longint unsigned beam_out_drops[4][2];
   longint unsigned sat_slack[4][4];
@@ -682,6 +691,7 @@ class ebc_tb_ring;
     ring = new(num_nodes, num_streams, max_log2n);
     coverage = new();
     foreach (sat_slack[n, s]) sat_slack[n][s] = 0;
+    foreach (relocking[n]) relocking[n] = 1'b0;
     foreach (beam_out_drops[n, l]) beam_out_drops[n][l] = 0;
     foreach (envs[n]) begin
       envs[n].model.ring = ring.nodes[n];
@@ -943,9 +953,29 @@ class ebc_tb_ring;
       ebc_tb_link_agent link_agent;
       link_agent = agent(ring.upstream(node, d), d);
       link_agent.exact = clock;
-      foreach (link_agent.unclocked[i]) check_unclocked(node, link_agent, link_agent.unclocked[i]);
+      foreach (link_agent.unclocked[i]) begin
+        if (relocking[node]) check_relocked(node, d, link_agent, link_agent.unclocked[i]);
+        else check_unclocked(node, link_agent, link_agent.unclocked[i]);
+      end
       link_agent.unclocked.delete();
     end
+    relocking[node] = 1'b0;
+  endfunction
+
+  // A packet that arrived while the node waited for that lock went to the
+  // model as unlocked. The reading places the lock within a count or two, so
+  // the packet must have arrived a few counts before it.
+  local function void check_relocked(int unsigned node, int unsigned dir,
+                                     ebc_tb_link_agent link_agent, ebc_tb_flight flight);
+    ebc_pkg::ring_hdr_t header;
+    longint unsigned arrival;
+    header = flight.flits[0];
+    arrival = exact[node].count_at(flight.last_time + link_agent.arrival_offset);
+    if (arrival + 4 > relock_value[node])
+      ebc_tb_log::error($sformatf("%s: beam %0d stream %0d unit %0d arrived at count %0d, too close to the lock of node %0d at %0d to call",
+                                  link_agent.name, header.beam, header.stream, header.timestamp,
+                                  arrival, node, relock_value[node]));
+    unlocked_arrivals[node][dir].push_back(flight);
   endfunction
 
   // A packet that arrived before the reading went to the model as unlocked.

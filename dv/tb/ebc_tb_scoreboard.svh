@@ -37,6 +37,7 @@ class ebc_tb_scoreboard;
   longint unsigned beam_last[ebc_pkg::NumFlows];
   bit beam_any[ebc_pkg::NumFlows];
   bit beam_matched_units[ebc_pkg::NumFlows][longint unsigned];
+  int unsigned beam_headers_matched = 0;
 
   // Beam packets may be dropped under backpressure, and the units dropped are kept per flow
   bit allow_beam_drops = 1'b0;
@@ -436,6 +437,7 @@ class ebc_tb_scoreboard;
         end else begin
           beam_matched++;
           beam_matched_units[f][got.timestamp] = 1'b1;
+          if (got.payload_beats == 0) beam_headers_matched++;
         end
         if (got.timestamp >= quality_from && got.timestamp < quality_to) begin
           if (got.flags != 0) beam_flagged++;
