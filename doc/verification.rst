@@ -586,8 +586,84 @@ the copy in the shadow bank.
        every ring counter is compared with the model. The node must combine
        units again after the restart, CNT_LOSS_OF_LOCK must read 1 on the
        node and 0 on the others, and every tail must send every flow at
-       least 4 units past the restart. Packets that arrive while the node
-       is unlocked are not covered, because its inputs are down then.
+       least 4 units past the restart. Its inputs are down while the node
+       is unlocked, and ``ring_relock_unlocked`` and ``ring_relock_catch_up``
+       cover the relock with the links up, and ``ring_first_lock_unlocked``
+       the wait for the first lock after a core reset.
+   * - ``ring_relock_unlocked``
+     - Packets that reach a node while its time base is unlocked, on seed 71,
+       with the draw, the loss of lock and the stop of ``ring_lock_loss``.
+       RELOCK is written while the node's gateway leaves out 6,144 samples
+       from its next packet on and falls 100 samples behind, so the node
+       stays unlocked through the gap and T moves back at the lock. Its
+       inputs are taken down between packets around the relock and again
+       from 400 samples before the gateway comes back until T has been read
+       after the lock. In between they are up, so every arrival falls at
+       least 4 counts before the lock, which the test checks. On each input
+       the link model also puts four skip packets: a unit long past the
+       delay limit of a beam that the node is off for and of a member beam
+       of that direction, a member unit at the hop limit, and a unit of a
+       beam that the node heads. The test classes every packet that arrived
+       unlocked by the receive rules from its own plan. It is forwarded when
+       the node is off for its beam, because the first late check passes
+       while unlocked, and dropped as mismatch where the node heads the beam
+       or is a member the other way, as hop limit at the limit, and as early
+       otherwise. The node's drop counters by cause and the forwards on its
+       outputs must match these classes 300 cycles after the last arrival,
+       before the lock, because a decision waits only behind other decisions
+       (ring specification, Row path), and again 3,000 cycles after the lock.
+       No unit may be generated or skipped while the node is unlocked. After
+       the lock the node must send no unit of a flow of its own below the
+       first unit that is not ready at the lock count, and a flow that it
+       ends must leave its output unit by unit from that unit on. The rest
+       is checked as in ``ring_lock_loss``. It fails, as
+       ``dv/known_failures.txt`` says: in ``make tb-run-ring_relock_unlocked``
+       the node decided none of the 270 packets before the lock. Once 64
+       waited on an input it dropped the rest as receive queue full (72 on
+       link 1 and 70 on link 0), and it decided the 64 held on each input by
+       the unlocked rules after the lock.
+   * - ``ring_relock_catch_up``
+     - The flows through and from a middle node across a relock with its
+       links up, on seed 72. The steps are those of
+       ``ring_relock_unlocked``, with a gap of 1,536 samples, a gateway that
+       moves 120 samples ahead so that T moves forward, and no packets of the
+       link model's own. The packets that arrive unlocked are checked by
+       cause after the lock only. While the node is unlocked and its inputs
+       are down, its own units are lost to the next node, which generates
+       them at its deadlines and catches up when the node's first unit after
+       the lock arrives. Every packet on every link and every beam packet is
+       compared with the model, so a catch-up must send one generated unit
+       and skip packets for the others, a skip unit must leave a tail as a
+       header alone, and every unit must sum contributions of one timestamp
+       and one pair of epochs. The tail check takes every unit of a flow
+       once and in order, and a flow that the node ends goes on from the
+       first unit that is not ready at the lock count. At least one skip
+       packet or header-only beam packet must match after the relock, and
+       every ring counter of every node is compared at the end. It passes
+       (``make tb-run-ring_relock_catch_up``), with 27 packets dropped as
+       early while unlocked, and 8 skip packets, 16 generated first units of
+       catch-ups and 22 header-only beam packets after the relock.
+   * - ``ring_first_lock_unlocked``
+     - Packets that reach a node before its first lock after a core reset,
+       on seed 73, with the draw of ``ring_faults_a``. The node of
+       ``ring_lock_loss`` is reset for 4,000 cycles between its output
+       packets with its inputs down, and its gateway is held off from its
+       next packet on. After the RAM clear every beam of the node is off,
+       and its inputs are up for 10,752 cycles (6,144 samples) while it is
+       unlocked. On each input the link model also puts a skip packet of a
+       unit long past the delay limit, which the node must forward because
+       the first late check passes while unlocked, and one at the hop
+       limit. The gateway is let go 300 cycles after the inputs are down
+       again, and the packets that arrived unlocked are checked by cause
+       before and after the lock as in ``ring_relock_unlocked``. The node
+       then loads its tables, its streams and beams land again at one count,
+       and every packet, beam packet and counter is compared with the model.
+       It fails, as ``dv/known_failures.txt`` says: in
+       ``make tb-run-ring_first_lock_unlocked`` the node forwarded none of
+       the 212 packets before the lock. Once 64 waited on its west input it
+       dropped the next 94 there as receive queue full, all of them data
+       packets of beams that pass the node, which the next node then never
+       received, and it forwarded the held packets after the lock.
    * - ``ring_late_across_arm``
      - A beam arm takes node 2 out of beam 0. Node 1's packet of the last unit
        before C is held on link 1E until node 2 has released the old bank, and

@@ -132,6 +132,8 @@ class ebc_tb_test;
       "ring_random_f": ebc_tb_test_ring_ram::run_ram(name, seed, envs, num_streams, max_log2n);
       "ring_lock_loss":
       ebc_tb_test_ring_lock::run_lock(name, seed, envs, num_streams, max_log2n);
+      "ring_relock_unlocked", "ring_relock_catch_up", "ring_first_lock_unlocked":
+      ebc_tb_test_ring_relock::run_relock(name, seed, envs, num_streams, max_log2n);
       "ring_late_across_arm", "ring_arrival_instant", "ring_hold_dropped",
           "ring_outage_longest_deadline", "ring_tx_ded":
       ebc_tb_test_ring_rules::run_rules(name, seed, envs, num_streams, max_log2n);
