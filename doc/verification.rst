@@ -611,7 +611,8 @@ the copy in the shadow bank.
        otherwise. The node's drop counters by cause and the forwards on its
        outputs must match these classes 300 cycles after the last arrival,
        before the lock, because a decision waits only behind other decisions
-       (ring specification, Row path), and again 3,000 cycles after the lock.
+       (ring specification, Row path), and again 3,000 cycles after T has
+       been read after the lock.
        No unit may be generated or skipped while the node is unlocked. After
        the lock the node must send no unit of a flow of its own below the
        first unit that is not ready at the lock count, and a flow that it
@@ -628,10 +629,10 @@ the copy in the shadow bank.
        ``ring_relock_unlocked``, with a gap of 1,536 samples, a gateway that
        moves 120 samples ahead so that T moves forward, and no packets of the
        link model's own. The packets that arrive unlocked are checked by
-       cause after the lock only. While the node is unlocked and its inputs
-       are down, its own units are lost to the next node, which generates
-       them at its deadlines and catches up when the node's first unit after
-       the lock arrives. Every packet on every link and every beam packet is
+       cause after the lock only. While the node is unlocked it sends no unit
+       of its own flows, so the next node generates those units at its
+       deadlines and catches up when the node's first unit after the lock
+       arrives. Every packet on every link and every beam packet is
        compared with the model, so a catch-up must send one generated unit
        and skip packets for the others, a skip unit must leave a tail as a
        header alone, and every unit must sum contributions of one timestamp
@@ -639,7 +640,10 @@ the copy in the shadow bank.
        once and in order, and a flow that the node ends goes on from the
        first unit that is not ready at the lock count. At least one skip
        packet or header-only beam packet must match after the relock, and
-       every ring counter of every node is compared at the end. It passes
+       every ring counter of every node is compared at the end. A copy of
+       the test made outside the repository, which expected the first unit
+       after the lock one unit later, failed both the check of the node's own
+       units and the tail check. The test passes
        (``make tb-run-ring_relock_catch_up``), with 27 packets dropped as
        early while unlocked, and 8 skip packets, 16 generated first units of
        catch-ups and 22 header-only beam packets after the relock.
@@ -661,9 +665,9 @@ the copy in the shadow bank.
        It fails, as ``dv/known_failures.txt`` says: in
        ``make tb-run-ring_first_lock_unlocked`` the node forwarded none of
        the 212 packets before the lock. Once 64 waited on its west input it
-       dropped the next 94 there as receive queue full, all of them data
-       packets of beams that pass the node, which the next node then never
-       received, and it forwarded the held packets after the lock.
+       dropped the next 94 there as receive queue full, all of them packets
+       of beams that pass the node, which the next node then never received,
+       and it forwarded the held packets after the lock.
    * - ``ring_late_across_arm``
      - A beam arm takes node 2 out of beam 0. Node 1's packet of the last unit
        before C is held on link 1E until node 2 has released the old bank, and
