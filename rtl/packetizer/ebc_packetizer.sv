@@ -150,7 +150,7 @@ module ebc_packetizer #(
   logic                                                stage_ready;
   logic         [     StageWidth-1:0]                  stage_head;
   logic         [StageLevelWidth-1:0]                  stage_level;
-  logic         [  StageLevelWidth:0]                  stage_claimed;
+  logic         [StageLevelWidth-1:0]                  stage_claimed_q;
   logic                                                stage_write_ready;
 
   // Beam region
@@ -503,10 +503,21 @@ module ebc_packetizer #(
   assign spec_free = (ReadSizeWidth + 1)'(spec_desc_pop && spec_desc_void ? spec_desc_size : '0) +
       (ReadSizeWidth + 1)'(read_issue && read_spec_q);
 
-  assign stage_claimed = (StageLevelWidth + 1)'(stage_level) + (StageLevelWidth + 1)'(tag_valid_q[0]) +
-      (StageLevelWidth + 1)'(tag_valid_q[1]);
-  assign read_issue = read_active_q && 32'(stage_claimed) < StageDepth;
+  assign read_issue = read_active_q && 32'(stage_claimed_q) < StageDepth;
   assign read_last = read_left_q == ReadSizeWidth'(LastBeat);
+
+  // Count claimed stage entries
+  // The count stands for the stage level plus the two reads in flight. It is
+  // kept here so that the read issue and the pops start at flops and not at
+  // the stage's level port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_claimed_q <= '0;
+    end else begin
+      stage_claimed_q <= stage_claimed_q + StageLevelWidth'(read_issue) -
+          StageLevelWidth'(stage_ready);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -595,5 +606,8 @@ module ebc_packetizer #(
   `EBC_ASSERT(tag_matches_beam_a, (tag_valid_q[1] && tag_beam_q[1]) == beam_read_valid, clk_i,
               rst_ni)
   `EBC_ASSERT_NEVER(stage_overflow_a, tag_valid_q[1] && !stage_write_ready, clk_i, rst_ni)
+  `EBC_ASSERT(stage_claimed_a,
+              32'(stage_claimed_q) == 32'(stage_level) + 32'(tag_valid_q[0]) + 32'(tag_valid_q[1]),
+              clk_i, rst_ni)
 
 endmodule
