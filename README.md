@@ -262,8 +262,9 @@ Targets not met or not measured:
   synth-<partition> SYNTH_BUILD=reduced`): `pfb_own` -167.5 ps (63
   endpoints, the length from `pfb_cfg` through the branch, frame and bank
   logic to the write enables of the history RAMs), `packetizer_own`
-  -643.2 ps (539 paths from the output stage's level to the regions'
-  `read_free_i`, input to output) and `control_own` -641.1 ps (48 paths from
+  -420.2 ps (536 paths from input to output, the worst from the beam banks'
+  descriptor valid through the read pick to the antenna region's
+  `read_free_i`) and `control_own` -641.1 ps (48 paths from
   input to output, joining the banks' write errors into their commits in the
   same APB cycle). Each needs a
   register on one side of the partition port,
