@@ -527,10 +527,12 @@ passes. When a received packet leaves stage 5 without being popped (a
 catch-up pass or a replay), every received packet behind it in the pipeline is
 removed, and picking restarts from the head of the queue in the next cycle.
 
-After a reset and after every relock, the engine stops the scan. At the
-first locked cycle with an empty pipeline it captures T, computes the first
-``next`` in two more cycles and writes it to every flow, and the scan starts in
-the cycle after that. Jobs already queued still go out. A loss of lock leaves T
+After a reset and after every relock, the engine stops the scan. It goes on
+deciding received packets while the time base is unlocked, and picks none
+from the first locked cycle until the flows restart, so that its pipeline
+empties. At the first locked cycle with an empty pipeline it captures T,
+computes the first ``next`` in two more cycles and writes it to every flow,
+and the scan and the received packets start again in the cycle after that. Jobs already queued still go out. A loss of lock leaves T
 running, so the flows go on without a restart.
 
 Row path

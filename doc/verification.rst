@@ -617,12 +617,8 @@ the copy in the shadow bank.
        the lock the node must send no unit of a flow of its own below the
        first unit that is not ready at the lock count, and a flow that it
        ends must leave its output unit by unit from that unit on. The rest
-       is checked as in ``ring_lock_loss``. It fails, as
-       ``dv/known_failures.txt`` says: in ``make tb-run-ring_relock_unlocked``
-       the node decided none of the 270 packets before the lock. Once 64
-       waited on an input it dropped the rest as receive queue full (72 on
-       link 1 and 70 on link 0), and it decided the 64 held on each input by
-       the unlocked rules after the lock.
+       is checked as in ``ring_lock_loss``. The test passes
+       (``make tb-run-ring_relock_unlocked``).
    * - ``ring_relock_catch_up``
      - The flows through and from a middle node across a relock with its
        links up, on seed 72. The steps are those of
@@ -662,12 +658,7 @@ the copy in the shadow bank.
        before and after the lock as in ``ring_relock_unlocked``. The node
        then loads its tables, its streams and beams land again at one count,
        and every packet, beam packet and counter is compared with the model.
-       It fails, as ``dv/known_failures.txt`` says: in
-       ``make tb-run-ring_first_lock_unlocked`` the node forwarded none of
-       the 212 packets before the lock. Once 64 waited on its west input it
-       dropped the next 94 there as receive queue full, all of them packets
-       of beams that pass the node, which the next node then never received,
-       and it forwarded the held packets after the lock.
+       The test passes (``make tb-run-ring_first_lock_unlocked``).
    * - ``ring_late_across_arm``
      - A beam arm takes node 2 out of beam 0. Node 1's packet of the last unit
        before C is held on link 1E until node 2 has released the old bank, and

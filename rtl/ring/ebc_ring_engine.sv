@@ -312,7 +312,12 @@ module ebc_ring_engine #(
   // scan reaches a due unit within one round whatever the links bring
   assign space_ok = job_space_i > inflight;
   assign scan_want = tracking_q && space_ok && !arm_q && init_q == '0;
-  assign pick_rx = head_valid_i && !head_busy && space_ok && !arm_q && init_q == '0 && !squash &&
+
+  // Decide received packets while the time base is unlocked too, and hold
+  // them only from the lock to the restart of the flows, so that the pipeline
+  // empties for the restart
+  assign pick_rx = head_valid_i && !head_busy && space_ok && !(arm_q && time_i.locked) &&
+      init_q == '0 && !squash &&
       !(scan_turn_q && scan_want);
   assign pick_o = pick_rx;
   assign scan_step = scan_want && !pick_rx;

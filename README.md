@@ -256,16 +256,6 @@ Features not built yet:
   for the ring and the top in `syn/config.mk` for that reason. A double-bit
   error in a receive header therefore has no rule and no test.
 
-Open test failures:
-
-- A node whose time base is unlocked, after RELOCK or before its first
-  lock after a core reset, decides no received packet until it locks. Once
-  64 packets wait on an input, the rest are dropped as receive queue full,
-  where the ring document has them forwarded or dropped as early, so the
-  beams that pass the node lose units. `ring_relock_unlocked` and
-  `ring_first_lock_unlocked` fail on this and are listed in
-  `dv/known_failures.txt`.
-
 Targets not met or not measured:
 
 - Synthesis: every unit of both builds meets timing (see Measured results),
