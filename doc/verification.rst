@@ -43,10 +43,26 @@ Test targets
        (ARM_CMD with arm and cancel set both after the RAM clear and while it
        runs, when the write must wait for it), back-to-back transfers, the first access after reset, start and stop
        timing, relock refused while a stream runs, time latching, table window,
-       counters and interrupt, in the default and reduced builds. Every word
+       counters and interrupt. It runs once for each shipped build, with the
+       parameters of its file list and its own register table: default,
+       reduced (``rtl/ebc_reduced.f``) and correlator
+       (``rtl/ebc_correlator.f``). A beam DEADLINE must reset to the delay
+       limit of the build where that is below 12,000, which the register
+       table does not give. Every word
        of every beam bank, mapped or not, is written with values that no
        other word holds, read back and landed twice by a beam arm, or refused
-       without beams. An ARM_CMD write waits behind posted table writes, a
+       without beams. In the reduced and correlator builds the
+       ``absent_registers`` case writes and reads every register of the
+       default build's table that the build does not have (the windows of
+       streams 2 and 3, or the beam banks, SPEC_CFG and the ring, link and
+       spectrometer counters). Each transfer must return PSLVERR, a read must
+       return 0, and no register may change. An arm that names a stream at or
+       above NumStreams, alone or with stream 0, or in the correlator build
+       stream 0 with a beam, must be refused with reason 2 and leave stream 0
+       unlocked. The default build has every register, so the case prints
+       that it has nothing to check and no ``TEST`` line. The testbench does
+       not model the spectrometer fields of the stream settings outputs, so
+       SPEC_CFG is checked only through reads of both banks. An ARM_CMD write waits behind posted table writes, a
        table write waits for room in a full buffer, and a table read waits
        behind posted broadcast writes. The ``relock_edge`` case steps T in four
        of every seven cycles and commits a RELOCK write with T at C - 257 four
@@ -955,7 +971,7 @@ instance hit it in any test, and the same source position seen by a unit
 testbench and by the top-level testbench is one point. A unit is a folder of
 ``rtl/`` that contributes files to ``rtl/ebc_default.f``, and only the files
 of that list are counted. The points of a unit build with other parameters
-(for example the reduced configurations of ``test-control``) add to the same
+(for example the reduced and correlator configurations of ``test-control``) add to the same
 points, so logic that only another build uses must be excluded. Note that a
 package function called by the testbench counts as hit, and that most line
 points of the rotator unit are the 1,024 entries of the quarter-wave table,

@@ -78,13 +78,14 @@ task automatic end_test(input string name);
   end
 endtask
 
-// Read the table that scripts/gen_regs.py writes for this build
-task automatic load_regs();
+// Read a table that scripts/gen_regs.py writes, named by the plusarg given
+task automatic read_table(input string plusarg, output reg_entry_t entries[$]);
   string path;
   int    fd;
   string line;
-  if (!$value$plusargs("regs=%s", path)) begin
-    $fatal(1, "no +regs= table given");
+  entries.delete();
+  if (!$value$plusargs({plusarg, "=%s"}, path)) begin
+    $fatal(1, "no +%s= table given", plusarg);
   end
   fd = $fopen(path, "r");
   if (fd == 0) begin
@@ -111,11 +112,16 @@ task automatic load_regs();
       $fatal(1, "unparsed table line: %s", line);
     end
     entry.directed = directed != 0;
-    regs.push_back(entry);
+    entries.push_back(entry);
   end
   $fclose(fd);
-  if (regs.size() == 0) begin
+  if (entries.size() == 0) begin
     $fatal(1, "empty register table");
   end
-  $display("  loaded %0d registers from %s", regs.size(), path);
+  $display("  loaded %0d registers from %s", entries.size(), path);
+endtask
+
+// Read the table of this build
+task automatic load_regs();
+  read_table("regs", regs);
 endtask

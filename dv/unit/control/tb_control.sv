@@ -22,6 +22,7 @@ module tb_control #(
   localparam int unsigned DelayLimit = 15000 < 16 * SkewRows - 2740 ?
       (15000 < 6 * Nmax - 2228 ? 15000 : 6 * Nmax - 2228) :
       (16 * SkewRows - 2740 < 6 * Nmax - 2228 ? 16 * SkewRows - 2740 : 6 * Nmax - 2228);
+  localparam int unsigned DeadlineReset = DelayLimit < 12000 ? DelayLimit : 12000;
 
   // Clock, reset and ports
   logic                              clk = 1'b0;
@@ -137,6 +138,14 @@ module tb_control #(
   // Index the register table by address and name
   task automatic load_table();
     load_regs();
+
+    // Lower the DEADLINE reset to the delay limit of small builds, because the table gives
+    // 12,000 in every build
+    foreach (regs[k]) begin
+      if (regs[k].name.substr(0, 12) == "BEAM_DEADLINE") begin
+        regs[k].reset = DeadlineReset;
+      end
+    end
     foreach (regs[k]) begin
       by_addr[regs[k].addr] = k;
       by_name[regs[k].name] = regs[k].addr;
@@ -505,6 +514,95 @@ module tb_control #(
       end
     end
     end_test("unmapped");
+  endtask
+
+  // Refuse an arm that names a target this build does not have
+  task automatic refuse_missing_target(input logic [31:0] targets, input string what);
+    count_t      at;
+    logic [31:0] status;
+    at = expected_start(time_base.count);
+    wr(16'(addr_of("ARM_TARGETS")), targets);
+    wr(16'(addr_of("ARM_COUNT_LO")), at[31:0]);
+    wr(16'(addr_of("ARM_COUNT_HI")), at[63:32]);
+    wr(16'(addr_of("ARM_CMD")), 32'h1);
+    check(16'(addr_of("ARM_RESULT")), 32'h2, what);
+    check(16'(addr_of("ARM_PENDING")), '0, what);
+    rd(16'(addr_of("STATUS")), status);
+    if (!status[9]) begin
+      fail($sformatf("%s: STATUS.arm_reject clear", what));
+    end
+    wr(16'(addr_of("STATUS")), 32'h200);
+
+    // Write the shadow epoch of stream 0, which the refusal must leave unlocked
+    wr(16'(addr_of($sformatf("STREAM_EPOCH[0][%0d]", !active_bank[0]))), 32'(targets[15:0]));
+  endtask
+
+  // Registers and targets of the default build that this build leaves out
+  task automatic test_absent_registers();
+    reg_entry_t          full        [$];
+    int unsigned         absent      [$];
+    bit                  ready_before;
+    timebase_t           time_before;
+    int                  refusals;
+    read_table("full_regs", full);
+    foreach (full[k]) begin
+      if (!by_addr.exists(full[k].addr)) begin
+        absent.push_back(full[k].addr);
+      end
+    end
+    if (absent.size() == 0) begin
+      $display("control_%s: absent_registers has nothing to check, this build has every register",
+               Config);
+      return;
+    end
+    begin_test("absent_registers");
+    $display("control_%s: %0d registers of the default build are absent", Config, absent.size());
+
+    // Refuse reads and writes of every absent register
+    foreach (absent[k]) begin
+      logic [31:0] data;
+      wr(16'(absent[k]), $urandom(), 1'b1);
+      rd(16'(absent[k]), data, 1'b1);
+      if (data !== '0) begin
+        fail($sformatf("absent register %h read %h", absent[k], data));
+      end
+    end
+    foreach (regs[k]) begin
+      if (regs[k].access != "TBL" && !is_cycle_counter(k)) begin
+        check_mirror(regs[k].addr);
+      end
+    end
+
+    // Refuse arms that name a stream or a beam that is not built
+    ready_before = ram_ready;
+    time_before = time_base;
+    ram_ready = 1'b1;
+    time_base.locked = 1'b1;
+    time_base.count = 64'd1_000_000;
+    refusals = 0;
+    wr(16'(addr_of("CNT_ARM_REJECT")), '0);
+    for (int s = NumStreams; s < MaxStreams; s++) begin
+      $display("control_%s: arm naming stream %0d", Config, s);
+      refuse_missing_target(32'(1) << s, $sformatf("arm of stream %0d alone", s));
+      refuse_missing_target((32'(1) << s) | 32'h1, $sformatf("arm of streams 0 and %0d", s));
+      refusals += 2;
+    end
+    if (!BeamEnable) begin
+      $display("control_%s: arm naming stream 0 and a beam", Config);
+      refuse_missing_target(32'h1 | (32'h1 << 16), "arm of stream 0 and beam 0");
+      refuse_missing_target(32'h1 | (32'(1) << (15 + NumBeams)),
+                            "arm of stream 0 and the last beam");
+      refusals += 2;
+    end
+    check(16'(addr_of("CNT_ARM_REJECT")), 32'(refusals), "refused arms");
+    wr(16'(addr_of("CNT_ARM_REJECT")), '0);
+    mirror[addr_of("ARM_RESULT")] = 32'h2;
+    check(16'(addr_of("ARM_DRAINING")), '0, "after the refused arms");
+    wr(16'(addr_of($sformatf("STREAM_EPOCH[0][%0d]", !active_bank[0]))), '0);
+    check_settings("after the refused arms");
+    ram_ready = ready_before;
+    time_base = time_before;
+    end_test("absent_registers");
   endtask
 
   // Writes with a strobe low
@@ -2290,6 +2388,7 @@ module tb_control #(
     if (case_on("reset_values")) test_reset_values();
     if (case_on("access_types")) test_access_types();
     if (case_on("unmapped")) test_unmapped();
+    if (case_on("absent_registers")) test_absent_registers();
     if (case_on("strobe")) test_strobe();
     if (case_on("back_to_back")) test_back_to_back();
     if (case_on("ingest_cfg")) test_ingest_cfg();

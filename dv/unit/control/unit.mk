@@ -19,22 +19,27 @@ CONTROL_TB_INCLUDES := dv/unit/control/tb_control_races.svh
 CONTROL_DIR := $(BUILD)/control
 CONTROL_FLAGS := $(VFLAGS_MAIN) -Wall -Wno-lint -Wno-style -Irtl/include -Idv/unit/common \
   -Idv/unit/control
-CONTROL_BUILDS := default reduced
+CONTROL_BUILDS := default reduced correlator
 CONTROL_CONFIGS ?= $(CONTROL_BUILDS)
 
-# Build parameters and register table options of each configuration
+# Build parameters and register table options of each shipped build. The
+# reduced and correlator parameters are read from their build files, and the
+# reset_values case checks CONFIG against each table.
 CONTROL_PARAMS_default := -GConfig='"default"'
 CONTROL_TABLE_default := --streams 4 --max-log2n 13 --beams 1 --spectrometer 1
-CONTROL_PARAMS_reduced := -GNumStreams=2 -GMaxLog2N=10 -GSkewRows=256 -GBeamEnable=0 -GSpectrometerEnable=0 -GConfig='"reduced"'
-CONTROL_TABLE_reduced := --streams 2 --max-log2n 10 --beams 0 --spectrometer 0
+CONTROL_PARAMS_reduced := $(filter -G%,$(shell cat rtl/ebc_reduced.f)) -GConfig='"reduced"'
+CONTROL_TABLE_reduced := --streams 2 --max-log2n 10 --beams 1 --spectrometer 1
+CONTROL_PARAMS_correlator := $(filter -G%,$(shell cat rtl/ebc_correlator.f)) -GConfig='"correlator"'
+CONTROL_TABLE_correlator := --streams 4 --max-log2n 13 --beams 0 --spectrometer 0
 
 .PHONY: test-control test-control-regs $(addprefix test-control-,$(CONTROL_BUILDS))
 
-$(CONTROL_DIR)/%/Vtb_control: $(SIM_DEPS) $(CONTROL_TB) $(CONTROL_TB_INCLUDES)
+# Rebuild when the parameters of a configuration change
+$(CONTROL_DIR)/%/Vtb_control: $(SIM_DEPS) $(CONTROL_TB) $(CONTROL_TB_INCLUDES) dv/unit/control/unit.mk
 	$(call verilate,$@,tb_control,$(CONTROL_FLAGS) $(CONTROL_PARAMS_$*) $(CONTROL_RTL) \
 	  $(CONTROL_TB),OPT_FAST=-O0 OPT_SLOW=-O0)
 
-$(CONTROL_DIR)/%/regs.txt: scripts/gen_regs.py
+$(CONTROL_DIR)/%/regs.txt: scripts/gen_regs.py dv/unit/control/unit.mk
 	@mkdir -p $(@D)
 	$(PYTHON) scripts/gen_regs.py --tb-table $@ $(CONTROL_TABLE_$*)
 
@@ -46,10 +51,12 @@ test-control-regs:
 	@if $(PYTHON) scripts/gen_regs.py --check; then echo "TEST control.regs_generated PASS"; \
 	else echo "TEST control.regs_generated FAIL"; exit 1; fi
 
+# Every build also reads the default build's table, which holds every register
 $(addprefix test-control-,$(CONTROL_BUILDS)): test-control-%: $(CONTROL_DIR)/%/Vtb_control \
-    $(CONTROL_DIR)/%/regs.txt
+    $(CONTROL_DIR)/%/regs.txt $(CONTROL_DIR)/default/regs.txt
 	@echo "control: running $*"
-	@$(RUN_SIM) $< +regs=$(CONTROL_DIR)/$*/regs.txt +known=dv/known_failures.txt \
+	@$(RUN_SIM) $< +regs=$(CONTROL_DIR)/$*/regs.txt +full_regs=$(CONTROL_DIR)/default/regs.txt \
+	  +known=dv/known_failures.txt \
 	  +verilator+seed+7 +verilator+rand+reset+2 \
 	  $(call cov_file,control_$*) $(CASE_PLUSARG); \
 	status=$$?; \
