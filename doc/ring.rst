@@ -705,14 +705,14 @@ power of two (``rx_queue_depth`` in ``ebc_ring_pkg``).
      - Peak packets with margin
      - Data slots and header entries
    * - Default
-     - 14,584
-     - 30
-     - 105
+     - 13,644
+     - 28
+     - 99
      - 128
    * - Reduced
-     - 2,296
-     - 6
-     - 41
+     - 1,356
+     - 4
+     - 35
      - 64
    * - Four-node test build (Nmax 1,024, 1,024 rows)
      - 3,916

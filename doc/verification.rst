@@ -91,8 +91,7 @@ Test targets
        and a beam: writes and reads of both banks, ARM_PENDING, ARM_DRAINING,
        ACTIVE_BANKS and STREAM_STATUS. A write to the released bank from
        k + 4 must survive the copy. ``release_status`` reads STATUS.arm_landed
-       and watches the interrupt there, and fails as
-       ``dv/known_failures.txt`` says. ``relock_release`` writes RELOCK in
+       and watches the interrupt there. ``relock_release`` writes RELOCK in
        k + 2 to k + 5 of the release of a stop, a start and an arm of a
        stopped stream. ``bank_refusals`` writes every word of the active bank
        and of a locked shadow of every target, lengths 0, 1, 7, MaxLog2N + 1
