@@ -260,17 +260,17 @@ Targets not met or not measured:
 
 - Synthesis: every unit of both builds meets timing (see Measured results),
   but three own-logic partitions of the reduced build miss their port
-  budget after the second round of fixes, on this release's RTL (`make
-  synth-<partition> SYNTH_BUILD=reduced`): `pfb_own` -167.5 ps (63
-  endpoints, the length from `pfb_cfg` through the branch, frame and bank
-  logic to the write enables of the history RAMs), `packetizer_own`
-  -420.2 ps (536 paths from input to output, the worst from the beam banks'
-  descriptor valid through the read pick to the antenna region's
-  `read_free_i`) and `control_own` -641.1 ps (48 paths from
-  input to output, joining the banks' write errors into their commits in the
-  same APB cycle). Each needs a
-  register on one side of the partition port,
-  which for `control_own` moves PSLVERR by a cycle. Timing is before
+  budget (`make synth-<partition> SYNTH_BUILD=reduced`): `pfb_own`
+  -167.5 ps (63 endpoints, the length from `pfb_cfg` through the branch,
+  frame and bank logic to the write enables of the history RAMs),
+  `control_own` -457.0 ps (48 paths from a submodule's pins to an output,
+  the worst from the counters' registered read word through the read-data
+  merge to `prdata_o`) and `packetizer_own` -420.2 ps (536 paths from input
+  to output, the worst from the beam banks' descriptor valid through the
+  read pick to the antenna region's `read_free_i`). A path from a partition
+  input to a partition output misses the budget by 228.6 ps before its
+  first gate, so each needs a register at the partition port, which for
+  `control_own` moves PRDATA or PSLVERR by a cycle. Timing is before
   placement, with cell delays only, and the glue of the top level between
   units is budgeted but not timed.
 - Layout (`make pnr`): 36 partitions of the reduced build pass (every net
