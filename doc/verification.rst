@@ -47,8 +47,9 @@ Test targets
        parameters of its file list and its own register table: default,
        reduced (``rtl/ebc_reduced.f``) and correlator
        (``rtl/ebc_correlator.f``). A beam DEADLINE must reset to the delay
-       limit of the build where that is below 12,000, which the register
-       table does not give. Every word
+       limit of the build where that is below 12,000. The register table
+       gives that reset, because ``scripts/gen_regs.py --tb-table`` takes the
+       build's skew rows (``--skew-rows``) with its other parameters. Every word
        of every beam bank, mapped or not, is written with values that no
        other word holds, read back and landed twice by a beam arm, or refused
        without beams. In the reduced and correlator builds the

@@ -22,7 +22,6 @@ module tb_control #(
   localparam int unsigned DelayLimit = 15000 < 16 * SkewRows - 2740 ?
       (15000 < 6 * Nmax - 2228 ? 15000 : 6 * Nmax - 2228) :
       (16 * SkewRows - 2740 < 6 * Nmax - 2228 ? 16 * SkewRows - 2740 : 6 * Nmax - 2228);
-  localparam int unsigned DeadlineReset = DelayLimit < 12000 ? DelayLimit : 12000;
 
   // Clock, reset and ports
   logic                              clk = 1'b0;
@@ -138,14 +137,6 @@ module tb_control #(
   // Index the register table by address and name
   task automatic load_table();
     load_regs();
-
-    // Lower the DEADLINE reset to the delay limit of small builds, because the table gives
-    // 12,000 in every build
-    foreach (regs[k]) begin
-      if (regs[k].name.substr(0, 12) == "BEAM_DEADLINE") begin
-        regs[k].reset = DeadlineReset;
-      end
-    end
     foreach (regs[k]) begin
       by_addr[regs[k].addr] = k;
       by_name[regs[k].name] = regs[k].addr;

@@ -26,11 +26,11 @@ CONTROL_CONFIGS ?= $(CONTROL_BUILDS)
 # reduced and correlator parameters are read from their build files, and the
 # reset_values case checks CONFIG against each table.
 CONTROL_PARAMS_default := -GConfig='"default"'
-CONTROL_TABLE_default := --streams 4 --max-log2n 13 --beams 1 --spectrometer 1
+CONTROL_TABLE_default := --streams 4 --max-log2n 13 --beams 1 --spectrometer 1 --skew-rows 1024
 CONTROL_PARAMS_reduced := $(filter -G%,$(shell cat rtl/ebc_reduced.f)) -GConfig='"reduced"'
-CONTROL_TABLE_reduced := --streams 2 --max-log2n 10 --beams 1 --spectrometer 1
+CONTROL_TABLE_reduced := --streams 2 --max-log2n 10 --beams 1 --spectrometer 1 --skew-rows 256
 CONTROL_PARAMS_correlator := $(filter -G%,$(shell cat rtl/ebc_correlator.f)) -GConfig='"correlator"'
-CONTROL_TABLE_correlator := --streams 4 --max-log2n 13 --beams 0 --spectrometer 0
+CONTROL_TABLE_correlator := --streams 4 --max-log2n 13 --beams 0 --spectrometer 0 --skew-rows 1024
 
 .PHONY: test-control test-control-regs $(addprefix test-control-,$(CONTROL_BUILDS))
 

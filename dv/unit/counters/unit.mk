@@ -11,11 +11,11 @@ COUNTERS_CONFIGS ?= $(COUNTERS_BUILDS)
 
 # Build parameters and register table options of each shipped and reduced build
 COUNTERS_PARAMS_default := -GConfig='"default"'
-COUNTERS_TABLE_default := --streams 4 --max-log2n 13 --beams 1 --spectrometer 1
+COUNTERS_TABLE_default := --streams 4 --max-log2n 13 --beams 1 --spectrometer 1 --skew-rows 1024
 COUNTERS_PARAMS_correlator := -GBeamEnable=0 -GSpectrometerEnable=0 -GConfig='"correlator"'
-COUNTERS_TABLE_correlator := --streams 4 --max-log2n 13 --beams 0 --spectrometer 0
+COUNTERS_TABLE_correlator := --streams 4 --max-log2n 13 --beams 0 --spectrometer 0 --skew-rows 1024
 COUNTERS_PARAMS_reduced := -GNumStreams=2 -GConfig='"reduced"'
-COUNTERS_TABLE_reduced := --streams 2 --max-log2n 10 --beams 1 --spectrometer 1
+COUNTERS_TABLE_reduced := --streams 2 --max-log2n 10 --beams 1 --spectrometer 1 --skew-rows 256
 
 .PHONY: test-counters $(addprefix test-counters-,$(COUNTERS_BUILDS))
 
