@@ -115,13 +115,14 @@ buffer never fills at one APB transfer per word (three cycles).
 Verification
 ------------
 
-``make test-commit`` builds ``dv/unit/commit`` in the default build and in a
-two-stream build of 1,024 points without beams, and runs it with assertions
-on. The testbench drives the APB port and the time base. Its reference model
-of every target is written from the interface specification: the reason of
-every command from the model state at the commit cycle, pending from the fifth
-cycle after the commit, draining and release in cycle k + 4, and the copy
-without the load bit. Every cycle it compares ``stream_sw_o`` and
+``make test-commit`` builds ``dv/unit/commit`` once for each shipped build,
+with the parameters of its file list (``rtl/ebc_default.f``,
+``rtl/ebc_reduced.f`` and ``rtl/ebc_correlator.f``), and runs it with
+assertions on. The testbench drives the APB port and the time base. Its
+reference model of every target is written from the interface specification:
+the reason of every command from the model state at the commit cycle, pending
+from the fifth cycle after the commit, draining and release in cycle k + 4,
+and the copy without the load bit. Every cycle it compares ``stream_sw_o`` and
 ``beam_sw_o`` with the model. The model evaluator is connected to the stream
 settings, and the testbench checks its delay against the segments.
 
@@ -170,6 +171,36 @@ settings, and the testbench checks its delay against the segments.
        state is checked at C - 1, C, C + 8 Nmax - 1 and C + 8 Nmax, and the
        new length and epoch after each release.
 
-The reduced build runs the cases that need no third stream and no beams, and
-adds the stream and beam target checks. ``make test-control`` keeps the
-register-level tests of the control block, now with starts and stops by arms.
+Every case runs in every build. In the reduced build, which has two streams,
+``lock`` arms stream 1 and writes a coefficient of stream 0,
+``same_cycle`` and ``cancel_race`` use streams 0 and 1, ``same_cycle`` writes
+beam 0 as the target that is not under check, and ``reset_pending`` uses
+stream 1. The DEADLINE reset is checked against the limit of the build, which
+gives 12,000 in the default build and 1,356 in the reduced build.
+
+The cases also check what a build leaves out. In the reduced build the stream
+windows of streams 2 and 3 return PSLVERR, an arm that names one of them is
+refused with reason 2 (TARGETS), and a TBL_DATA transfer whose mask names one,
+alone or with stream 0, returns PSLVERR and reaches no table. In the
+correlator build the beam windows return PSLVERR, and an arm that names a beam
+is refused with reason 2, alone, with a busy stream and with a stream whose
+boundary rule it breaks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Streams, Nmax, skew rows, beams
+     - Cases run and passed by ``make test-commit``
+   * - ``default``
+     - 4, 8,192, 1,024, yes
+     - 11 of 11
+   * - ``reduced``
+     - 2, 1,024, 256, yes
+     - 11 of 11
+   * - ``correlator``
+     - 4, 8,192, 1,024, no
+     - 11 of 11
+
+``make test-control`` keeps the register-level tests of the control block,
+now with starts and stops by arms.

@@ -112,6 +112,14 @@ Test targets
        cycles after a cancel of a stream and a beam arm (the arm holds
        through the fourth cycle), and writes the shadow in the transfer right
        after a relock that cancels the arm.
+   * - ``test-commit``
+     - The control block with its commit engine, driving the model
+       evaluator, against a model of every target that predicts the reason of
+       each command and is compared with the settings outputs cycle by cycle.
+       It runs once for
+       each shipped build with the parameters of its file list, and every
+       case runs in every build. The cases and what each build leaves out
+       are listed in the commit engine document.
    * - ``test-counters``
      - The counter set against a model of the counter rule, with the counter
        list and addresses taken from the register description. The set holds

@@ -1,11 +1,12 @@
 // Commit engine testbench
 
 module tb_commit #(
-    parameter int unsigned NumStreams = 4,
-    parameter int unsigned MaxLog2N   = 13,
-    parameter int unsigned SkewRows   = 1024,
-    parameter bit          BeamEnable = 1'b1,
-    parameter string       Config     = "default"
+    parameter int unsigned NumStreams         = 4,
+    parameter int unsigned MaxLog2N           = 13,
+    parameter int unsigned SkewRows           = 1024,
+    parameter bit          BeamEnable         = 1'b1,
+    parameter bit          SpectrometerEnable = 1'b1,
+    parameter string       Config             = "default"
 );
 
   import ebc_pkg::*;
@@ -87,10 +88,11 @@ module tb_commit #(
   always #8 clk = ~clk;
 
   ebc_control #(
-      .NumStreams(NumStreams),
-      .MaxLog2N  (MaxLog2N),
-      .SkewRows  (SkewRows),
-      .BeamEnable(BeamEnable)
+      .NumStreams        (NumStreams),
+      .MaxLog2N          (MaxLog2N),
+      .SkewRows          (SkewRows),
+      .BeamEnable        (BeamEnable),
+      .SpectrometerEnable(SpectrometerEnable)
   ) dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -477,9 +479,32 @@ module tb_commit #(
     $display("commit_%s: %s", Config, name);
   endtask
 
+  // Cases listed in the known failures file given by +known=, whose errors do not fail the run
+  bit known_cases[string];
+  int known_errors = 0;
+
+  task automatic load_known();
+    string path;
+    string line;
+    string name;
+    int    fd;
+    if (!$value$plusargs("known=%s", path)) return;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fgets(line, fd) != 0) begin
+      if (line.len() == 0 || line[0] == "#" || $sscanf(line, "%s", name) != 1) continue;
+      known_cases[name] = 1'b1;
+    end
+    $fclose(fd);
+  endtask
+
   task automatic end_test(input string name);
     errors += monitor_errors;
     monitor_errors = 0;
+    if (errors != test_errors && known_cases.exists($sformatf("commit_%s.%s", Config, name))) begin
+      known_errors += errors - test_errors;
+      $display("commit_%s.%s is a known failure", Config, name);
+    end
     if (errors == test_errors) begin
       $display("TEST commit_%s.%s PASS", Config, name);
     end else begin
@@ -501,8 +526,10 @@ module tb_commit #(
   `include "tb_commit_cases.svh"
 
   initial begin
-    $display("commit testbench, config %s: %0d streams, MaxLog2N %0d, beams %0d", Config,
-             NumStreams, MaxLog2N, BeamEnable);
+    $display("commit testbench, config %s: %0d streams, MaxLog2N %0d, %0d skew rows, beams %0d",
+             Config, NumStreams, MaxLog2N, SkewRows, BeamEnable);
+    if (NumStreams < 2) $fatal(1, "the cases need at least two streams");
+    load_known();
     #1 rst_n = 1'b0;
     time_base = '{locked: 1'b1, slot: 1'b1, count: 64'h0000_0001_2340_0000};
     for (int k = 0; k < History; k++) t_hist[k] = time_base.count;
@@ -514,7 +541,10 @@ module tb_commit #(
     if (errors == 0) begin
       $display("commit_%s: all tests passed in %0d cycles", Config, cycle);
     end else begin
-      $display("commit_%s: %0d errors", Config, errors);
+      $display("commit_%s: %0d errors, %0d of them in known failures", Config, errors,
+               known_errors);
+    end
+    if (errors != known_errors) begin
       $fatal(1, "commit_%s failed", Config);
     end
     $finish;

@@ -32,6 +32,14 @@ task automatic test_bank_rules();
     wr(stream_reg(s, 1, 4), 32'h10 + 32'(s));
     check(stream_reg(s, 1, 4), 32'h10 + 32'(s), "shadow EPOCH");
   end
+
+  // Refuse the windows of streams the build leaves out
+  for (int s = NumStreams; s < MaxStreams; s++) begin
+    rd(stream_status(s), data, 1'b1);
+    rd(stream_reg(s, 1, 0), data, 1'b1);
+    wr(stream_reg(s, 1, 0), stream_ctrl(0, 8, 0, 0), 1'b1);
+    wr(stream_reg(s, 1, 4), 32'h10 + 32'(s), 1'b1);
+  end
   write_ctrl(0, stream_ctrl(0, 7, 0, 0), 1'b1);
   write_ctrl(0, stream_ctrl(0, MaxLog2N + 1, 0, 0), 1'b1);
   write_ctrl(0, stream_ctrl(0, 8, 0, 0));
@@ -55,6 +63,12 @@ task automatic test_bank_rules();
     check(beam_reg(2, 1, 8), 32'(limit), "LAUNCH_DELAY at the limit");
     wr(beam_reg(2, 0, 12), 32'd100, 1'b1);
     wr(beam_reg(3, 0, 0), 32'h1, 1'b1);
+  end else begin
+    // Refuse the beam windows, which the build leaves out
+    rd(beam_reg(0, 0, 12), data, 1'b1);
+    rd(beam_reg(9, 1, 0), data, 1'b1);
+    wr(beam_reg(0, 1, 12), 32'd100, 1'b1);
+    wr(beam_reg(9, 1, 0), 32'h1, 1'b1);
   end
   wr(16'h000C, 32'h0100_0001, 1'b1);
   wr(16'h000C, 32'h0100_0031, 1'b1);
@@ -78,6 +92,7 @@ task automatic test_reasons();
   end
   if (!BeamEnable) begin
     arm(beam_target(0), next_frame(0, 8192), ReasonTargets);
+    arm(beam_target(9) | stream_target(0), next_frame(0, 8192), ReasonTargets);
   end
   time_base.locked = 1'b0;
   arm(stream_target(0), next_frame(0, 8192), ReasonUnlocked);
@@ -104,6 +119,10 @@ task automatic test_reasons();
   if (BeamEnable) begin
     arm(beam_target(4), c_frame + 512, ReasonBeamAlign);
     arm(beam_target(4) | stream_target(1), c_frame + 4096, ReasonBeamAlign);
+  end else begin
+    // A missing beam outranks the busy and alignment rules
+    arm(beam_target(4) | stream_target(0), c_frame + 8192, ReasonTargets);
+    arm(beam_target(4) | stream_target(1), c_frame + 4096, ReasonTargets);
   end
   arm(stream_target(1), c_frame + 512, ReasonStreamAlign);
   write_ctrl(1, stream_ctrl(0, 9, 0, 0));
@@ -209,39 +228,50 @@ task automatic test_lock();
   bit err;
   int waits;
   longint unsigned commit;
+  int armed;
+  int stopped;
+  logic [31:0] armed_mask;
+  logic [31:0] stopped_mask;
   begin_test("lock");
-  write_ctrl(2, stream_ctrl(1, MaxLog2N, 1, 1));
+
+  // Use streams 2 and 3, or streams 1 and 0 in a two-stream build, where stream 0 already
+  // selects gain bank 1 from the landings
+  armed = NumStreams > 3 ? 2 : 1;
+  stopped = NumStreams > 3 ? 3 : 0;
+  armed_mask = 32'h1 << (4 + armed);
+  stopped_mask = 32'h1 << (4 + stopped);
+  write_ctrl(armed, stream_ctrl(1, MaxLog2N, 1, 1));
   c_arm = next_frame(0, 8192);
-  arm(stream_target(2), c_arm, ReasonOk);
-  write_ctrl(2, stream_ctrl(1, MaxLog2N, 0, 1), 1'b1);
-  wr(stream_reg(2, !model[2].active, 4), 32'h55, 1'b1);
-  write_ctrl(3, stream_ctrl(0, MaxLog2N, 0, 0));
-  wr(RegTblSel, 32'h0 | (32'h1 << 6) | (32'h1 << 8));
+  arm(stream_target(armed), c_arm, ReasonOk);
+  write_ctrl(armed, stream_ctrl(1, MaxLog2N, 0, 1), 1'b1);
+  wr(stream_reg(armed, !model[armed].active, 4), 32'h55, 1'b1);
+  write_ctrl(stopped, stream_ctrl(0, MaxLog2N, 0, 0));
+  wr(RegTblSel, 32'h0 | armed_mask | (32'h1 << 8));
   wr(RegTblIndex, 32'h0);
   wr(RegTblData, 32'h1234, 1'b1);
-  wr(RegTblSel, 32'h0 | (32'h1 << 6));
+  wr(RegTblSel, 32'h0 | armed_mask);
   wr(RegTblData, 32'h1234, 1'b1);
-  wr(RegTblSel, 32'h2 | (32'h1 << 6));
+  wr(RegTblSel, 32'h2 | armed_mask);
   wr(RegTblData, 32'h1234, 1'b1);
-  wr(RegTblSel, 32'h1 | (32'h1 << 6));
+  wr(RegTblSel, 32'h1 | armed_mask);
   wr(RegTblData, 32'h1234, 1'b1);
-  wr(RegTblSel, 32'h1 | (32'h1 << 7));
+  wr(RegTblSel, 32'h1 | stopped_mask);
   wr(RegTblData, 32'h1234);
 
   // Time a shadow write to commit in the release cycle, then one after it
   while (time_base.count + 8 < c_arm + Drain) @(negedge clk);
-  wr(stream_reg(2, !model[2].active, 4), 32'h56, 1'b1);
+  wr(stream_reg(armed, !model[armed].active, 4), 32'h56, 1'b1);
   release_cycle = cycle + (c_arm + Drain - time_base.count) + 4;
   while (cycle + 2 < release_cycle) @(negedge clk);
-  apb(1'b1, stream_reg(2, !model[2].active, 4), 32'h57, 4'hf, rdata, err, waits, commit);
+  apb(1'b1, stream_reg(armed, !model[armed].active, 4), 32'h57, 4'hf, rdata, err, waits, commit);
   if (commit != release_cycle - 1) begin
     fail($sformatf("test timing: the write committed in cycle %0d, the copy is made in %0d", commit,
                    release_cycle - 1));
   end
   if (!err) fail("a shadow write in the release cycle was accepted");
-  if (model[2].armed) fail("the model did not release in the predicted cycle");
-  wr(stream_reg(2, !model[2].active, 4), 32'h58);
-  check(stream_reg(2, !model[2].active, 4), 32'h58, "shadow EPOCH after the release");
+  if (model[armed].armed) fail("the model did not release in the predicted cycle");
+  wr(stream_reg(armed, !model[armed].active, 4), 32'h58);
+  check(stream_reg(armed, !model[armed].active, 4), 32'h58, "shadow EPOCH after the release");
   end_test("lock");
 endtask
 
@@ -272,20 +302,35 @@ endtask
 
 task automatic test_same_cycle();
   longint unsigned c_arm;
+  int last;
+  int beam;
   begin_test("same_cycle");
-  write_ctrl(3, stream_ctrl(1, MaxLog2N, 1, 0));
+  last = NumStreams - 1;
+  write_ctrl(last, stream_ctrl(1, MaxLog2N, 1, 0));
   c_arm = next_frame(0, 8192);
-  arm_then_write(stream_target(3), c_arm, stream_reg(3, !model[3].active, 0),
+  arm_then_write(stream_target(last), c_arm, stream_reg(last, !model[last].active, 0),
                  stream_ctrl(1, 9, 1, 0), 1'b1);
-  check(stream_reg(3, !model[3].active, 0), stream_ctrl(1, MaxLog2N, 1, 0),
+  check(stream_reg(last, !model[last].active, 0), stream_ctrl(1, MaxLog2N, 1, 0),
         "shadow CTRL kept through the check");
   write_ctrl(0, stream_ctrl(0, MaxLog2N, 0, 0));
-  arm_then_write(stream_target(0), c_arm + 8192, stream_reg(1, !model[1].active, 4), 32'h77, 1'b0);
-  check(stream_reg(1, !model[1].active, 4), 32'h77, "another target's shadow written in a check");
 
-  // A refused arm unlocks its targets when the check ends
-  arm(stream_target(1), c_arm + 512, ReasonStreamAlign);
-  wr(stream_reg(1, !model[1].active, 4), 32'h78);
+  // Write stream 1 while stream 0 is checked, or beam 0 where stream 1 is the one armed
+  if (NumStreams > 2) begin
+    arm_then_write(stream_target(0), c_arm + 8192, stream_reg(1, !model[1].active, 4), 32'h77,
+                   1'b0);
+    check(stream_reg(1, !model[1].active, 4), 32'h77, "another target's shadow written in a check");
+
+    // A refused arm unlocks its targets when the check ends
+    arm(stream_target(1), c_arm + 512, ReasonStreamAlign);
+    wr(stream_reg(1, !model[1].active, 4), 32'h78);
+  end else begin
+    beam = MaxStreams;
+    arm_then_write(stream_target(0), c_arm + 8192, beam_reg(0, !model[beam].active, 4), 32'h77,
+                   1'b0);
+    check(beam_reg(0, !model[beam].active, 4), 32'h77, "another target's shadow written in a check");
+    arm(beam_target(0), c_arm + 512, ReasonBeamAlign);
+    wr(beam_reg(0, !model[beam].active, 4), 32'h78);
+  end
   wait_released();
   end_test("same_cycle");
 endtask
@@ -294,13 +339,17 @@ endtask
 task automatic test_cancel_race();
   longint unsigned c_a;
   longint unsigned c_b;
+  int first;
+  int second;
   begin_test("cancel_race");
-  write_ctrl(1, stream_ctrl(0, MaxLog2N, 0, 1));
-  write_ctrl(3, stream_ctrl(0, MaxLog2N, 0, 1));
+  first = NumStreams > 3 ? 1 : 0;
+  second = NumStreams - 1;
+  write_ctrl(first, stream_ctrl(0, MaxLog2N, 0, 1));
+  write_ctrl(second, stream_ctrl(0, MaxLog2N, 0, 1));
   c_a = next_frame(0, 8192);
   c_b = c_a + 8192;
-  arm(stream_target(1), c_a, ReasonOk);
-  arm(stream_target(3), c_b, ReasonOk);
+  arm(stream_target(first), c_a, ReasonOk);
+  arm(stream_target(second), c_b, ReasonOk);
   run_time = 1'b0;
   time_base.count = c_a - Margin - 1;
   idle(8);
@@ -342,6 +391,9 @@ task automatic test_beam_length();
     check_registers("beam and length arms pending");
     wait_released();
   end else begin
+    // Refuse beam arms, which the build leaves out, on a boundary of every length
+    arm(beam_target(5), next_frame(16384, 8192), ReasonTargets);
+    arm(beam_target(5) | stream_target(1), next_frame(16384, 8192), ReasonTargets);
     write_ctrl(1, stream_ctrl(0, MaxLog2N, 0, 0));
     arm(stream_target(1), next_frame(0, 8192), ReasonOk);
     wait_released();
@@ -436,6 +488,20 @@ task automatic test_table();
     end
   end
   check(RegTblIndex, 32'h10, "TBL_INDEX");
+
+  // Refuse masks that name a stream the build leaves out, alone or with stream 0
+  if (NumStreams < MaxStreams) begin
+    wr(RegTblIndex, 32'h30);
+    wr(RegTblSel, 32'h0 | (32'h1 << (4 + NumStreams)));
+    wr(RegTblData, 32'h1, 1'b1);
+    rd(RegTblData, rdata, 1'b1);
+    wr(RegTblSel, 32'h0 | (32'h1 << 4) | (32'h1 << (4 + NumStreams)));
+    wr(RegTblData, 32'h1, 1'b1);
+    rd(RegTblData, rdata, 1'b1);
+    idle(20);
+    check(RegTblIndex, 32'h30, "TBL_INDEX after refused masks");
+    if (table_mem.exists(longint'(16'h30))) fail("a refused mask wrote gain word 0x30 of stream 0");
+  end
   wr(RegTblSel, 32'h1 | (32'h3 << 4));
   wr(RegTblIndex, 32'd24575);
   wr(RegTblData, 32'h0000_8001);
@@ -467,10 +533,12 @@ endtask
 // Core reset with arms pending and draining
 task automatic test_reset_pending();
   longint unsigned c_arm;
+  int last;
   begin_test("reset_pending");
-  write_ctrl(3, stream_ctrl(1, MaxLog2N, 1, 0));
+  last = NumStreams - 1;
+  write_ctrl(last, stream_ctrl(1, MaxLog2N, 1, 0));
   c_arm = next_frame(0, 8192);
-  arm(stream_target(3), c_arm, ReasonOk);
+  arm(stream_target(last), c_arm, ReasonOk);
   if (BeamEnable) begin
     write_ctrl(MaxStreams + 1, 32'h2);
     arm(beam_target(1), c_arm + 8192, ReasonOk);
@@ -485,9 +553,9 @@ task automatic test_reset_pending();
   monitor_on = 1'b1;
   check(RegArmPending, 32'h0, "ARM_PENDING in the first access after reset");
   check_registers("after the reset");
-  check(stream_reg(3, 1, 0), stream_ctrl(0, MaxLog2N, 0, 0), "shadow CTRL after reset");
-  check(stream_status(3), 32'h0, "STREAM_STATUS after reset");
-  arm(stream_target(3), next_frame(0, 8192), ReasonOk);
+  check(stream_reg(last, 1, 0), stream_ctrl(0, MaxLog2N, 0, 0), "shadow CTRL after reset");
+  check(stream_status(last), 32'h0, "STREAM_STATUS after reset");
+  arm(stream_target(last), next_frame(0, 8192), ReasonOk);
   wait_released();
   end_test("reset_pending");
 endtask
@@ -583,16 +651,12 @@ task automatic run_cases();
   if (case_on("bank_rules")) test_bank_rules();
   if (case_on("reasons")) test_reasons();
   if (case_on("landings")) test_landings();
-  if (NumStreams >= 4) begin
-    if (case_on("lock")) test_lock();
-    if (case_on("same_cycle")) test_same_cycle();
-    if (case_on("cancel_race")) test_cancel_race();
-  end
+  if (case_on("lock")) test_lock();
+  if (case_on("same_cycle")) test_same_cycle();
+  if (case_on("cancel_race")) test_cancel_race();
   if (case_on("beam_length")) test_beam_length();
   if (case_on("relock")) test_relock();
   if (case_on("table")) test_table();
-  if (NumStreams >= 4) begin
-    if (case_on("reset_pending")) test_reset_pending();
-  end
+  if (case_on("reset_pending")) test_reset_pending();
   if (case_on("landing_counts")) test_landing_counts();
 endtask
