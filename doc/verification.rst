@@ -47,8 +47,9 @@ Test targets
        parameters of its file list and its own register table: default,
        reduced (``rtl/ebc_reduced.f``) and correlator
        (``rtl/ebc_correlator.f``). A beam DEADLINE must reset to the delay
-       limit of the build where that is below 12,000, which the register
-       table does not give. Every word
+       limit of the build where that is below 12,000. The register table
+       gives that reset, because ``scripts/gen_regs.py --tb-table`` takes the
+       build's skew rows (``--skew-rows``) with its other parameters. Every word
        of every beam bank, mapped or not, is written with values that no
        other word holds, read back and landed twice by a beam arm, or refused
        without beams. In the reduced and correlator builds the
@@ -111,6 +112,14 @@ Test targets
        cycles after a cancel of a stream and a beam arm (the arm holds
        through the fourth cycle), and writes the shadow in the transfer right
        after a relock that cancels the arm.
+   * - ``test-commit``
+     - The control block with its commit engine, driving the model
+       evaluator, against a model of every target that predicts the reason of
+       each command and is compared with the settings outputs cycle by cycle.
+       It runs once for
+       each shipped build with the parameters of its file list, and every
+       case runs in every build. The cases and what each build leaves out
+       are listed in the commit engine document.
    * - ``test-counters``
      - The counter set against a model of the counter rule, with the counter
        list and addresses taken from the register description. The set holds
