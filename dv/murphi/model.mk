@@ -5,7 +5,7 @@ MODEL_CC ?= cc
 MODEL_THREADS ?= 2
 MODEL_TIMEOUT ?= 300
 MODEL_BUILD := $(BUILD)/murphi
-MODEL_NAMES := ring_msg ring_pipe
+MODEL_NAMES := ring_msg ring_pipe ring_lock
 
 .PHONY: model $(addprefix model-,$(MODEL_NAMES))
 
@@ -18,6 +18,13 @@ model:
 $(MODEL_BUILD)/ring_msg.m $(MODEL_BUILD)/ring_pipe.m: $(MODEL_BUILD)/%.m: dv/murphi/%.m
 	@mkdir -p $(MODEL_BUILD)
 	cp $< $@
+
+# Derive the restart model from the pipeline model, and fail if the setting
+# was not found
+$(MODEL_BUILD)/ring_lock.m: dv/murphi/ring_pipe.m
+	@mkdir -p $(MODEL_BUILD)
+	sed 's/^  FROM_RESET: false;/  FROM_RESET: true;/' $< > $@
+	grep -q '^  FROM_RESET: true;' $@
 
 $(addprefix $(MODEL_BUILD)/,$(MODEL_NAMES)): $(MODEL_BUILD)/%: $(MODEL_BUILD)/%.m
 	$(RUMUR) --threads $(MODEL_THREADS) --deadlock-detection stuck --output $@.c $<

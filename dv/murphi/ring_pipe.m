@@ -22,6 +22,10 @@ const
   LATE_WINDOW: 3;
   CORRUPT: 2;
   TSTART: 29;
+  -- The ring_lock target of make model sets FROM_RESET to start unlocked from
+  -- a reset. Otherwise the flows are already tracked at TSTART.
+  FROM_RESET: false;
+  LOCK_LAST: 35;
   TMAX: 84;
 
 type
@@ -34,6 +38,7 @@ type
   rx_ref_t: 0..RX_SLOTS;
   rx_state_t: enum {FREE, FILLING, COMPLETE, DECIDED};
   stage_t: 0..DECIDE_LATENCY - 1;
+  init_t: 0..3;
   writer_slot_t: 0..WRITER_SLOTS - 1;
   writer_count_t: 0..WRITER_SLOTS;
   tx_slot_t: 0..TX_PACKETS - 1;
@@ -41,6 +46,7 @@ type
 
   rx_entry_t: record
     state: rx_state_t;
+    locked: boolean;
     flow: flow_t;
     ts: unit_t;
     crc_ok: boolean;
@@ -64,6 +70,7 @@ type
     last_skip: boolean;
     from_rx: boolean;
     rx: rx_ref_t;
+    drop: boolean;
   end;
 
   tx_entry_t: record
@@ -74,6 +81,15 @@ type
 var
   now: time_t;
   corrupted: 0..CORRUPT;
+
+  -- time base and restart of the flows, init counting the restart cycles
+  locked: boolean;
+  arm: boolean;
+  init: init_t;
+  tracking: boolean;
+  restart_next: next_t;
+  -- ghost: first locked cycle
+  locked_at: time_t;
 
   -- upstream sender
   up_next: array [flow_t] of next_t;
@@ -211,7 +227,10 @@ begin
   end;
   undefine pipe[0];
   pipe[0].valid := false;
-  if d.valid then
+  assert !(d.valid & init != 0) "a decision leaves the pipeline while the flows restart";
+  if d.valid & d.drop then
+    free_rx(d.rx);
+  elsif d.valid then
     next[d.flow] := d.new_next;
     assert writer_count < WRITER_SLOTS "job queue overflow";
     writer[writer_count] := d;
@@ -281,24 +300,43 @@ begin
   pipe[0].last_skip := last_skip;
   pipe[0].from_rx := from_rx;
   pipe[0].rx := slot;
+  pipe[0].drop := false;
+end;
+
+-- A packet that arrived unlocked is dropped as early in the last stage
+
+procedure start_drop(slot: rx_slot_t);
+begin
+  start(rx[slot].flow, rx[slot].ts, rx[slot].ts, false, true, slot);
+  pipe[0].drop := true;
+  rx[slot].state := DECIDED;
 end;
 
 procedure decide();
 var slot: rx_ref_t;
 var f: flow_t;
 var t: unit_t;
+var scan_want: boolean;
 begin
   -- Hold every candidate while the job queue could not take it
   if writer_count + decisions_in_flight() >= WRITER_SLOTS then return; endif;
 
-  -- Take turns with the scan, one received packet in the pipeline at a time
+  -- Take turns with the scan, one received packet in the pipeline at a time.
+  -- Received packets are picked while unlocked too, and none from the lock
+  -- until the flows restart, so that the pipeline empties for the restart.
+  scan_want := tracking & !arm & init = 0;
   slot := oldest_complete();
-  if slot < RX_SLOTS & !scan_turn & !receive_in_flight() & !in_flight(rx[slot].flow) then
-    scan_turn := true;
+  if slot < RX_SLOTS & !(arm & locked) & init = 0 & !(scan_turn & scan_want)
+     & !receive_in_flight() & !in_flight(rx[slot].flow) then
+    scan_turn := scan_want;
     f := rx[slot].flow;
     t := rx[slot].ts;
     if !rx[slot].crc_ok then
       free_rx(slot);
+      return;
+    endif;
+    if !rx[slot].locked then
+      start_drop(slot);
       return;
     endif;
 
@@ -327,6 +365,7 @@ begin
 
   -- Scan one flow per cycle for a passed deadline, passing a flow in flight
   -- or one whose waiting packet arrived before the deadline
+  if !scan_want then return; endif;
   f := scan;
   scan := (scan + 1) % FLOWS;
   scan_turn := false;
@@ -354,6 +393,7 @@ begin
       if rx[i].state != FREE then rx[i].age := 0; endif;
     end;
     rx[slot].state := FILLING;
+    rx[slot].locked := false;
     rx[slot].flow := f;
     rx[slot].ts := t;
     rx[slot].crc_ok := ok;
@@ -375,30 +415,72 @@ begin
     undefine up_ts;
     undefine up_crc_ok;
     undefine up_skip;
+    -- No unit is due or ready at an arrival while unlocked
     if !rx_dropping & rx_in < RX_SLOTS then
       if rx[rx_in].crc_ok & !waiting(rx[rx_in].flow) then
-        hold_due[rx[rx_in].flow] := due_count(now);
+        hold_due[rx[rx_in].flow] := locked ? due_count(now) : 0;
       endif;
       rx[rx_in].state := COMPLETE;
-      rx[rx_in].due_below := due_count(now);
-      rx[rx_in].early := now < ready(rx[rx_in].ts);
+      rx[rx_in].locked := locked;
+      rx[rx_in].due_below := locked ? due_count(now) : 0;
+      rx[rx_in].early := !locked | now < ready(rx[rx_in].ts);
     endif;
     rx_in := RX_SLOTS;
     rx_dropping := false;
   endif;
 end;
 
-procedure clock();
+-- Restart the flows at the first locked cycle with an empty pipeline. The
+-- first next is written two cycles later and the scan starts two after that.
+
+function first_not_ready(at: time_t): next_t;
+var total: next_t;
 begin
+  total := 0;
+  for u: unit_t do
+    if at >= ready(u) then total := total + 1; endif;
+  end;
+  return total;
+end;
+
+procedure restart_step(init_start: boolean);
+begin
+  if init = 2 then
+    for f: flow_t do
+      next[f] := restart_next;
+      out_next[f] := restart_next;
+    end;
+  endif;
+  if init_start then
+    arm := false;
+    restart_next := first_not_ready(now);
+  elsif init = 3 then
+    tracking := true;
+  endif;
+  if init_start then
+    init := 1;
+  elsif init = 0 | init = 3 then
+    init := 0;
+  else
+    init := init + 1;
+  endif;
+end;
+
+procedure clock();
+var init_start: boolean;
+begin
+  init_start := arm & locked & init = 0 & decisions_in_flight() = 0;
   send_flit();
   write_flit();
   retire();
   decide();
   upstream_flit();
+  restart_step(init_start);
   now := now + 1;
 end;
 
-startstate "reset"
+procedure clear_state();
+begin
   now := TSTART;
   corrupted := 0;
   for f: flow_t do
@@ -431,13 +513,26 @@ startstate "reset"
   flit_now := 0;
   undefine tx;
   tx_count := 0;
+  init := 0;
+  restart_next := 0;
+end;
+
+-- From a reset the time base locks at any cycle up to LOCK_LAST, while the
+-- upstream node already sends
+
+startstate "start"
+  clear_state();
+  locked := !FROM_RESET;
+  locked_at := TSTART;
+  arm := FROM_RESET;
+  tracking := !FROM_RESET;
 end;
 
 -- Upstream sends a header now, in order per flow, maybe skipping units
 
 ruleset f: flow_t; t: unit_t; ok: boolean; skip: boolean do
   rule "upstream header"
-    now < TMAX & !up_busy & t >= up_next[f]
+    now < TMAX & (locked | now < LOCK_LAST) & !up_busy & t >= up_next[f]
     & now + EARLY_WINDOW >= ready(t) & now <= ready(t) + DEADLINE + LATE_WINDOW
     & (ok | corrupted < CORRUPT)
   ==>
@@ -457,9 +552,16 @@ endruleset;
 -- Otherwise the link idles or carries the packet in progress
 
 rule "cycle"
-  now < TMAX
+  now < TMAX & (locked | now < LOCK_LAST)
 ==>
   clock();
+end;
+
+rule "lock"
+  !locked & now <= LOCK_LAST
+==>
+  locked := true;
+  locked_at := now;
 end;
 
 rule "finished"
@@ -472,3 +574,11 @@ invariant "every unit sent by the end"
 
 invariant "transmit queue drained by the end"
   now = TMAX -> tx_count = 0;
+
+-- Received packets never hold off the restart of the flows
+
+invariant "flows restart within the pipeline latency of the lock"
+  (locked & arm) -> now <= locked_at + DECIDE_LATENCY;
+
+invariant "flows tracked by the end"
+  now = TMAX -> tracking;
