@@ -858,13 +858,13 @@ Protocol models
 ---------------
 
 Two Murphi models check the rules of this document, one at the level of
-messages and one at the level of cycles. You run them with ``make model``,
-which is not part of CI. It needs the Debian package rumur, compiles each
-verifier with ``cc -O2 -mcx16``, runs it on ``MODEL_THREADS`` threads (2 unless
-you set it), and fails when a model finds an error or has not finished after
-300 s. Each model prints a ``TEST model_<name>``
-line and leaves its log, with the trace of any error, in ``murphi/<name>.log``
-under the build folder.
+messages and one at the level of cycles. The cycle model also runs a second
+time from a reset, as ``ring_lock``. You run them with ``make model``, which
+is not part of CI. It needs the Debian package rumur, compiles each verifier
+with ``cc -O2 -mcx16``, runs it on ``MODEL_THREADS`` threads (2 unless you set
+it), and fails when a model finds an error or has not finished after 300 s.
+Each model prints a ``TEST model_<name>`` line and leaves its log, with the
+trace of any error, in ``murphi/<name>.log`` under the build folder.
 
 .. list-table::
    :header-rows: 1
@@ -876,16 +876,20 @@ under the build folder.
    * - ``ring_msg``
      - no error
      - 1,443,941
-     - 204 s
+     - 59 s
    * - ``ring_pipe``
      - no error
      - 3,212,088
-     - 96 s
+     - 33 s
+   * - ``ring_lock``
+     - error, finding 4
+     - 5,783,562 when it stopped
+     - 50 s
 
-The figures were measured with ``make model`` (two threads) on a heavily
-loaded machine, so the times are only a guide. They are from the rules in
-which every received packet takes the units due at its arrival count first,
-whatever its outcome.
+The figures were measured with ``make model`` (two threads) on a loaded
+machine, so the times are only a guide. They are from the rules in which
+received packets are decided while the time base is unlocked and none is
+picked from the lock until the flows restart.
 
 Message model
 ~~~~~~~~~~~~~
@@ -915,7 +919,8 @@ skip packets than the deadline spans units, and that no state is stuck. It
 found no error.
 
 It leaves out the payload, the counters, the hop limit (three nodes never reach
-it), relock, length changes, the receive and transmit queues, more than three
+it), the lock and relock of the time base (every node tracks its flows from
+the start), length changes, the receive and transmit queues, more than three
 units and more than two link faults.
 
 Pipeline model
@@ -951,9 +956,12 @@ never overflows, and that every unit has been sent by the end.
 
 It leaves out the payload, the counters, the hop limit, the epoch, length and
 role checks (every packet is of a flow in which the node is a middle node),
-heads and their launch delay, relock, the split of the receive queue into
+heads and their launch delay, the lock and relock of the time base (see
+Restart model), the split of the receive queue into
 header entries and data slots, the guessed ``next`` and the replay, the staging
-banks, the tail output and RAM errors. Its fixed latencies (five pipeline
+banks, the tail output and RAM errors. A packet that arrived locked and is
+dropped leaves the queue when it is picked, where the RTL drops it in stage 5
+(finding 5). Its fixed latencies (five pipeline
 stages, one cycle from decision to the first row read) are large against its
 scaled unit period, so its margins in cycles do not carry over to the RTL
 exactly.
@@ -963,10 +971,43 @@ that flit, one cycle after the job starts for the first row. The RTL reads the
 rows in the same cycles relative to the job and writes the packet later, so
 the read times agree.
 
+Restart model
+~~~~~~~~~~~~~
+
+``ring_lock`` is the pipeline model started from a reset. ``make model``
+derives it from ``dv/murphi/ring_pipe.m`` by setting ``FROM_RESET``. The time
+base is unlocked at the start and locks at a cycle the model chooses, from
+cycle 29 to cycle 35, while the upstream node sends as in the pipeline model
+(its first header can come at cycle 30). A packet that completes while the
+time base is unlocked is marked so. It can be picked while unlocked or after
+the restart, goes through the five stages and is dropped as early in the last
+one, and it takes no due unit. The scan leaves a flow alone while such a
+packet of it waits, as it does when the kept arrival count of the RTL says
+that the unit was not due. From the first locked cycle no received packet is
+picked. At the first locked cycle with an empty pipeline the model captures T,
+writes the first ``next`` (the first unit not yet ready at T) to both flows two
+cycles later, and starts the scan and the received packets two cycles after
+that.
+
+Besides the checks of the pipeline model, ``ring_lock`` checks that no
+decision leaves the pipeline while the flows restart, that the flows restart
+at most five cycles (the pipeline latency) after the first locked cycle, so
+received packets never hold off the restart, and that the flows are tracked by
+the end. Run on a copy in which received packets are still picked after the
+lock, it fails the restart check.
+
+It leaves out the relock (packets that arrived locked before a relock and are
+decided against the old flow table while unlocked), a loss of lock, an off
+node (which forwards a packet that arrived unlocked), and the hop limit and
+mismatch checks, as the pipeline model does. It stops at finding 4 below, so
+its other checks do not reach the end of its state space in ``make model``.
+Run on a copy without the check of the overwrite, it found no other error in
+28,407,162 states (300 s on two threads).
+
 Findings
 ~~~~~~~~
 
-Every finding changed the rules above.
+Findings 1 to 3 changed the rules above. Findings 4 and 5 are open.
 
 .. list-table::
    :header-rows: 1
@@ -1003,6 +1044,36 @@ Every finding changed the rules above.
      - The scan leaves a unit alone only while a waiting packet of its flow
        arrived before the unit was due (Direction engine). It takes a unit
        that was due at the packet's arrival, as the packet would.
+   * - 4. A skew row is overwritten before it is read after a restart
+     - Found by ``ring_lock``. A skip packet of flow 0, unit 0, completes
+       while unlocked at cycle 30, and the time base locks at cycle 31 before
+       the packet is picked, so the flows restart at once with ``next`` 0.
+       A skip packet of flow 1, unit 0, completes at cycle 31, before the
+       unit is ready, and the scan leaves flow 1 to it. No candidate is
+       picked in the four restart cycles. The unlocked packet then takes the
+       five stages (cycles 35 to 40), and the packet of flow 1 waits behind
+       it, because the model keeps one received packet in the pipeline. The
+       scan generates unit 0 of both flows at cycles 41 and 42, five and six
+       cycles after the deadline, and row 0 of flow 1 is read at cycle 51,
+       the cycle in which it is overwritten. The same trace fails with the
+       rule before the unlocked decisions, which picked nothing from the
+       reset until the restart.
+     - Open. It is the wait of a unit held for a waiting packet (see
+       Limits), which the deadline limit does not cover and which the tag
+       check of the RTL blanks. The model has no tag check. Its delay is
+       made of fixed latencies in cycles, which stand for 64 samples each
+       in the model, where one RTL cycle is about 0.6 samples. The RTL has
+       not been run on this case.
+   * - 5. A skew row is overwritten before it is read when drops take the
+       pipeline
+     - Found by ``ring_pipe`` on a copy, not in ``make model``. The model
+       drops a packet that arrived locked when it picks it, where the RTL
+       drops it in stage 5. With every drop taken through the five stages,
+       two early skip packets of unit 0 (flows 0 and 1, cycles 30 and 31)
+       delay the scan of unit 0 past the overwrite in the same way as in
+       finding 4 (777,604 states, 13 s on one thread).
+     - Open, as finding 4. ``ring_pipe`` passes in ``make model`` only with
+       the drop made at the pick.
 
 The ring unit test (``make test-ring-unit``) turns the findings into cases.
 ``ring_deadline_race`` completes packets around the deadline of the unit before

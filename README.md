@@ -201,7 +201,7 @@ does not install:
 | `make test-throughput` (`tb-long-throughput`) | four nodes at 8,192 points with ten beams, 200,000 samples per stream | passed on the final RTL of this release, see Measured results |
 | `make test-long`, `make tb-long-<name>` | every long form of `dv/tests/cases/long_tests.txt`, among them the tb13 random tests with the whole resampler table (`+WIDE=1 +STEPS=60`) and the four-node fault tests with `+ROUNDS=4` | all 52 passed on the final RTL of this release (`make -j3 test-long`, 70 minutes beside layouts and the CI run) |
 | `make test-model-eval-long` | model evaluator over 10 s segments of two geometries and both delay limits | on the RTL of the figure under Measured results |
-| `make model` | the two Murphi models of the ring (Debian package rumur) | on this release's ring rules: `ring_msg` 1,443,941 states in 204 s, `ring_pipe` 3,212,088 states in 96 s |
+| `make model` | the two Murphi models of the ring (Debian package rumur), the pipeline model also from a reset (`ring_lock`) | on this release's ring rules: `ring_msg` 1,443,941 states in 59 s, `ring_pipe` 3,212,088 states in 33 s; `ring_lock` fails (see Known issues) |
 | `make synth`, `make synth-<unit>` | the OpenROAD flow's synthesis of every unit of a build (`SYNTH_BUILD`, default `default`) on ASAP7 from one config and SDC, static timing at the slow corner, and one table of the units | every unit of both builds passes, see Measured results |
 | `make pnr`, `make pnr-<unit>` | place and route of the reduced build's partitions, one flow run each, with setup and hold at the slow and fast corners | 36 partitions pass, the others not run or stopped, see Known issues |
 | `make mutants-eqy` | every equivalence proof of surviving deliberate test bugs with all of its controls (`make mutants` runs the proofs with two controls) | see `dv/mutants/survivors.rst` |
@@ -415,6 +415,16 @@ Weaknesses found and not fixed:
   the deeper receive queue, a run at the default build's largest deadline
   blanked 9 units as tag misses, and deadlines up to 12,000 samples were
   clear (`doc/ring.rst`, Limits).
+- Ring: `make model` fails, because `ring_lock`, the pipeline model started
+  from a reset, reaches that wait and reads a skew row in the cycle in which
+  it is overwritten (5,783,562 states, 50 s). A packet that arrived unlocked
+  is dropped in stage 5 and holds the model's single received packet in the
+  pipeline, so the packet that holds the other flow's unit 0 waits and the
+  scan generates the unit six cycles after its deadline. A copy of
+  `ring_pipe` in which every drop takes the five stages, as in the RTL, fails
+  the same way, so `ring_pipe` passes only because it drops a packet at the
+  pick. The model has no tag check, and its fixed latencies are in cycles of
+  64 samples each (`doc/ring.rst`, Findings 4 and 5).
 - Ring: a run of forwarded or mismatched packets of one flow replays every
   packet behind the first, so such runs through a node outside the beam go
   about three times slower. No test measures this.
