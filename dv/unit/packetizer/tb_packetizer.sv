@@ -1982,17 +1982,7 @@ module tb_packetizer #(
       end
       begin
         repeat (ChunkPeriodCycles / 5) @(posedge clk);
-        dumps_running = NumStreams;
-        for (int s = 0; s < NumStreams; s++) begin
-          fork
-            automatic int stream = s;
-            begin
-              spec_integrations(stream, log2n[stream], 2);
-              dumps_running--;
-            end
-          join_none
-        end
-        wait (dumps_running == 0);
+        spec_integrations_all(2);
       end
     join
     drain();
@@ -2116,6 +2106,21 @@ module tb_packetizer #(
              beam_drops[0] == 0 && beam_drops[1] == 0 && drops_allowed());
   endtask
 
+  // Run the same integrations on every stream at once
+  task automatic spec_integrations_all(int integrations);
+    dumps_running = NumStreams;
+    for (int s = 0; s < NumStreams; s++) begin
+      fork
+        automatic int stream = s;
+        begin
+          spec_integrations(stream, log2n[stream], integrations);
+          dumps_running--;
+        end
+      join_none
+    end
+    wait (dumps_running == 0);
+  endtask
+
   // Dumps of one stream at the shortest integration (8,192 samples of
   // frames), whose last frame is dumped at the channel rate
   task automatic spec_integrations(int stream, int spec_log2n, int integrations);
@@ -2174,17 +2179,7 @@ module tb_packetizer #(
       end
       begin
         repeat (ChunkPeriodCycles / 5) @(posedge clk);
-        dumps_running = NumStreams;
-        for (int s = 0; s < NumStreams; s++) begin
-          fork
-            automatic int stream = s;
-            begin
-              spec_integrations(stream, log2n[stream], 2);
-              dumps_running--;
-            end
-          join_none
-        end
-        wait (dumps_running == 0);
+        spec_integrations_all(2);
       end
     join
     drain();
