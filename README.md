@@ -313,20 +313,14 @@ Targets not met or not measured:
   NETLIST_KNOWN='valid|last|init_done|drop|ecc_o'`).
 - CI aims at half an hour for `.ci/run` on the 8-core machine and at under
   100 minutes on two cores (`taskset -c 0,1 .ci/run`). The run of this
-  release on a clean clone of the tree, on the 8-core machine with two to
-  three layouts, two syntheses and the long forms beside it at lower
-  priority, took 3,378 s (56 minutes) for its parts side by side: `make
-  lint elab` 558 s, `make formal` 1,244 s, `make test` 2,088 s, `make
-  coverage` 4 s and `make mutants` 3,378 s. It ended with `529 passed,
-  1 failed`, with 51 known failures, every one a deliberate test bug listed
-  in `dv/known_failures.txt`. The failure was `formal_packetizer_region_data`,
-  which reached its limit of 540 s of processor time after the region's
-  harness began to follow a packet dropped before its grant. That proof now
-  has a limit of 1,200 s, and `make formal-packetizer_region_data` then
-  passed as a single target beside the CI run in 1,043 s (623 s of
-  processor time); the whole CI run was
-  not repeated. The half-hour aim was therefore missed in this run and not
-  shown on a quiet machine, and the two-core aim is unmeasured.
+  release on a clean clone of the tree, with an empty HOME, on the 8-core
+  machine with a layout, two syntheses of the ring and the throughput test
+  beside it, took 3,019 s (50 minutes) for its parts side by side: `make
+  lint elab` 223 s, `make formal` 941 s, `make test` 1,626 s, `make
+  coverage` 5 s and `make mutants` 3,011 s. It ended with `615 passed,
+  0 failed`, with 51 known failures, every one a deliberate test bug listed
+  in `dv/known_failures.txt`. The half-hour aim was therefore missed in this
+  run and not shown on a quiet machine, and the two-core aim is unmeasured.
 - The changes behind that were measured one by one, in processor time,
   because the machine was shared (load average about 19):
 
