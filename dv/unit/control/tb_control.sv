@@ -185,6 +185,15 @@ module tb_control #(
     check(16'(addr), mirror[addr], regs[by_addr[addr]].name);
   endtask
 
+  // Check every register but the tables and the cycle counters against the mirror
+  task automatic check_all_mirrors();
+    foreach (regs[k]) begin
+      if (regs[k].access != "TBL" && !is_cycle_counter(k)) begin
+        check_mirror(regs[k].addr);
+      end
+    end
+  endtask
+
   // Answer table requests after a random delay
   function automatic longint table_key(tbl_req_t req, int stream);
     return (longint'(req.table_id) << 40) | (longint'(stream) << 32) | (longint'(req.bank) << 24)
@@ -499,11 +508,7 @@ module tb_control #(
         end
       end
     end
-    foreach (regs[k]) begin
-      if (regs[k].access != "TBL" && !is_cycle_counter(k)) begin
-        check_mirror(regs[k].addr);
-      end
-    end
+    check_all_mirrors();
     end_test("unmapped");
   endtask
 
@@ -558,11 +563,7 @@ module tb_control #(
         fail($sformatf("absent register %h read %h", absent[k], data));
       end
     end
-    foreach (regs[k]) begin
-      if (regs[k].access != "TBL" && !is_cycle_counter(k)) begin
-        check_mirror(regs[k].addr);
-      end
-    end
+    check_all_mirrors();
 
     // Refuse arms that name a stream or a beam that is not built
     ready_before = ram_ready;
@@ -619,11 +620,7 @@ module tb_control #(
     if (transactions != start) begin
       fail("a write with a strobe low reached the table bus");
     end
-    foreach (regs[k]) begin
-      if (regs[k].access != "TBL" && !is_cycle_counter(k)) begin
-        check_mirror(regs[k].addr);
-      end
-    end
+    check_all_mirrors();
     end_test("strobe");
   endtask
 
