@@ -226,9 +226,9 @@ else ifeq ($(EBC_UNIT),resampler_own)
   export CORE_AREA ?= 2 2 93 93
 else ifeq ($(EBC_UNIT),pfb_cfg)
   export CORE_UTILIZATION ?= 15
-else ifeq ($(EBC_UNIT),packetizer_spectrum)
-  # Leave room beside its 18 macros, where clock tree synthesis could not
-  # place three leaf buffers at 40 % (DPL-0036)
+else ifneq ($(filter $(EBC_UNIT),packetizer_spectrum spectrometer),)
+  # Leave room beside the macros (18 and 14), where clock tree synthesis
+  # could not place a leaf buffer at 40 % (DPL-0036)
   export CORE_UTILIZATION ?= 30
 else
   export CORE_UTILIZATION ?= 40
