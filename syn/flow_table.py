@@ -225,6 +225,10 @@ def pnr_table(build_dir, partitions):
     for partition in partitions:
         path = build_dir / partition / "pnr_report.txt"
         print(f"flow_table: reading {path}", file=sys.stderr)
+        if not path.is_file():
+            print(f"{partition:14} no report {path}")
+            failing_partitions.append(partition)
+            continue
         records = parse(path, PNR_LINES)
         name, _, report_build = only(records, "title", path)
         if name != partition or report_build != build:

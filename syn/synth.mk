@@ -34,8 +34,9 @@ synth_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(FLOW_HOME) \
 .PHONY: synth synth-table synth-partitions synth-partition-table $(addprefix synth-,$(SYNTH_TARGETS)) \
   $(addprefix synth-sta-,$(SYNTH_TARGETS))
 
-# Synthesize every unit of the build, then table them
-synth: $(addprefix synth-,$(SYNTH_UNITS))
+# Synthesize every unit of the build, going on past a failing unit, then table them
+synth:
+	@-$(MAKE) --no-print-directory -k $(addprefix synth-,$(SYNTH_UNITS)) SYNTH_BUILD=$(SYNTH_BUILD)
 	@$(MAKE) --no-print-directory synth-table SYNTH_BUILD=$(SYNTH_BUILD)
 
 synth-table:
@@ -43,8 +44,9 @@ synth-table:
 	  && echo "TEST synth_$(SYNTH_BUILD) PASS" \
 	  || { echo "TEST synth_$(SYNTH_BUILD) FAIL"; exit 1; }
 
-# Synthesize every partition of the build, then table them
-synth-partitions: $(addprefix synth-,$(SYNTH_PARTITIONS))
+# Synthesize every partition of the build, going on past a failing one, then table them
+synth-partitions:
+	@-$(MAKE) --no-print-directory -k $(addprefix synth-,$(SYNTH_PARTITIONS)) SYNTH_BUILD=$(SYNTH_BUILD)
 	@$(MAKE) --no-print-directory synth-partition-table SYNTH_BUILD=$(SYNTH_BUILD)
 
 synth-partition-table:
@@ -83,13 +85,15 @@ $(addprefix synth-sta-,$(SYNTH_TARGETS)): synth-sta-%:
 
 # Place and route one partition of the reduced build at a time
 PNR_BUILD ?= reduced
-PNR_CORES ?= 2
+PNR_CORES ?= $(shell nproc)
 PNR_PARTITIONS ?= ingest model_eval scrub ecc_merge rotator channel spectrometer \
   $(SYNTH_PARTITIONS_$(PNR_BUILD))
 
 .PHONY: pnr pnr-table $(addprefix pnr-,$(SYNTH_UNITS_default) $(SYNTH_PARTITIONS_default) skew)
 
-pnr: $(addprefix pnr-,$(PNR_PARTITIONS))
+# Lay out every partition, going on past a failing one, then table them
+pnr:
+	@-$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_PARTITIONS)) PNR_BUILD=$(PNR_BUILD)
 	@$(MAKE) --no-print-directory pnr-table PNR_BUILD=$(PNR_BUILD)
 
 pnr-table:
