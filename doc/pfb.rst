@@ -50,13 +50,16 @@ Ports
 Bank selection
 --------------
 
-Each sample goes through a three-stage select (``ebc_chan_cfg``, shared with
-the FFT). The first stage rebuilds the 64-bit count from ``time_i`` with
-``expand_count``. The shared switch-count compare (``ebc_count_cmp``) then
-compares the high and low halves with ``sw_i.at`` in the second stage and joins
-them in the third, and the next bank is taken when ``pending`` is set and the
-count is at or above ``at``. Both banks ride through the compare with the
-sample. Every later decision in the unit uses the bank picked for that sample,
+Each sample goes through a three-stage select. The first two stages are
+``ebc_chan_cfg``, shared with the FFT. The first stage rebuilds the 64-bit
+count from ``time_i`` with ``expand_count``, and in the second the shared
+switch-count compare (``ebc_count_cmp``) compares the quarters of the count
+with those of ``sw_i.at``. Both banks ride through the compare with the
+sample. In the third stage the quarters are joined, the next bank is taken
+when ``pending`` is set and the count is at or above ``at``, and the chosen
+bank and the sample are registered in ``ebc_pfb``. That register is the port
+of the ``pfb_own`` layout partition, so the frame logic of cycle 4 starts at
+flops. Every later decision in the unit uses the bank picked for that sample,
 so a start, a stop or a length change takes effect exactly at its count.
 
 History and prototype RAMs

@@ -1,7 +1,8 @@
 // Switch count compare
 
 module ebc_count_cmp #(
-    parameter int unsigned PayloadWidth = 1
+    parameter int unsigned PayloadWidth   = 1,
+    parameter bit          RegisterResult = 1'b1
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
@@ -65,22 +66,30 @@ module ebc_count_cmp #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_o <= 1'b0;
-      use_next_o <= 1'b0;
-    end else begin
-      valid_o <= valid_q;
-      if (valid_q) begin
-        use_next_o <= pending_q && reached;
+  if (RegisterResult) begin : g_result_q
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_o <= 1'b0;
+        use_next_o <= 1'b0;
+      end else begin
+        valid_o <= valid_q;
+        if (valid_q) begin
+          use_next_o <= pending_q && reached;
+        end
       end
     end
-  end
 
-  always_ff @(posedge clk_i) begin
-    if (valid_q) begin
-      payload_o <= payload_q;
+    always_ff @(posedge clk_i) begin
+      if (valid_q) begin
+        payload_o <= payload_q;
+      end
     end
+  end else begin : g_result_direct
+    // Leave the join to the parent's register, which sits at the port of its
+    // own layout partition
+    assign valid_o = valid_q;
+    assign use_next_o = pending_q && reached;
+    assign payload_o = payload_q;
   end
 
   `EBC_ASSERT_INIT(parts_even_a, CountWidth % Parts == 0)

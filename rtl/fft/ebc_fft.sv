@@ -25,11 +25,16 @@ module ebc_fft #(
   localparam int unsigned FirstStage = Log2NLimit + 1 - MaxLog2N;
   localparam int unsigned Links = MaxLog2N + 1;
 
-  logic                              sel_valid;
-  smp18_t                            sel_smp;
-  logic                              sel_enable;
-  log2n_t                            sel_log2n;
-  logic         [        12:0]       sel_scale;
+  logic                              cfg_valid;
+  smp18_t                            cfg_smp;
+  logic                              cfg_enable;
+  log2n_t                            cfg_log2n;
+  logic         [        12:0]       cfg_scale;
+  logic                              sel_valid_q;
+  smp18_t                            sel_smp_q;
+  logic                              sel_enable_q;
+  log2n_t                            sel_log2n_q;
+  logic         [        12:0]       sel_scale_q;
   index_t                            len_mask;
   logic         [   Links-1:0]       link_valid;
   cplx18_t      [   Links-1:0]       link_data;
@@ -56,22 +61,45 @@ module ebc_fft #(
       .valid_i  (in_valid_i),
       .index_i  (in_i.index),
       .payload_i(in_i),
-      .valid_o  (sel_valid),
-      .payload_o(sel_smp),
-      .enable_o (sel_enable),
-      .log2n_o  (sel_log2n),
-      .scale_o  (sel_scale)
+      .valid_o  (cfg_valid),
+      .payload_o(cfg_smp),
+      .enable_o (cfg_enable),
+      .log2n_o  (cfg_log2n),
+      .scale_o  (cfg_scale)
   );
 
+  // Register the chosen bank, the last stage of the select
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_valid_q  <= 1'b0;
+      sel_enable_q <= 1'b0;
+      sel_log2n_q  <= '0;
+      sel_scale_q  <= '0;
+    end else begin
+      sel_valid_q <= cfg_valid;
+      if (cfg_valid) begin
+        sel_enable_q <= cfg_enable;
+        sel_log2n_q  <= cfg_log2n;
+        sel_scale_q  <= cfg_scale;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cfg_valid) begin
+      sel_smp_q <= cfg_smp;
+    end
+  end
+
   // Frame flags arrive on the last sample and ride with it through the stages
-  assign len_mask = index_t'((32'd1 << sel_log2n) - 32'd1);
-  assign link_valid[0] = sel_valid;
-  assign link_data[0] = sel_smp.data;
-  assign link_flags[0] = ((sel_smp.index & len_mask) == len_mask) ? sel_smp.flags : '0;
-  assign link_tag[0] = sel_smp.index;
-  assign link_enable[0] = sel_enable;
-  assign link_log2n[0] = sel_log2n;
-  assign link_scale[0] = sel_scale;
+  assign len_mask = index_t'((32'd1 << sel_log2n_q) - 32'd1);
+  assign link_valid[0] = sel_valid_q;
+  assign link_data[0] = sel_smp_q.data;
+  assign link_flags[0] = ((sel_smp_q.index & len_mask) == len_mask) ? sel_smp_q.flags : '0;
+  assign link_tag[0] = sel_smp_q.index;
+  assign link_enable[0] = sel_enable_q;
+  assign link_log2n[0] = sel_log2n_q;
+  assign link_scale[0] = sel_scale_q;
 
   // Delay-feedback stages, each odd one up to stage 11 followed by a twiddle
   for (genvar link = 0; link < MaxLog2N; link++) begin : gen_stage
@@ -190,7 +218,7 @@ module ebc_fft #(
   `EBC_ASSERT_KNOWN(in_valid_known_a, in_valid_i, clk_i, rst_ni)
   `EBC_ASSERT(
       log2n_build_a,
-      !(sel_valid && sel_enable) || (sel_log2n >= log2n_t'(Log2NMin) && sel_log2n <= log2n_t'(MaxLog2N)),
+      !(sel_valid_q && sel_enable_q) || (sel_log2n_q >= log2n_t'(Log2NMin) && sel_log2n_q <= log2n_t'(MaxLog2N)),
       clk_i, rst_ni)
 
 endmodule

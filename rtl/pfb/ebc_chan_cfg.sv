@@ -62,7 +62,9 @@ module ebc_chan_cfg #(
     end
   end
 
-  // Compare with the switch count
+  // Compare with the switch count. The parent registers the chosen bank
+  // straight at this module's outputs, which are a partition boundary in the
+  // polyphase front end.
   assign count_carry = '{
           cur: '{enable: sw_i.cur.enable, log2n: sw_i.cur.log2n, scale: sw_i.cur.fft_scale},
           next: '{enable: sw_i.next.enable, log2n: sw_i.next.log2n, scale: sw_i.next.fft_scale},
@@ -70,7 +72,8 @@ module ebc_chan_cfg #(
       };
 
   ebc_count_cmp #(
-      .PayloadWidth($bits(carry_t))
+      .PayloadWidth  ($bits(carry_t)),
+      .RegisterResult(1'b0)
   ) u_cmp (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),

@@ -69,11 +69,15 @@ module ebc_pfb #(
     logic   ecc;
   } side_t;
 
-  logic                                        sel_valid;
-  smp16_t                                      sel_smp;
-  logic                                        sel_enable;
-  log2n_t                                      sel_log2n;
-  logic         [         12:0]                sel_scale;
+  logic                                        cfg_valid;
+  smp16_t                                      cfg_smp;
+  logic                                        cfg_enable;
+  log2n_t                                      cfg_log2n;
+  logic         [         12:0]                cfg_scale;
+  logic                                        sel_valid_q;
+  smp16_t                                      sel_smp_q;
+  logic                                        sel_enable_q;
+  log2n_t                                      sel_log2n_q;
   logic                                        init_done_q;
   logic         [HistBanks-1:0]                hist_init_done;
   logic         [  PfbTaps-1:0]                proto_init_done;
@@ -154,12 +158,35 @@ module ebc_pfb #(
       .valid_i  (in_valid_i),
       .index_i  (in_i.index),
       .payload_i(in_i),
-      .valid_o  (sel_valid),
-      .payload_o(sel_smp),
-      .enable_o (sel_enable),
-      .log2n_o  (sel_log2n),
-      .scale_o  (sel_scale)
+      .valid_o  (cfg_valid),
+      .payload_o(cfg_smp),
+      .enable_o (cfg_enable),
+      .log2n_o  (cfg_log2n),
+      .scale_o  (cfg_scale)
   );
+
+  // Register the chosen bank at the partition port. The select leaves its
+  // last stage to this register, so the frame logic below starts at flops
+  // and the sample keeps its cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_valid_q  <= 1'b0;
+      sel_enable_q <= 1'b0;
+      sel_log2n_q  <= '0;
+    end else begin
+      sel_valid_q <= cfg_valid;
+      if (cfg_valid) begin
+        sel_enable_q <= cfg_enable;
+        sel_log2n_q  <= cfg_log2n;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cfg_valid) begin
+      sel_smp_q <= cfg_smp;
+    end
+  end
 
   // Hold off the datapath until every RAM is cleared
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -173,12 +200,12 @@ module ebc_pfb #(
   assign init_done_o = init_done_q;
 
   // Locate the sample in its frame
-  assign len_mask = index_t'((32'd1 << sel_log2n) - 32'd1);
-  assign branch = sel_smp.index & len_mask;
+  assign len_mask = index_t'((32'd1 << sel_log2n_q) - 32'd1);
+  assign branch = sel_smp_q.index & len_mask;
   assign first = branch == '0;
-  assign odd = sel_smp.index[0];
-  assign restart = sel_enable && (!prev_enable_q || prev_log2n_q != sel_log2n);
-  assign smp_flags = sel_enable ? sel_smp.flags : '0;
+  assign odd = sel_smp_q.index[0];
+  assign restart = sel_enable_q && (!prev_enable_q || prev_log2n_q != sel_log2n_q);
+  assign smp_flags = sel_enable_q ? sel_smp_q.flags : '0;
 
   // Advance the frame state on the first sample of a frame
   always_comb begin
@@ -190,7 +217,7 @@ module ebc_pfb #(
     if (first) begin
       bank_cur = (bank_q == bank_t'(HistBanks - 1)) ? '0 : bank_q + 1'b1;
       cur_flags_cur = smp_flags;
-      if (!sel_enable || restart) begin
+      if (!sel_enable_q || restart) begin
         age_cur = '0;
         hist_fill_cur = '0;
         hist_delay_cur = '0;
@@ -211,33 +238,33 @@ module ebc_pfb #(
       hist_fill_q <= '0;
       hist_delay_q <= '0;
       cur_flags_q <= '0;
-    end else if (sel_valid) begin
+    end else if (sel_valid_q) begin
       bank_q <= bank_cur;
       age_q <= age_cur;
       hist_fill_q <= hist_fill_cur;
       hist_delay_q <= hist_delay_cur;
       cur_flags_q <= cur_flags_cur;
       if (first) begin
-        prev_enable_q <= sel_enable;
-        prev_log2n_q  <= sel_log2n;
+        prev_enable_q <= sel_enable_q;
+        prev_log2n_q  <= sel_log2n_q;
       end
     end
   end
 
   // Keep the even sample until its pair is written
   always_ff @(posedge clk_i) begin
-    if (sel_valid && !odd) begin
-      even_data_q <= sel_smp.data;
+    if (sel_valid_q && !odd) begin
+      even_data_q <= sel_smp_q.data;
     end
   end
 
   // Address the history pair and the prototype column
   assign pair_addr = pair_addr_t'(branch >> 1);
-  assign coef_addr = coef_addr_t'(branch << (log2n_t'(MaxLog2N) - sel_log2n));
+  assign coef_addr = coef_addr_t'(branch << (log2n_t'(MaxLog2N) - sel_log2n_q));
 
   // History, seven banks of sample pairs
   for (genvar bank = 0; bank < HistBanks; bank++) begin : gen_hist
-    assign hist_req[bank] = sel_valid && init_done_q && (!odd || bank_cur == bank_t'(bank));
+    assign hist_req[bank] = sel_valid_q && init_done_q && (!odd || bank_cur == bank_t'(bank));
 
     ebc_ram_1p #(
         .DataWidth(PairWidth),
@@ -251,7 +278,7 @@ module ebc_pfb #(
         .req_i      (hist_req[bank]),
         .we_i       (odd),
         .addr_i     (pair_addr),
-        .wdata_i    ({sel_smp.data, even_data_q}),
+        .wdata_i    ({sel_smp_q.data, even_data_q}),
         .rvalid_o   (hist_rvalid_unused[bank]),
         .rdata_o    (hist_rdata[bank]),
         .err_o      (hist_err[bank])
@@ -261,15 +288,15 @@ module ebc_pfb #(
   // Prototype table, one RAM per tap
   assign tbl_hit = tbl_req_i.req && tbl_req_i.table_id == TblPrototype &&
       tbl_req_i.streams[Stream] && init_done_q;
-  assign tbl_issue = tbl_state_q == TblIdle && tbl_hit && !sel_valid;
+  assign tbl_issue = tbl_state_q == TblIdle && tbl_hit && !sel_valid_q;
   assign tbl_in_range = 32'(tbl_req_i.index) < TableDepth;
   assign tbl_tap = 3'(tbl_req_i.index >> MaxLog2N);
-  assign proto_addr = sel_valid ? coef_addr : coef_addr_t'(tbl_req_i.index);
+  assign proto_addr = sel_valid_q ? coef_addr : coef_addr_t'(tbl_req_i.index);
 
   for (genvar tap = 0; tap < PfbTaps; tap++) begin : gen_proto
-    assign proto_req[tap] = (sel_valid && init_done_q) ||
+    assign proto_req[tap] = (sel_valid_q && init_done_q) ||
         (tbl_issue && tbl_in_range && tbl_tap == 3'(tap));
-    assign proto_we[tap] = !sel_valid && tbl_req_i.write;
+    assign proto_we[tap] = !sel_valid_q && tbl_req_i.write;
 
     ebc_ram_1p #(
         .DataWidth(CoefWidth),
@@ -294,18 +321,18 @@ module ebc_pfb #(
 
   // Carry the sample while the RAMs read
   always_comb begin
-    lane0.valid = sel_valid;
+    lane0.valid = sel_valid_q;
     lane0.ready = init_done_q;
     lane0.odd = odd;
-    lane0.enable = sel_enable;
+    lane0.enable = sel_enable_q;
     lane0.first = first;
     lane0.age = age_cur;
     lane0.bank = bank_cur;
     lane0.refill = age_cur < age_t'(RefillFrames);
     lane0.fill = |hist_fill_cur || cur_flags_cur.fill;
     lane0.delay = |hist_delay_cur || cur_flags_cur.delay;
-    lane0.index = sel_smp.index;
-    lane0.data = sel_smp.data;
+    lane0.index = sel_smp_q.index;
+    lane0.data = sel_smp_q.data;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -429,7 +456,7 @@ module ebc_pfb #(
   assign out_o = '{index: out_index_q, flags: out_flags_q, data: out_data_q};
 
   // Settings other than the length are not used here
-  assign unused_scale = ^sel_scale;
+  assign unused_scale = ^cfg_scale;
 
   // Report RAM errors with the bank or tap in the upper address bits
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -512,27 +539,27 @@ module ebc_pfb #(
       locked_q <= time_i.locked;
       if (locked_q && !time_i.locked) begin
         jump_allowed_q <= 1'b1;
-      end else if (sel_valid && (sel_enable || index_jump)) begin
+      end else if (sel_valid_q && (sel_enable_q || index_jump)) begin
         jump_allowed_q <= 1'b0;
       end
-      if (sel_valid) begin
+      if (sel_valid_q) begin
         seen_q <= 1'b1;
-        last_index_q <= sel_smp.index;
+        last_index_q <= sel_smp_q.index;
       end
     end
   end
 
-  assign index_jump = seen_q && sel_smp.index != last_index_q + 1'b1;
+  assign index_jump = seen_q && sel_smp_q.index != last_index_q + 1'b1;
 
   `EBC_ASSERT_INIT(max_log2n_range_a, MaxLog2N >= Log2NMin && MaxLog2N <= Log2NLimit)
   `EBC_ASSERT_INIT(stream_range_a, Stream < MaxStreams)
   `EBC_ASSERT_KNOWN(in_valid_known_a, in_valid_i, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(tbl_req_known_a, tbl_req_i.req, clk_i, rst_ni)
-  `EBC_ASSERT(index_step_a, !(sel_valid && index_jump) || (jump_allowed_q && !sel_enable), clk_i,
-              rst_ni)
+  `EBC_ASSERT(index_step_a, !(sel_valid_q && index_jump) || (jump_allowed_q && !sel_enable_q),
+              clk_i, rst_ni)
   `EBC_ASSERT(
       log2n_build_a,
-      !(sel_valid && sel_enable) || (sel_log2n >= log2n_t'(Log2NMin) && sel_log2n <= log2n_t'(MaxLog2N)),
+      !(sel_valid_q && sel_enable_q) || (sel_log2n_q >= log2n_t'(Log2NMin) && sel_log2n_q <= log2n_t'(MaxLog2N)),
       clk_i, rst_ni)
   `EBC_ASSERT_HANDSHAKE(tbl_handshake_a, tbl_hit, tbl_rsp_o.ack, tbl_req_i, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(tbl_ack_idle_a, tbl_rsp_o.ack && tbl_state_q != TblDone, clk_i, rst_ni)
