@@ -114,6 +114,8 @@ module commit_formal #(
       .cmd_cancel_i   (cmd_cancel),
       .cmd_targets_i  (cmd_targets),
       .cmd_count_i    (cmd_count),
+      .ram_ready_i    (1'b1),
+      .table_empty_i  (1'b1),
       .relock_i       (relock),
       .log2n_active_i (log2n_active),
       .log2n_shadow_i (log2n_shadow),

@@ -8,16 +8,16 @@ module ebc_beam_bank #(
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
     input  logic               [                    7:2] offset_i,
-    input  logic                                         select_i,
     input  logic                                         write_i,
     input  logic               [                   31:0] wdata_i,
-    input  logic                                         commit_i,
     input  logic                                         active_i,
+    input  logic                                         locked_i,
     input  logic                                         armed_i,
     input  logic                                         draining_i,
     input  logic                                         release_i,
     input  logic               [ebc_pkg::Log2NLimit-1:0] at_i,
-    output logic               [                   31:0] rdata_o,
+    output logic               [                   31:0] cur_rdata_o,
+    output logic               [                   31:0] next_rdata_o,
     output ebc_pkg::beam_cfg_t                           cur_o,
     output ebc_pkg::beam_cfg_t                           next_o
 );
@@ -42,54 +42,58 @@ module ebc_beam_bank #(
   localparam logic [4:0] WordPhaseFirst = 5'd4;
   localparam logic [4:0] WordPhaseLast = 5'd11;
 
-  beam_cfg_t        cur_q;
-  beam_cfg_t        next_q;
-  beam_cfg_t        read_cfg;
-  logic      [31:0] rdata_d;
-  logic      [31:0] rdata_q;
-  logic             bank_sel;
-  logic      [ 4:0] word;
-  logic             is_phase;
-  logic      [ 1:0] phase_stream;
-  logic             is_phase_value;
-  logic             do_write;
+  beam_cfg_t       cur_q;
+  beam_cfg_t       next_q;
+  logic      [7:2] offset_q;
+  logic            bank_sel;
+  logic      [4:0] word;
+  logic            is_phase;
+  logic      [1:0] phase_stream;
+  logic            is_phase_value;
+  logic            do_write;
+
+  // Hold the bus address, which is stable from the setup phase to PREADY
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offset_q <= '0;
+    end else begin
+      offset_q <= offset_i;
+    end
+  end
 
   // Decode the offset
-  assign bank_sel = offset_i[7];
-  assign word = offset_i[6:2];
+  assign bank_sel = offset_q[7];
+  assign word = offset_q[6:2];
   assign phase_stream = 2'((word - WordPhaseFirst) >> 1);
   assign is_phase = word >= WordPhaseFirst && word <= WordPhaseLast && 32'(phase_stream) < NumStreams;
   assign is_phase_value = word[0];
 
-  // Read the addressed bank word into the read register
-  assign read_cfg = (bank_sel == active_i) ? cur_q : next_q;
-
-  always_comb begin
-    rdata_d = '0;
+  // Read the addressed word of one register
+  function automatic logic [31:0] read_word(beam_cfg_t cfg);
+    logic [31:0] rdata;
+    rdata = '0;
     unique case (word)
-      WordCtrl: rdata_d[3:0] = {read_cfg.out_fmt, read_cfg.dir, read_cfg.role};
-      WordEpoch: rdata_d[15:0] = read_cfg.epoch;
-      WordLaunch: rdata_d[15:0] = read_cfg.launch_delay;
-      WordDeadline: rdata_d[15:0] = read_cfg.deadline;
+      WordCtrl: rdata[3:0] = {cfg.out_fmt, cfg.dir, cfg.role};
+      WordEpoch: rdata[15:0] = cfg.epoch;
+      WordLaunch: rdata[15:0] = cfg.launch_delay;
+      WordDeadline: rdata[15:0] = cfg.deadline;
       default: begin
         if (is_phase) begin
-          rdata_d = is_phase_value ? read_cfg.phase[phase_stream] : read_cfg.phase_step[phase_stream];
+          rdata = is_phase_value ? cfg.phase[phase_stream] : cfg.phase_step[phase_stream];
         end
       end
     endcase
-  end
+    return rdata;
+  endfunction
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rdata_q <= '0;
-    end else begin
-      rdata_q <= select_i ? rdata_d : '0;
-    end
-  end
+  // Drive both words from flops, ebc_control maps the bank address to one of them
+  assign cur_rdata_o = read_word(cur_q);
+  assign next_rdata_o = read_word(next_q);
+
+  // Write the shadow unless it is the active bank or locked
+  assign do_write = write_i && bank_sel != active_i && !locked_i;
 
   // Land the shadow on release, which then stays as the copy
-  assign do_write = commit_i && write_i;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_q <= '0;
@@ -125,9 +129,8 @@ module ebc_beam_bank #(
     end
   end
 
-  assign rdata_o = rdata_q;
-  assign cur_o   = cur_q;
-  assign next_o  = next_q;
+  assign cur_o  = cur_q;
+  assign next_o = next_q;
 
   `EBC_ASSERT_INIT(DeadlineFits, DelayLimit < 65536)
   `EBC_ASSERT_INIT(RowsCoverDelay, RowSamples * SkewRows > DeadlineRowMargin)
@@ -137,7 +140,7 @@ module ebc_beam_bank #(
       BankLimitPositive,
       (ReleaseLengths - 2) * (1 << MaxLog2N) > RingReadyMargin - ChunkSamples + RingWaitSamples + 1)
   `EBC_ASSERT_INIT(ReadBeforeRelease, LastRead < Release)
-  `EBC_ASSERT(WriteOnlyShadow, do_write |-> bank_sel != active_i && !release_i, clk_i, rst_ni)
+  `EBC_ASSERT(ReleaseNotWrite, release_i |-> !do_write, clk_i, rst_ni)
   `EBC_ASSERT(ReleaseWhileDraining, release_i |-> armed_i && draining_i, clk_i, rst_ni)
   `EBC_ASSERT(DeadlineInRange, 32'(cur_q.deadline) <= DelayLimit, clk_i, rst_ni)
   `EBC_ASSERT(LaunchInRange, 32'(cur_q.launch_delay) <= DelayLimit, clk_i, rst_ni)

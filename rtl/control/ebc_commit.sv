@@ -13,6 +13,8 @@ module ebc_commit #(
     input  logic                                cmd_cancel_i,
     input  logic               [NumTargets-1:0] cmd_targets_i,
     input  ebc_pkg::count_t                     cmd_count_i,
+    input  logic                                ram_ready_i,
+    input  logic                                table_empty_i,
     input  logic                                relock_i,
     input  ebc_pkg::log2n_t    [NumStreams-1:0] log2n_active_i,
     input  ebc_pkg::log2n_t    [NumStreams-1:0] log2n_shadow_i,
@@ -166,6 +168,7 @@ module ebc_commit #(
   logic         [NumTargets-1:0] cancel_targets;
   logic         [NumTargets-1:0] check_lock;
   logic         [NumTargets-1:0] disarm;
+  logic                          cmd_take;
   count_t                        count_one_q;
   count_t                        count_two_q;
   count_t                        count_three_q;
@@ -184,13 +187,17 @@ module ebc_commit #(
     end
   end
 
+  // Take the command when the ARM_CMD write ends its wait. The wait is
+  // checked here, not in ebc_control, because its inputs arrive late.
+  assign cmd_take = cmd_valid_i && ram_ready_i && table_empty_i && !busy_o;
+
   // Capture the command
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmd_q <= '0;
     end else begin
-      cmd_q.valid <= cmd_valid_i;
-      if (cmd_valid_i) begin
+      cmd_q.valid <= cmd_take;
+      if (cmd_take) begin
         cmd_q.cancel <= cmd_cancel_i;
         cmd_q.targets <= cmd_targets_i;
         cmd_q.count <= cmd_count_i;
@@ -459,7 +466,6 @@ module ebc_commit #(
   assign at_o = at_q;
 
   `EBC_ASSERT_INIT(StreamsInRange, NumStreams >= 1 && NumStreams <= MaxStreams)
-  `EBC_ASSERT(OneCheckAtATime, cmd_valid_i |-> !busy_o, clk_i, rst_ni)
   // The relock rule is decided in the commit cycle, one cycle ahead of relock_i
   `EBC_ASSERT(NoRelockInCheck, relock_i |-> !busy_o && $past(!busy_o && !landing_near_o), clk_i,
               rst_ni)
@@ -487,7 +493,7 @@ module ebc_commit #(
 
   // Record each command as committed
   always_ff @(posedge clk_i) begin
-    if (cmd_valid_i) begin
+    if (cmd_take) begin
       record_cancel_q  <= cmd_cancel_i;
       record_targets_q <= cmd_targets_i;
       record_count_q   <= cmd_count_i;

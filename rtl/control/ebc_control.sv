@@ -114,8 +114,6 @@ module ebc_control #(
   logic        [          31:0] stream_rdata;
   logic        [          31:0] beam_rdata;
   logic        [          31:0] read_data;
-  logic                         unit_read_q;
-  logic                         unit_read_d;
   logic        [          31:0] unit_rdata;
 
   logic        [           4:0] bank_word;
@@ -132,7 +130,7 @@ module ebc_control #(
   logic        [NumStreams-1:0] stream_selected;
   logic        [NumStreams-1:0] stream_error_vec;
   logic        [          31:0] stream_rdata_vec  [NumStreams];
-  logic        [NumStreams-1:0] stream_commit;
+  logic        [NumStreams-1:0] stream_write;
   stream_cfg_t [NumStreams-1:0] stream_active;
   stream_cfg_t [NumStreams-1:0] stream_shadow;
   logic        [NumStreams-1:0] stream_running;
@@ -286,7 +284,6 @@ module ebc_control #(
     state_d = state_q;
     pslverr_d = pslverr_q;
     prdata_d = prdata_q;
-    unit_read_d = 1'b0;
     commit = 1'b0;
     tbl_push = 1'b0;
     tbl_read = 1'b0;
@@ -315,10 +312,9 @@ module ebc_control #(
           tbl_read = 1'b1;
           state_d  = StTable;
         end else begin
-          commit = 1'b1;
-          prdata_d = req_q.write ? '0 : read_data;
-          unit_read_d = !req_q.write && !global_sel && !table_sel;
-          state_d = StResp;
+          commit   = 1'b1;
+          prdata_d = req_q.write ? '0 : (read_data | unit_rdata);
+          state_d  = StResp;
         end
       end
       StTable: begin
@@ -339,65 +335,58 @@ module ebc_control #(
 
   assign commit_write = commit && req_q.write;
 
-  // Form the bank, counter, arm and table inputs again from registered terms,
-  // with the submodule outputs in the last gates, because each of these paths
-  // crosses two partition budgets. The sequencer above tests the late inputs
-  // first, so it stays for the registers only, and the assertions at the end
-  // compare every input with it.
+  // Form the requests to the banks, counters, table port and commit engine
+  // from registered terms only. Each of them applies its own late inputs (the
+  // active bank, the locks, the RAM and buffer state, its own hit), because a
+  // gate here between a submodule pin and another would take two partition
+  // budgets. The assertions at the end compare every request with the
+  // sequencer above.
   logic                  value_error;
   logic                  relock_request;
   logic                  exec_ok;
-  logic                  stream_plain;
-  logic                  stream_checked;
-  logic                  stream_miss;
   logic [NumStreams-1:0] stream_free;
   logic                  counter_clear;
-  logic                  table_push;
+  logic                  table_write;
   logic                  table_read;
+  logic                  tbl_window_error;
 
   assign global_error = value_error || (relock_request && !relock_ok);
   assign exec_ok = state_q == StExec && !strobe_error && aligned;
 
-  // Sort stream accesses by the late input they need
-  assign stream_plain = exec_ok && stream_word_hit && !(req_q.write && stream_in_bank);
-  assign stream_checked = exec_ok && stream_word_hit && req_q.write && stream_in_bank && !log2n_bad;
-  assign stream_miss = exec_ok && !stream_word_hit;
-
-  for (genvar s = 0; s < NumStreams; s++) begin : gen_stream_free
+  // Write a stream bank word, which the bank refuses when active or locked
+  for (genvar s = 0; s < NumStreams; s++) begin : gen_stream_write
+    assign stream_write[s] = exec_ok && stream_selected[s] && stream_word_hit && req_q.write &&
+        stream_in_bank && !log2n_bad;
     assign stream_free[s] = bank_half != target_active[s] && !target_locked[s];
   end
 
-  // Clear the addressed counter on a write. The counters sit apart from every
-  // other register in the map and no wait or check applies to them, so the
-  // counter's own hit alone stands for the commit.
-  assign counter_clear = exec_ok && req_q.write && counter_hit;
+  // Clear the counter that the counters' own copy of the address names. The
+  // counters sit apart from every other register in the map and no wait or
+  // check applies to them, so any committed write stands for the clear.
+  assign counter_clear = exec_ok && req_q.write;
 
   // Push or read the table data word
-  assign table_push = exec_ok && is_tbl_data && req_q.write && ram_ready_i && !tbl_full &&
-      !tbl_error;
-  assign table_read = exec_ok && is_tbl_data && !req_q.write && ram_ready_i && tbl_empty &&
-      !tbl_error;
+  assign table_write = exec_ok && is_tbl_data && req_q.write && !tbl_window_error;
+  assign table_read = exec_ok && is_tbl_data && !req_q.write && !tbl_window_error;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= StIdle;
-      pslverr_q   <= 1'b0;
-      prdata_q    <= '0;
-      unit_read_q <= 1'b0;
+      state_q   <= StIdle;
+      pslverr_q <= 1'b0;
+      prdata_q  <= '0;
     end else begin
-      state_q     <= state_d;
-      pslverr_q   <= pslverr_d;
-      prdata_q    <= prdata_d;
-      unit_read_q <= unit_read_d;
+      state_q   <= state_d;
+      pslverr_q <= pslverr_d;
+      prdata_q  <= prdata_d;
     end
   end
 
-  // The counters and banks register their own read word, and every word that is not addressed is zero
+  // Merge the words that the counters and banks drive from their own flops
   assign unit_rdata = counter_rdata | stream_rdata | beam_rdata;
 
   assign pready_o   = state_q == StResp;
   assign pslverr_o  = pready_o && pslverr_q;
-  assign prdata_o   = pready_o ? (prdata_q | (unit_read_q ? unit_rdata : '0)) : '0;
+  assign prdata_o   = pready_o ? prdata_q : '0;
 
   // Global registers, status and interrupt
   ebc_control_regs #(
@@ -456,12 +445,14 @@ module ebc_control #(
       .index_i           (tbl_index_q),
       .write_i           (req_q.write),
       .wdata_i           (req_q.wdata),
-      .push_i            (table_push),
+      .push_i            (table_write),
       .read_i            (table_read),
+      .ram_ready_i       (ram_ready_i),
       .running_i         (stream_running),
       .locked_i          (stream_locked),
       .active_gain_bank_i(gain_bank_active),
       .shadow_gain_bank_i(gain_bank_shadow),
+      .window_error_o    (tbl_window_error),
       .error_o           (tbl_error),
       .full_o            (tbl_full),
       .empty_o           (tbl_empty),
@@ -553,10 +544,9 @@ module ebc_control #(
       .rdata_o         (counter_rdata)
   );
 
-  // Commit engine. The arm command word always hits and always waits for the
-  // engine, so only the value check and the late inputs remain.
-  assign cmd_valid = exec_ok && is_arm_cmd && !value_error && req_q.wdata[1:0] != '0 &&
-      ram_ready_i && tbl_empty && !arm_busy;
+  // Commit engine. The arm command word always hits, and the engine takes it
+  // when the wait ends, so only the value check remains here.
+  assign cmd_valid = exec_ok && is_arm_cmd && !value_error && req_q.wdata[1:0] != '0;
 
   ebc_commit #(
       .NumStreams(NumStreams),
@@ -570,6 +560,8 @@ module ebc_control #(
       .cmd_cancel_i  (req_q.wdata[1]),
       .cmd_targets_i (arm_targets),
       .cmd_count_i   (arm_count),
+      .ram_ready_i   (ram_ready_i),
+      .table_empty_i (tbl_empty),
       .relock_i      (ingest_cfg_o.relock),
       .log2n_active_i(log2n_active),
       .log2n_shadow_i(log2n_shadow),
@@ -597,8 +589,10 @@ module ebc_control #(
 
   // Stream banks
   for (genvar s = 0; s < NumStreams; s++) begin : gen_stream
-    assign stream_commit[s] = stream_selected[s] &&
-        (stream_plain || (stream_checked && stream_free[s]) || (stream_miss && counter_hit));
+    logic [31:0] cur_rdata;
+    logic [31:0] next_rdata;
+    logic [ 5:0] status;
+
     assign stream_running[s] = stream_active[s].enable;
     assign log2n_active[s] = stream_active[s].log2n;
     assign log2n_shadow[s] = stream_shadow[s].log2n;
@@ -612,21 +606,33 @@ module ebc_control #(
         .MaxLog2N          (MaxLog2N),
         .SpectrometerEnable(SpectrometerEnable)
     ) u_bank (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .offset_i  (req_q.addr[8:2]),
-        .select_i  (stream_selected[s]),
-        .write_i   (req_q.write),
-        .wdata_i   (req_q.wdata),
-        .commit_i  (stream_commit[s]),
-        .active_i  (target_active[s]),
-        .armed_i   (target_armed[s]),
-        .draining_i(target_draining[s]),
-        .release_i (target_release[s]),
-        .rdata_o   (stream_rdata_vec[s]),
-        .cur_o     (stream_active[s]),
-        .next_o    (stream_shadow[s])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .offset_i    (paddr_i[8:2]),
+        .write_i     (stream_write[s]),
+        .wdata_i     (req_q.wdata),
+        .active_i    (target_active[s]),
+        .locked_i    (target_locked[s]),
+        .armed_i     (target_armed[s]),
+        .draining_i  (target_draining[s]),
+        .release_i   (target_release[s]),
+        .cur_rdata_o (cur_rdata),
+        .next_rdata_o(next_rdata),
+        .cur_o       (stream_active[s]),
+        .next_o      (stream_shadow[s])
     );
+
+    // Read the status from the arm state and both enables
+    assign status[0] = enable_active[s];
+    assign status[1] = target_armed[s] && enable_shadow[s] && !enable_active[s];
+    assign status[2] = target_armed[s] && !enable_shadow[s] && enable_active[s];
+    assign status[3] = target_active[s];
+    assign status[4] = target_armed[s] && !target_draining[s];
+    assign status[5] = target_draining[s];
+
+    // Map the bank address to the current or the next register
+    assign stream_rdata_vec[s] = !stream_selected[s] ? '0 : !stream_in_bank ? 32'(status) :
+        (bank_half == target_active[s]) ? cur_rdata : next_rdata;
 
     assign stream_sw_o[s].pending = target_armed[s];
     assign stream_sw_o[s].at = target_at[s];
@@ -647,49 +653,45 @@ module ebc_control #(
   // Beam banks
   if (BeamEnable) begin : gen_beams
     logic      [        31:0] beam_rdata_vec[NumBeams];
-    logic      [NumBeams-1:0] beam_commit;
+    logic      [NumBeams-1:0] beam_write;
     beam_cfg_t [NumBeams-1:0] beam_cur;
     beam_cfg_t [NumBeams-1:0] beam_next;
-    logic                     beam_plain;
-    logic                     beam_checked;
-    logic                     beam_miss;
     logic      [NumBeams-1:0] beam_free;
 
-    // Sort beam accesses by the late input they need
-    assign beam_plain = exec_ok && beam_hit && !req_q.write;
-    assign beam_checked = exec_ok && beam_hit && req_q.write && !delay_bad;
-    assign beam_miss = exec_ok && !beam_hit;
+    for (genvar b = 0; b < NumBeams; b++) begin : gen_beam
+      logic [31:0] cur_rdata;
+      logic [31:0] next_rdata;
 
-    for (genvar b = 0; b < NumBeams; b++) begin : gen_beam_free
+      // Write a beam bank word, which the bank refuses when active or locked
+      assign beam_write[b] = exec_ok && beam_addressed[b] && beam_hit && req_q.write && !delay_bad;
       assign beam_free[b] = bank_half != target_active[MaxStreams+b] &&
           !target_locked[MaxStreams+b];
-    end
-
-    for (genvar b = 0; b < NumBeams; b++) begin : gen_beam
-      assign beam_commit[b] = beam_addressed[b] &&
-          (beam_plain || (beam_checked && beam_free[b]) || (beam_miss && counter_hit));
 
       ebc_beam_bank #(
           .NumStreams(NumStreams),
           .MaxLog2N  (MaxLog2N),
           .SkewRows  (SkewRows)
       ) u_bank (
-          .clk_i     (clk_i),
-          .rst_ni    (rst_ni),
-          .offset_i  (req_q.addr[7:2]),
-          .select_i  (beam_addressed[b]),
-          .write_i   (req_q.write),
-          .wdata_i   (req_q.wdata),
-          .commit_i  (beam_commit[b]),
-          .active_i  (target_active[MaxStreams+b]),
-          .armed_i   (target_armed[MaxStreams+b]),
-          .draining_i(target_draining[MaxStreams+b]),
-          .release_i (target_release[MaxStreams+b]),
-          .at_i      (target_at[MaxStreams+b][Log2NLimit-1:0]),
-          .rdata_o   (beam_rdata_vec[b]),
-          .cur_o     (beam_cur[b]),
-          .next_o    (beam_next[b])
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .offset_i    (paddr_i[7:2]),
+          .write_i     (beam_write[b]),
+          .wdata_i     (req_q.wdata),
+          .active_i    (target_active[MaxStreams+b]),
+          .locked_i    (target_locked[MaxStreams+b]),
+          .armed_i     (target_armed[MaxStreams+b]),
+          .draining_i  (target_draining[MaxStreams+b]),
+          .release_i   (target_release[MaxStreams+b]),
+          .at_i        (target_at[MaxStreams+b][Log2NLimit-1:0]),
+          .cur_rdata_o (cur_rdata),
+          .next_rdata_o(next_rdata),
+          .cur_o       (beam_cur[b]),
+          .next_o      (beam_next[b])
       );
+
+      // Map the bank address to the current or the next register
+      assign beam_rdata_vec[b] = !beam_addressed[b] ? '0 :
+          (bank_half == target_active[MaxStreams+b]) ? cur_rdata : next_rdata;
 
       assign beam_sw_o[b].pending = target_armed[MaxStreams+b];
       assign beam_sw_o[b].at = target_at[MaxStreams+b];
@@ -704,7 +706,8 @@ module ebc_control #(
       end
     end
 
-    `EBC_ASSERT(BeamCommitMatches, beam_commit == (commit ? beam_addressed : '0), clk_i, rst_ni)
+    `EBC_ASSERT(BeamWriteMatches, (beam_write & beam_free) == (commit_write ? beam_addressed : '0),
+                clk_i, rst_ni)
   end else begin : gen_no_beams
     logic unused_beam_targets;
     assign unused_beam_targets = ^{
@@ -725,13 +728,19 @@ module ebc_control #(
       AccessStable,
       state_q != StIdle |-> paddr_i == req_q.addr && pwrite_i == req_q.write && pstrb_i == req_q.strb && (!pwrite_i || pwdata_i == req_q.wdata),
       clk_i, rst_ni)
-  `EBC_ASSERT(ArmNotDuringTable, cmd_valid |-> tbl_empty, clk_i, rst_ni)
-  `EBC_ASSERT(StreamCommitMatches, stream_commit == (commit ? stream_selected : '0), clk_i, rst_ni)
-  `EBC_ASSERT(ClearMatches, counter_clear == (commit_write && counter_hit), clk_i, rst_ni)
-  `EBC_ASSERT(ArmMatches, cmd_valid == (commit_write && is_arm_cmd && req_q.wdata[1:0] != '0),
-              clk_i, rst_ni)
-  `EBC_ASSERT(TablePushMatches, table_push == tbl_push, clk_i, rst_ni)
-  `EBC_ASSERT(TableReadMatches, table_read == tbl_read, clk_i, rst_ni)
+  `EBC_ASSERT(
+      StreamWriteMatches,
+      (stream_write & stream_free) == (commit_write && stream_in_bank ? stream_selected : '0),
+      clk_i, rst_ni)
+  `EBC_ASSERT(ClearMatches, (counter_clear && counter_hit) == (commit_write && counter_hit), clk_i,
+              rst_ni)
+  `EBC_ASSERT(
+      ArmMatches,
+      (cmd_valid && ram_ready_i && tbl_empty && !arm_busy) == (commit_write && is_arm_cmd && req_q.wdata[1:0] != '0),
+      clk_i, rst_ni)
+  `EBC_ASSERT(TablePushMatches,
+              (table_write && ram_ready_i && !tbl_full && !tbl_error) == tbl_push, clk_i, rst_ni)
+  `EBC_ASSERT(TableReadMatches, (table_read && ram_ready_i && tbl_empty) == tbl_read, clk_i, rst_ni)
   `EBC_ASSERT(LandedFollowsRelease, engine_landed == $past(arm_landed), clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(ReadyKnown, pready_o, clk_i, rst_ni)
 

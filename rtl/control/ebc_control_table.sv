@@ -12,10 +12,12 @@ module ebc_control_table #(
     input  logic              [          31:0] wdata_i,
     input  logic                               push_i,
     input  logic                               read_i,
+    input  logic                               ram_ready_i,
     input  logic              [NumStreams-1:0] running_i,
     input  logic              [NumStreams-1:0] locked_i,
     input  logic              [NumStreams-1:0] active_gain_bank_i,
     input  logic              [NumStreams-1:0] shadow_gain_bank_i,
+    output logic                               window_error_o,
     output logic                               error_o,
     output logic                               full_o,
     output logic                               empty_o,
@@ -66,50 +68,50 @@ module ebc_control_table #(
   end
 
   // Static tables need a stopped stream with no arm, gain banks follow the locks
-  always_comb begin
-    tbl_write_busy = 1'b0;
-    for (int s = 0; s < NumStreams; s++) begin
-      if (tbl_streams[s]) begin
-        if (tbl_id != TblGain && (running_i[s] || locked_i[s])) begin
-          tbl_write_busy = 1'b1;
-        end
-        if (tbl_id == TblGain && tbl_bank == active_gain_bank_i[s] &&
-            (running_i[s] || locked_i[s])) begin
-          tbl_write_busy = 1'b1;
-        end
-        if (tbl_id == TblGain && tbl_bank == shadow_gain_bank_i[s] && locked_i[s]) begin
-          tbl_write_busy = 1'b1;
-        end
-      end
-    end
-  end
+  assign tbl_write_busy = table_write_busy(
+      tbl_id,
+      tbl_bank,
+      MaxStreams'(tbl_streams),
+      MaxStreams'(running_i),
+      MaxStreams'(locked_i),
+      MaxStreams'(active_gain_bank_i),
+      MaxStreams'(shadow_gain_bank_i)
+  );
 
-  assign error_o = !tbl_known || !tbl_index_ok || tbl_mask_bad || (write_i && tbl_write_busy);
+  assign window_error_o = !tbl_known || !tbl_index_ok || tbl_mask_bad;
+  assign error_o = window_error_o || (write_i && tbl_write_busy);
 
-  // Post table writes and serve table reads
+  // Post table writes and serve table reads. The port applies the RAM, buffer
+  // and stream checks itself, so that no late input passes ebc_control on its
+  // way to the port.
   ebc_table_port #(
       .NumStreams   (NumStreams),
       .BufferDepth  (TableBuffer),
       .TimeoutCycles(TableTimeout)
   ) u_table_port (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .write_i        (push_i),
-      .read_i         (read_i),
-      .table_i        (tbl_id),
-      .bank_i         (tbl_bank),
-      .index_i        (index_i),
-      .wdata_i        (wdata_i),
-      .streams_i      (tbl_streams),
-      .full_o         (full_o),
-      .empty_o        (empty_o),
-      .read_done_o    (read_done_o),
-      .read_timeout_o (read_timeout_o),
-      .read_ded_o     (read_ded_o),
-      .read_data_o    (read_data_o),
-      .write_timeout_o(write_timeout_o),
-      .tbl_req_o      (tbl_req_o),
-      .tbl_rsp_i      (tbl_rsp_i)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .write_i           (push_i),
+      .read_i            (read_i),
+      .table_i           (tbl_id),
+      .bank_i            (tbl_bank),
+      .index_i           (index_i),
+      .wdata_i           (wdata_i),
+      .streams_i         (tbl_streams),
+      .ram_ready_i       (ram_ready_i),
+      .running_i         (running_i),
+      .locked_i          (locked_i),
+      .active_gain_bank_i(active_gain_bank_i),
+      .shadow_gain_bank_i(shadow_gain_bank_i),
+      .full_o            (full_o),
+      .empty_o           (empty_o),
+      .read_done_o       (read_done_o),
+      .read_timeout_o    (read_timeout_o),
+      .read_ded_o        (read_ded_o),
+      .read_data_o       (read_data_o),
+      .write_timeout_o   (write_timeout_o),
+      .tbl_req_o         (tbl_req_o),
+      .tbl_rsp_i         (tbl_rsp_i)
   );
 
   `EBC_ASSERT_KNOWN(TableKnown, tbl_req_o, clk_i, rst_ni)

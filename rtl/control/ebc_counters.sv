@@ -119,8 +119,7 @@ module ebc_counters #(
   logic [NumCounters-1:0]                event_in;
   logic [NumCounters-1:0]                match;
   logic [           15:0]                addr_q;
-  logic [  CountBits-1:0]                rdata_d;
-  logic [  CountBits-1:0]                rdata_q;
+  logic [  CountBits-1:0]                rdata;
   logic [NumCounters-1:0]                clear;
   logic                                  unused_ring;
   logic                                  unused_time;
@@ -238,29 +237,19 @@ module ebc_counters #(
 
   // Decode the address and read
   always_comb begin
-    rdata_d = '0;
+    rdata = '0;
     for (int unsigned k = 0; k < NumCounters; k++) begin
       match[k] = addr_q == counter_addr(k);
       if (match[k]) begin
-        rdata_d = rdata_d | count_q[k];
+        rdata = rdata | count_q[k];
       end
     end
   end
 
-  assign hit_o = |match;
+  assign hit_o   = |match;
+  assign rdata_o = rdata;
 
-  // Register the read word, so that PREADY sees the value of the commit cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rdata_q <= '0;
-    end else begin
-      rdata_q <= rdata_d;
-    end
-  end
-
-  assign rdata_o = rdata_q;
-
-  // Clear the addressed counter and its partner
+  // Clear the addressed counter and its partner on a committed write
   always_comb begin
     for (int unsigned k = 0; k < NumCounters; k++) begin
       clear[k] = clear_i && (match[k] || match[clear_partner(k)]);

@@ -7,15 +7,15 @@ module ebc_stream_bank #(
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                 [ 8:2] offset_i,
-    input  logic                        select_i,
     input  logic                        write_i,
     input  logic                 [31:0] wdata_i,
-    input  logic                        commit_i,
     input  logic                        active_i,
+    input  logic                        locked_i,
     input  logic                        armed_i,
     input  logic                        draining_i,
     input  logic                        release_i,
-    output logic                 [31:0] rdata_o,
+    output logic                 [31:0] cur_rdata_o,
+    output logic                 [31:0] next_rdata_o,
     output ebc_pkg::stream_cfg_t        cur_o,
     output ebc_pkg::stream_cfg_t        next_o
 );
@@ -35,78 +35,65 @@ module ebc_stream_bank #(
   localparam logic [4:0] WordPhaseFirst = 5'd12;
   localparam logic [4:0] WordPhaseLast = 5'd19;
 
-  stream_cfg_t        cur_q;
-  stream_cfg_t        next_q;
-  stream_cfg_t        read_cfg;
-  logic        [31:0] rdata_d;
-  logic        [31:0] rdata_q;
+  stream_cfg_t       cur_q;
+  stream_cfg_t       next_q;
+  logic        [8:2] offset_q;
 
-  logic               in_bank;
-  logic               bank_sel;
-  logic        [ 4:0] word;
-  logic               is_status;
-  logic               is_delay;
-  logic               is_phase;
-  logic        [ 1:0] diff_index;
-  logic               diff_high;
-  logic               do_write;
-  diff_t              diff_read;
+  logic              in_bank;
+  logic              bank_sel;
+  logic        [4:0] word;
+  logic              is_delay;
+  logic              is_phase;
+  logic        [1:0] diff_index;
+  logic              diff_high;
+  logic              do_write;
+
+  // Hold the bus address, which is stable from the setup phase to PREADY
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offset_q <= '0;
+    end else begin
+      offset_q <= offset_i;
+    end
+  end
 
   // Decode the offset
-  assign in_bank = offset_i[8];
-  assign bank_sel = offset_i[7];
-  assign word = offset_i[6:2];
-  assign is_status = !in_bank && offset_i[7:2] == '0;
+  assign in_bank = offset_q[8];
+  assign bank_sel = offset_q[7];
+  assign word = offset_q[6:2];
   assign is_delay = in_bank && word >= WordDelayFirst && word <= WordDelayLast;
   assign is_phase = in_bank && word >= WordPhaseFirst && word <= WordPhaseLast;
   assign diff_high = word[0];
   assign diff_index = is_phase ? 2'((word - WordPhaseFirst) >> 1) : 2'((word - WordDelayFirst) >> 1);
 
-  // Read the addressed bank word into the read register
-  assign read_cfg = (bank_sel == active_i) ? cur_q : next_q;
-  assign diff_read = is_phase ? read_cfg.phase_diff[diff_index] : read_cfg.delay_diff[diff_index];
-
-  always_comb begin
-    rdata_d = '0;
-    if (is_status) begin
-      rdata_d[0] = cur_q.enable;
-      rdata_d[1] = armed_i && next_q.enable && !cur_q.enable;
-      rdata_d[2] = armed_i && !next_q.enable && cur_q.enable;
-      rdata_d[3] = active_i;
-      rdata_d[4] = armed_i && !draining_i;
-      rdata_d[5] = draining_i;
-    end else if (in_bank && word == WordCtrl) begin
-      rdata_d[8:0] = {
-        read_cfg.gain_bank,
-        read_cfg.model_load,
-        read_cfg.dither,
-        read_cfg.out_fmt,
-        read_cfg.log2n,
-        read_cfg.enable
-      };
+  // Read the addressed word of one register
+  function automatic logic [31:0] read_word(stream_cfg_t cfg);
+    logic  [31:0] rdata;
+    diff_t        diff;
+    rdata = '0;
+    diff  = is_phase ? cfg.phase_diff[diff_index] : cfg.delay_diff[diff_index];
+    if (in_bank && word == WordCtrl) begin
+      rdata[8:0] = {cfg.gain_bank, cfg.model_load, cfg.dither, cfg.out_fmt, cfg.log2n, cfg.enable};
     end else if (in_bank && word == WordEpoch) begin
-      rdata_d[15:0] = read_cfg.epoch;
+      rdata[15:0] = cfg.epoch;
     end else if (in_bank && word == WordFftScale) begin
-      rdata_d[12:0] = read_cfg.fft_scale;
+      rdata[12:0] = cfg.fft_scale;
     end else if (SpectrometerEnable && in_bank && word == WordSpecCfg) begin
-      rdata_d[16:0] = {read_cfg.spec_enable, read_cfg.spec_frames};
+      rdata[16:0] = {cfg.spec_enable, cfg.spec_frames};
     end else if (is_delay || is_phase) begin
-      rdata_d = diff_high ? 32'(diff_read[DiffWidth-1:32]) : diff_read[31:0];
+      rdata = diff_high ? 32'(diff[DiffWidth-1:32]) : diff[31:0];
     end
-  end
+    return rdata;
+  endfunction
 
-  // The word is taken in every cycle, so it holds the commit cycle's value when PREADY rises
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rdata_q <= '0;
-    end else begin
-      rdata_q <= select_i ? rdata_d : '0;
-    end
-  end
+  // Drive both words from flops, ebc_control maps the bank address to one of them
+  assign cur_rdata_o = read_word(cur_q);
+  assign next_rdata_o = read_word(next_q);
+
+  // Write the shadow unless it is the active bank or locked
+  assign do_write = write_i && in_bank && bank_sel != active_i && !locked_i;
 
   // Land the shadow on release and keep it as the copy, without the model load
-  assign do_write = commit_i && write_i && in_bank;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_q <= '0;
@@ -158,11 +145,9 @@ module ebc_stream_bank #(
     end
   end
 
-  assign rdata_o = rdata_q;
-  assign cur_o   = cur_q;
-  assign next_o  = next_q;
+  assign cur_o  = cur_q;
+  assign next_o = next_q;
 
-  `EBC_ASSERT(WriteOnlyShadow, do_write |-> bank_sel != active_i, clk_i, rst_ni)
   `EBC_ASSERT(ReleaseNotWrite, release_i |-> !do_write, clk_i, rst_ni)
   `EBC_ASSERT(ReleaseWhileArmed, release_i |-> armed_i && draining_i, clk_i, rst_ni)
   `EBC_ASSERT(LengthInRange, cur_q.log2n >= log2n_t'(Log2NMin) && cur_q.log2n <= log2n_t'(MaxLog2N),

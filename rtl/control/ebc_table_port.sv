@@ -14,6 +14,11 @@ module ebc_table_port #(
     input  logic              [          15:0] index_i,
     input  logic              [          31:0] wdata_i,
     input  logic              [NumStreams-1:0] streams_i,
+    input  logic                               ram_ready_i,
+    input  logic              [NumStreams-1:0] running_i,
+    input  logic              [NumStreams-1:0] locked_i,
+    input  logic              [NumStreams-1:0] active_gain_bank_i,
+    input  logic              [NumStreams-1:0] shadow_gain_bank_i,
     output logic                               full_o,
     output logic                               empty_o,
     output logic                               read_done_o,
@@ -48,6 +53,9 @@ module ebc_table_port #(
   } port_state_e;
 
   entry_t                                  push_entry;
+  logic                                    write_busy;
+  logic                                    push;
+  logic                                    read_start;
   entry_t                                  head;
   logic                                    head_valid;
   logic                                    pop;
@@ -71,6 +79,19 @@ module ebc_table_port #(
   logic        [           NumStreams-1:0] next_stream;
   logic        [           NumStreams-1:0] first_read;
 
+  // Take a request once the RAMs are ready and the buffer and the streams allow it
+  assign write_busy = table_write_busy(
+      table_i,
+      bank_i,
+      MaxStreams'(streams_i),
+      MaxStreams'(running_i),
+      MaxStreams'(locked_i),
+      MaxStreams'(active_gain_bank_i),
+      MaxStreams'(shadow_gain_bank_i)
+  );
+  assign push = write_i && ram_ready_i && !full_o && !write_busy;
+  assign read_start = read_i && ram_ready_i && empty_o;
+
   // Buffer the posted writes
   assign push_entry = '{
           table_id: table_i,
@@ -87,7 +108,7 @@ module ebc_table_port #(
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .clear_i   (1'b0),
-      .wr_valid_i(write_i),
+      .wr_valid_i(push),
       .wr_ready_o(buffer_ready),
       .wr_data_i (push_entry),
       .rd_valid_o(head_valid),
@@ -104,7 +125,7 @@ module ebc_table_port #(
   assign first_write = head.streams & (~head.streams + 1'b1);
   assign next_stream = remain_q & (~remain_q + 1'b1);
   assign timeout = req_q.req && !tbl_rsp_i.ack && 32'(timer_q) == TimeoutCycles - 1;
-  assign pop = free && head_valid && !read_i;
+  assign pop = free && head_valid && !read_start;
 
   // Send one request per stream, dropping the request for a cycle after each answer
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -143,7 +164,7 @@ module ebc_table_port #(
         req_q.req <= 1'b1;
         req_q.streams <= MaxStreams'(next_stream);
         remain_q <= remain_q & ~next_stream;
-      end else if (free && read_i) begin
+      end else if (read_start) begin
         state_q <= StRequest;
         reading_q <= 1'b1;
         remain_q <= '0;
@@ -183,8 +204,7 @@ module ebc_table_port #(
   assign read_data_o = read_data_q;
   assign write_timeout_o = write_timeout_q;
 
-  `EBC_ASSERT(ReadOnlyWhenEmpty, read_i |-> empty_o, clk_i, rst_ni)
-  `EBC_ASSERT(NoPushWhenFull, write_i |-> !full_o, clk_i, rst_ni)
+  `EBC_ASSERT(OneRequest, !(write_i && read_i), clk_i, rst_ni)
   `EBC_ASSERT(HeldUntilAnswer,
               tbl_req_o.req && !tbl_rsp_i.ack && !timeout |=> tbl_req_o.req && $stable(tbl_req_o),
               clk_i, rst_ni)

@@ -318,6 +318,29 @@ package ebc_pkg;
     TblBeam          = 4'd3
   } table_e;
 
+  // Refuse a table write to a running or locked stream's static table or gain bank in use
+  function automatic logic table_write_busy(
+      table_e table_id, logic bank, logic [MaxStreams-1:0] streams, logic [MaxStreams-1:0] running,
+      logic [MaxStreams-1:0] locked, logic [MaxStreams-1:0] active_gain_bank,
+      logic [MaxStreams-1:0] shadow_gain_bank);
+    logic busy;
+    busy = 1'b0;
+    for (int s = 0; s < MaxStreams; s++) begin
+      if (streams[s]) begin
+        if (table_id != TblGain && (running[s] || locked[s])) begin
+          busy = 1'b1;
+        end
+        if (table_id == TblGain && bank == active_gain_bank[s] && (running[s] || locked[s])) begin
+          busy = 1'b1;
+        end
+        if (table_id == TblGain && bank == shadow_gain_bank[s] && locked[s]) begin
+          busy = 1'b1;
+        end
+      end
+    end
+    return busy;
+  endfunction
+
   typedef struct packed {
     logic                  req;
     logic                  write;

@@ -92,9 +92,6 @@ module tb_counters #(
   bit              [                   2:0] ingest_history[IngestDelay]  [NumStreams];
   int unsigned                              register_words[int unsigned];
   logic            [$bits(dut.count_q)-1:0] preset_all;
-  bit                                       read_valid = 1'b0;
-  longint unsigned                          read_expected;
-  int unsigned                              read_addr;
 
   `include "tb_register_table.svh"
   `include "tb_case.svh"
@@ -315,7 +312,7 @@ module tb_counters #(
     end
   endfunction
 
-  // Check the decode of the held address and the word read in the last cycle, then take one clock
+  // Check the decode and the word of the held address in this cycle, then take one clock
   task automatic tick();
     #1;
     if (by_addr.exists(32'(addr_held))) begin
@@ -323,17 +320,17 @@ module tb_counters #(
         fail($sformatf("%s at 0x%04x is not decoded", counters[by_addr[32'(addr_held)]].name,
                        addr_held));
       end
-    end else if (hit) begin
-      fail($sformatf("address 0x%04x is decoded but is not a counter", addr_held));
-    end
-    if (read_valid && rdata != 32'(read_expected)) begin
-      fail($sformatf("%s reads 0x%08x, model 0x%08x", counters[by_addr[read_addr]].name, rdata,
-                     read_expected));
-    end
-    read_valid = by_addr.exists(32'(addr_held));
-    read_addr = 32'(addr_held);
-    if (read_valid) begin
-      read_expected = model[by_addr[32'(addr_held)]];
+      if (rdata != 32'(model[by_addr[32'(addr_held)]])) begin
+        fail($sformatf("%s reads 0x%08x, model 0x%08x", counters[by_addr[32'(addr_held)]].name,
+                       rdata, model[by_addr[32'(addr_held)]]));
+      end
+    end else begin
+      if (hit) begin
+        fail($sformatf("address 0x%04x is decoded but is not a counter", addr_held));
+      end
+      if (rdata != '0) begin
+        fail($sformatf("address 0x%04x is not a counter but reads 0x%08x", addr_held, rdata));
+      end
     end
     model_step();
     addr_held = addr;
@@ -597,7 +594,6 @@ module tb_counters #(
         ingest_history[d][s] = '0;
       end
       model_step();
-      read_valid = 1'b0;
       @(negedge clk);
       $asserton(0, dut);
       repeat (40) begin
