@@ -21,14 +21,15 @@ contains these sub-blocks:
      - Arm check pipeline, and per target the arm state, the count C and the
        active bank number
    * - ``ebc_stream_bank``, ``ebc_beam_bank``
-     - The current and next settings of one target, the release copy and the
-       registered read word
+     - The current and next settings of one target, the release copy, the
+       write check of the bank and the read words of both registers
    * - ``ebc_table_port``
-     - Buffer of four posted table writes, one request per stream, and the
-       64-cycle time-out
+     - Buffer of four posted table writes, the checks that hold or refuse a
+       table access, one request per stream, and the 64-cycle time-out
    * - ``ebc_counters``
      - Every counter of the register map, saturating, one event per cycle,
-       with its own copy of the bus address and a registered read word
+       with its own copy of the bus address and the read word of the addressed
+       counter
 
 What software sees is specified in the interface document. This note gives the
 structure behind it.
@@ -85,21 +86,36 @@ cycle is refused anyway because the target is still locked.
 Register reads
 --------------
 
-The register read path has a register inside every sub-block that a
-partition can place apart, so no path runs from a sub-block input to its
-output. Each bank registers the word at its offset in every cycle, forced to
-zero unless its target is addressed, and ``ebc_counters`` keeps its own copy
-of PADDR and registers the addressed counter in the same way. In the access
-cycle that commits a read, these registers sample the current values, and in
-the next cycle, in which PREADY is high, ``ebc_control`` ORs their words into
-PRDATA. A read therefore returns the values of its commit cycle, as before,
-and every register transfer keeps its single wait state.
+Every bank and ``ebc_counters`` keep their own copy of PADDR, which is
+stable from the setup phase until PREADY, and drive their read words from
+their own flops. A bank drives the word at its offset from both its current
+and its next register, and the counters drive the addressed counter or zero.
+In the access cycle that commits a read, ``ebc_control`` picks the current or
+the next word of the addressed target by the active bank number, forms
+STREAM_STATUS from the arm state and the bank enables, ORs in the counter
+word and loads the result into its PRDATA register. PRDATA comes from that
+register in the next cycle, in which PREADY is high. A read therefore returns
+the values of its commit cycle, and every register transfer keeps its single
+wait state. No path runs from a sub-block's input to its output, or through
+``ebc_control`` from one sub-block pin to another, so each partition keeps
+its port budget (see the synthesis guide).
 
-The bank write checks (active bank, lock, CTRL.log2n, LAUNCH_DELAY and
-DEADLINE limits) and the relock rule (every stream stopped, no stream arm
-that changes the enable, no arm within 256 samples of its count or draining)
-are evaluated in ``ebc_control`` from the registered bank settings and the
-arm state of ``ebc_commit``.
+The requests that commit a transfer in a sub-block (a bank write, a counter
+clear, a table write or read, an arm command) are formed in ``ebc_control``
+from its registered transfer state, and each sub-block applies its own late
+inputs. A bank refuses a write to its active register or while its target is
+locked. The counters clear only the counter that their copy of the address
+names. The table port waits for LOCK.ram_ready and for room in its buffer,
+or for an empty buffer before a read, and refuses a write that the state of
+the named streams does not allow. ``ebc_commit`` takes ARM_CMD only when the
+RAMs are ready, the table buffer is empty and no check is running.
+
+For PREADY and PSLVERR, ``ebc_control`` evaluates the same checks from the
+same inputs in the same cycle: the waits, the bank write checks (active bank,
+lock, CTRL.log2n, LAUNCH_DELAY and DEADLINE limits), the table window checks
+and the relock rule (every stream stopped, no stream arm that changes the
+enable, no arm within 256 samples of its count or draining). Assertions in
+``ebc_control`` compare the rule of every sub-block with its sequencer.
 
 Table port
 ----------

@@ -123,8 +123,9 @@ Test targets
    * - ``test-counters``
      - The counter set against a model of the counter rule, with the counter
        list and addresses taken from the register description. The set holds
-       its own copy of the bus address, so the testbench checks the decode one
-       cycle after the address and the read word one cycle later. It checks
+       its own copy of the bus address, so the testbench checks the decode and
+       the read word one cycle after the address, and a zero word at every
+       address that is not a counter. It checks
        every address decoded and no other, each event on its own counter only, a clear that
        meets its event, saturation and a clear from saturation, the stream
        ingest counters across landings at counts that carry between the two
