@@ -275,7 +275,9 @@ Targets not met or not measured:
   listed under Measured results, and `make pnr-table` fails because the
   others have no report. Of those 38, `packetizer_region` was laid out on the
   RTL before it closed a packet over a waiting header as void and before a
-  first channel ahead of the grant dropped the open packet. Not laid out on
+  first channel ahead of the grant dropped the open packet, and the five
+  control partitions on the RTL before the change of the control read path
+  and submodule requests. Not laid out on
   this release's RTL: `packetizer_region` and `packetizer_spectrum`, which
   need 9 to 16 GB in detailed routing and must run alone, `pfb_own`, which
   meets its port budget in synthesis but has not been laid out, and
@@ -294,8 +296,10 @@ Targets not met or not measured:
   ran `top_basic` on the reduced harness with the netlist of each of the 12
   reduced units in place, a few units at a time, and every run passed (48
   packets of both streams equal to the model). The netlists of the control
-  block and the packetizer were checked again on the final RTL, together in
-  one run, and both also pass `make netlist-xcheck`. `top_basic` forms no beam and leaves the spectrometer off, so its beam and
+  block and the packetizer were checked together in one run on the RTL before
+  the change of the control read path, and the control netlist again alone
+  after it (`make netlist-top-test NETLIST_UNIT=control`), and both also pass
+  `make netlist-xcheck`. `top_basic` forms no beam and leaves the spectrometer off, so its beam and
   dump paths saw only reset. All twelve in one build reached 5.1 GB and did
   not finish the Verilator step in 25 minutes, and none of the Verilator
   options tried lowered the peak (`syn/README.rst`, Netlist checks). The
@@ -374,12 +378,12 @@ details in `dv/mutants/survivors.rst`):
   `test-control` `beam_words`, which writes, reads back and lands every word
   of every beam bank of the default build. Every unmapped word is refused
   with PSLVERR and reads 0, so the fault looks masked by the control block's
-  address decode, but the bank's read register differs on such a read, so
+  address decode, but the bank's read word differs on such a read, so
   the register-matching proof of `make mutants` cannot show it, and no
   sequential proof was made.
 - M05, M08, M09, M11, M13, M14, M22, M23, M24, M33, M37, M38, M41, M43, M44, M45,
   M46, M48, M49, M50, M56, M58, M59, M63, M65, M66, M67, M70, M72, M79, M81,
-  M84, M85, M91, M96, M134 and H2 can no longer be placed, because their
+  M84, M85, M91, M96, M134, M139, M158 and H2 can no longer be placed, because their
   lines were rewritten or moved to other files, or (M134) its text stands
   three times in its file and a new port moved its line. Each fault runs again as a new row on
   the line that now does its job, and the old rows stay in the table. M144,
