@@ -11,6 +11,7 @@ class ebc_tb_env;
   ebc_tb_signal signal;
   ebc_tb_gateway gateway;
   ebc_tb_cp cp;
+  ebc_tb_apb_monitor apb_monitor;
   ebc_tb_sink sink;
   ebc_tb_tracker tracker;
   ebc_tb_scoreboard scoreboard;
@@ -64,6 +65,7 @@ class ebc_tb_env;
     gateway =
         new({name, " gateway"}, in_vif, signal, mix64(seed ^ 64'h200), num_streams, count_base);
     cp = new({name, " cp"}, apb_vif, num_streams, max_log2n);
+    apb_monitor = new({name, " apb"}, apb_vif, nif);
     sink = new({name, " sink"}, out_vif, mix64(seed ^ 64'h300));
     tracker = new({name, " tracker"}, gateway, num_streams);
     scoreboard = new({name, " scoreboard"}, num_streams, sink, gateway, cp);
@@ -117,6 +119,7 @@ class ebc_tb_env;
     fork
       gateway.run();
       sink.run();
+      apb_monitor.run();
       monitor();
     join_none
   endtask
