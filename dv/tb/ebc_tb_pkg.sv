@@ -8,6 +8,7 @@ package ebc_tb_pkg;
   `include "ebc_tb_util.svh"
   `include "ebc_tb_gateway.svh"
   `include "ebc_tb_cp.svh"
+  `include "ebc_tb_apb_monitor.svh"
   `include "ebc_tb_sink.svh"
   `include "ebc_tb_tracker.svh"
   `include "ebc_tb_scoreboard.svh"
@@ -29,5 +30,6 @@ package ebc_tb_pkg;
   `include "ebc_tb_test_scrub.svh"
   `include "ebc_tb_test_random.svh"
   `include "ebc_tb_test_release.svh"
+  `include "ebc_tb_test_apb.svh"
   `include "ebc_tb_test.svh"
 endpackage
