@@ -44,6 +44,21 @@ class ebc_tb_sink;
   longint unsigned antenna_last_key;
   int unsigned order_errors = 0;
 
+  // Dump packets of streams that share their length and integration leave in
+  // the order of their first words, by integration and then packet number
+  bit check_dump_order = 1'b0;
+  bit dump_any = 1'b0;
+  longint unsigned dump_last_key;
+  int unsigned dumps_ordered = 0;
+
+  // Beam packets of one engine leave in the order of its decisions, which is
+  // timestamp order while every beam of the engine has the same deadline
+  bit check_beam_order = 1'b0;
+  int unsigned beam_engine[ebc_pkg::NumBeams];
+  bit beam_engine_any[2] = '{1'b0, 1'b0};
+  longint unsigned beam_engine_last[2];
+  int unsigned beams_ordered = 0;
+
   ebc_tb_seen packets[$];
   bit [511:0] beats[$];
   longint unsigned header_time;
@@ -76,6 +91,8 @@ class ebc_tb_sink;
     beats.delete();
     previous_valid = 1'b0;
     antenna_any = 1'b0;
+    dump_any = 1'b0;
+    beam_engine_any = '{1'b0, 1'b0};
   endfunction
 
   local function void take_beat();
@@ -130,9 +147,42 @@ class ebc_tb_sink;
       antenna_any = 1'b1;
       antenna_last_key = key;
     end
+    if (check_dump_order && seen.packet.kind == int'(ebc_pkg::PktSpectrum)) check_dump(seen.packet);
+    if (check_beam_order && seen.packet.kind == int'(ebc_pkg::PktBeam)) check_beam(seen.packet);
     packets.push_back(seen);
     packets_total++;
     beats.delete();
+  endfunction
+
+  local function void check_dump(ebc_ref_packet packet);
+    longint unsigned key;
+    key = packet.timestamp * 16 + longint'(packet.chunk);
+    if (dump_any && key < dump_last_key) begin
+      order_errors++;
+      ebc_tb_log::error($sformatf(
+                        "%s: dump packet %0d of stream %0d at %0d left after packet %0d at %0d",
+                        name, packet.chunk, packet.stream, packet.timestamp, dump_last_key % 16,
+                        dump_last_key / 16));
+    end
+    dump_any = 1'b1;
+    dump_last_key = key;
+    dumps_ordered++;
+  endfunction
+
+  local function void check_beam(ebc_ref_packet packet);
+    int unsigned engine;
+    if (packet.beam >= ebc_pkg::NumBeams) return;
+    engine = beam_engine[packet.beam];
+    if (beam_engine_any[engine] && packet.timestamp < beam_engine_last[engine]) begin
+      order_errors++;
+      ebc_tb_log::error($sformatf(
+                        "%s: beam %0d stream %0d unit %0d left after unit %0d of its engine %0d",
+                        name, packet.beam, packet.stream, packet.timestamp,
+                        beam_engine_last[engine], engine));
+    end
+    beam_engine_any[engine] = 1'b1;
+    beam_engine_last[engine] = packet.timestamp;
+    beams_ordered++;
   endfunction
 
   task run();

@@ -46,6 +46,7 @@ class ebc_tb_test_output extends ebc_tb_test_ring;
       "top_output_absorb": test.test_absorb();
       "top_output_ready": test.test_ready();
       "top_output_spec_drop": test.test_spec_drop();
+      "top_output_mixed": test.test_mixed();
       default: ebc_tb_log::error($sformatf("no output test named %s", name));
     endcase
   endtask
@@ -318,6 +319,94 @@ class ebc_tb_test_output extends ebc_tb_test_ring;
     ring.finish();
     env.finish(0, TailSpread);
     spec.check_spectrometer(2, 1'b1);
+    if (env.scoreboard.beam_matched == 0) ebc_tb_log::error("no beam packet matched");
+  endtask
+
+  // Antenna packets of four streams in 8+8, dumps of every stream at the
+  // shortest integration and two tail beams, one each way, under the TREADY
+  // patterns and then under stalls of the stated absorb length. Every kind
+  // must keep its order, and after each stall the antenna backlog alone must
+  // leave back to back whatever the reader interleaves with it.
+  localparam int unsigned MixedTrials = 8;
+
+  task test_mixed();
+    longint unsigned start;
+    int unsigned streams[$];
+    int unsigned walk_beams[2];
+    int unsigned stall_beams[2];
+    int unsigned antenna_before;
+    int unsigned dumps_before;
+    int unsigned trial;
+    env.scoreboard.allow_drops = 1'b1;
+    env.scoreboard.allow_beam_drops = 1'b1;
+    bring_up();
+    env.sink.check_antenna_order = 1'b1;
+    env.sink.check_dump_order = 1'b1;
+    env.sink.check_beam_order = 1'b1;
+
+    // Tails of both directions on one deadline
+    add_beam(0, "T", 0, 0, 0);
+    add_beam(1, "T", 1, 1, 0);
+    deadline_base = TailDeadline;
+    make_plan(16'h1F40);
+    for (int b = 0; b < ebc_pkg::NumBeams; b++) env.sink.beam_engine[b] = int'(plan[0][b].dir);
+    for (int s = 0; s < num_streams; s++) begin
+      spec.write_settings(s, spec.spec_cfg(s, max_log2n, ebc_pkg::FmtC8, 16'h1F50, 0));
+      streams.push_back(s);
+    end
+    env.cp.start_streams(streams, start);
+    starts.push_back(start);
+    check_plan();
+    ring.land_beams(plan, planned, start, beams_at);
+    ebc_tb_log::info($sformatf("streams start at %0d, beams land at %0d", start, beams_at));
+    env.cp.write(RegIrqMask, 32'h0);
+
+    // Wait for two units of every flow
+    for (int unsigned cycle = 0; env.scoreboard.beam_matched < 4 * num_streams; cycle++) begin
+      if (cycle == 200000) begin
+        ebc_tb_log::error("fewer than two beam packets of every flow after 200000 cycles");
+        return;
+      end
+      wait_cycles(1);
+    end
+
+    // Patterns, then a dump period with TREADY high so that every drop is known
+    walk_patterns();
+    wait_cycles(DumpPeriodCycles + 4 * ChunkCycles);
+    beams_missing(walk_beams);
+    antenna_before = antenna_missing();
+    dumps_before = dumps_missing();
+    ebc_tb_log::info($sformatf(
+                     "after the patterns: %0d antenna, %0d dump and %0d + %0d beam packets missing",
+                     antenna_before, dumps_before, walk_beams[0], walk_beams[1]));
+
+    // The antenna region is drained before every stall and has its own
+    // space, so the stated absorb length loses no antenna packet
+    for (trial = 0; trial < MixedTrials; trial++) begin
+      env.sink.stall(AbsorbCycles);
+      wait_cycles(AbsorbCycles);
+      check_back_to_back(trial);
+      wait_cycles(4 * ChunkCycles + ChunkCycles / MixedTrials - AbsorbCycles - BacklogBeats);
+    end
+    wait_cycles(DumpPeriodCycles + 4 * ChunkCycles);
+    beams_missing(stall_beams);
+    ebc_tb_log::info($sformatf(
+                     "%0d stalls of %0d cycles: %0d antenna, %0d dump and %0d + %0d beam packets missing",
+                     trial, AbsorbCycles, antenna_missing() - antenna_before,
+                     dumps_missing() - dumps_before, stall_beams[0] - walk_beams[0],
+                     stall_beams[1] - walk_beams[1]));
+    if (antenna_missing() != antenna_before)
+      ebc_tb_log::error($sformatf("stalls of %0d cycles dropped %0d antenna packets",
+                                  AbsorbCycles, antenna_missing() - antenna_before));
+    ebc_tb_log::info($sformatf("order checked on %0d dump and %0d beam packets",
+                               env.sink.dumps_ordered, env.sink.beams_ordered));
+    if (env.sink.dumps_ordered == 0 || env.sink.beams_ordered == 0)
+      ebc_tb_log::error("the order of dump or beam packets was never checked");
+
+    for (int link = 0; link < 2; link++) ring.beam_out_drops[0][link] = stall_beams[link];
+    ring.finish();
+    env.finish(0, TailSpread);
+    spec.check_spectrometer(2, 1'b0);
     if (env.scoreboard.beam_matched == 0) ebc_tb_log::error("no beam packet matched");
   endtask
 
