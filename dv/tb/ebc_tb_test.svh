@@ -106,6 +106,8 @@ class ebc_tb_test;
       "top_stale_beat": test_stale_beat();
       "top_reconfig": test_reconfig();
       "top_lengths", "top_lengths_b", "top_lengths_c": test_lengths();
+      "top_length_landings": test_length_landings();
+      "top_apb_timing": ebc_tb_test_apb::run_apb(name, seed, envs, num_streams, max_log2n);
       "top_arm_past": test_arm_past();
       "top_arm_command": test_arm_command();
       "top_arm_duplicate": test_arm_duplicate();
@@ -146,7 +148,8 @@ class ebc_tb_test;
       ebc_tb_test_release::run(this, name, seed, envs, num_streams, max_log2n);
       "top_beam_out_drop":
       ebc_tb_test_beam_drop::run_beam_drop(name, seed, envs, num_streams, max_log2n);
-      "top_output_absorb", "top_output_ready", "top_output_spec_drop", "ring_output_ready":
+      "top_output_absorb", "top_output_ready", "top_output_spec_drop", "top_output_mixed",
+          "ring_output_ready":
       ebc_tb_test_output::run_output(name, seed, envs, num_streams, max_log2n);
       default: ebc_tb_log::error($sformatf("no test named %s", name));
     endcase
@@ -1100,6 +1103,121 @@ class ebc_tb_test;
         expect_reason(reason, ebc_ref_commit::ReasonOk, $sformatf("walk arm of stream %0d", s));
       end
     end
+  endtask
+
+  // Settings of a running stream for its next arm, with a new length and epoch
+  function ebc_pkg::stream_cfg_t next_cfg(ebc_tb_env env, int unsigned stream, int unsigned log2n,
+                                          int unsigned epoch);
+    ebc_pkg::stream_cfg_t cfg;
+    cfg = env.cp.cfg[stream];
+    cfg.log2n = ebc_pkg::log2n_t'(log2n);
+    cfg.fft_scale = '0;
+    for (int unsigned k = 0; k < log2n - 4; k++) cfg.fft_scale[13-log2n+k] = 1'b1;
+    cfg.epoch = 16'(epoch);
+    cfg.model_load = 1'b0;
+    return cfg;
+  endfunction
+
+  // Check at the ports that the chunk at a landing carries the new settings and the chunk
+  // before it the old ones
+  function void check_landing(ebc_tb_env env, int unsigned stream, longint unsigned at,
+                              ebc_pkg::stream_cfg_t old_cfg, ebc_pkg::stream_cfg_t new_cfg);
+    ebc_ref_packet old_chunk;
+    ebc_ref_packet new_chunk;
+    longint unsigned before_key;
+    longint unsigned after_key;
+    before_key = ebc_tb_env::packet_key(stream, at - ebc_pkg::ChunkSamples);
+    after_key  = ebc_tb_env::packet_key(stream, at);
+    if (!env.kept.exists(before_key) || !env.kept.exists(after_key)) begin
+      ebc_tb_log::error($sformatf("stream %0d: the chunks at %0d and %0d did not both leave",
+                                  stream, at - ebc_pkg::ChunkSamples, at));
+      return;
+    end
+    old_chunk = env.kept[before_key];
+    new_chunk = env.kept[after_key];
+    if (old_chunk.epoch != int'(old_cfg.epoch) || old_chunk.log2n != int'(old_cfg.log2n))
+      ebc_tb_log::error($sformatf(
+                        "stream %0d chunk %0d before the landing has epoch 0x%04h log2n %0d, expected 0x%04h and %0d",
+                        stream, old_chunk.timestamp, old_chunk.epoch, old_chunk.log2n, old_cfg.epoch,
+                        old_cfg.log2n));
+    if (new_chunk.epoch != int'(new_cfg.epoch) || new_chunk.log2n != int'(new_cfg.log2n))
+      ebc_tb_log::error($sformatf(
+                        "stream %0d chunk %0d at the landing has epoch 0x%04h log2n %0d, expected 0x%04h and %0d",
+                        stream, new_chunk.timestamp, new_chunk.epoch, new_chunk.log2n, new_cfg.epoch,
+                        new_cfg.log2n));
+  endfunction
+
+  // One arm changes the length or the FFT schedule of all four streams at a count that is
+  // not a multiple of 2,048, then four arms land on four consecutive chunks
+  task test_length_landings();
+    int unsigned start_lengths[4];
+    int unsigned one_arm_lengths[4];
+    int unsigned chunk_lengths[4];
+    ebc_tb_env env;
+    longint unsigned start;
+    longint unsigned at;
+    longint unsigned chunk_at[4];
+    ebc_pkg::stream_cfg_t old_cfg[4];
+    ebc_pkg::stream_cfg_t new_cfg[4];
+    ebc_pkg::stream_cfg_t chunk_before[4];
+    ebc_pkg::stream_cfg_t chunk_after[4];
+    int unsigned streams[$];
+    int unsigned reason;
+    env = envs[0];
+    start_lengths = '{8, 9, 10, 8};
+    one_arm_lengths = '{10, 8, 9, 8};
+    chunk_lengths = '{9, 9, 8, 9};
+    if (num_streams != 4 || max_log2n != 10) begin
+      ebc_tb_log::error($sformatf("%s needs four streams and MaxLog2N 10", name));
+      return;
+    end
+    env.keep_packets = 1'b1;
+    bring_up_all();
+    for (int s = 0; s < num_streams; s++) begin
+      ebc_pkg::stream_cfg_t cfg;
+      cfg = env.stream_cfg(s, s == 1 ? ebc_pkg::FmtC4 : ebc_pkg::FmtC8, 16'h1F00);
+      cfg.log2n = ebc_pkg::log2n_t'(start_lengths[s]);
+      cfg.fft_scale = '0;
+      for (int unsigned k = 0; k < start_lengths[s] - 4; k++)
+        cfg.fft_scale[13-start_lengths[s]+k] = 1'b1;
+      env.cp.write_stream(s, cfg);
+      streams.push_back(s);
+    end
+    env.cp.start_streams(streams, start);
+
+    // Streams 2 and 3 keep one scaling stage less new_cfg the landing, stream 3 at its length
+    for (int s = 0; s < num_streams; s++) begin
+      env.cp.wait_released(s);
+      old_cfg[s] = env.cp.cfg[s];
+      new_cfg[s]  = next_cfg(env, s, one_arm_lengths[s], 16'h1F10);
+      if (s >= 2) new_cfg[s].fft_scale[13-one_arm_lengths[s]] = 1'b0;
+      env.cp.write_stream(s, new_cfg[s]);
+    end
+    env.cp.next_landing(1024, at);
+    if (at % 2048 == 0) at += 1024;
+    env.cp.arm(4'b1111, '0, at, reason);
+    expect_reason(reason, ebc_ref_commit::ReasonOk, "arm of all four streams");
+    ebc_tb_log::info($sformatf("one arm of all four streams lands at %0d", at));
+
+    // Four arms, one a chunk, new_cfg the release of the first
+    for (int s = 0; s < num_streams; s++) env.cp.wait_released(s);
+    env.cp.next_landing(1024, chunk_at[0]);
+    chunk_at[0] += 2048;
+    for (int s = 0; s < num_streams; s++) begin
+      if (s > 0) chunk_at[s] = chunk_at[s-1] + ebc_pkg::ChunkSamples;
+      chunk_before[s] = env.cp.cfg[s];
+      chunk_after[s]  = next_cfg(env, s, chunk_lengths[s], 16'h1F20 + s);
+      env.cp.change_stream(s, chunk_after[s], chunk_at[s], reason);
+      expect_reason(reason, ebc_ref_commit::ReasonOk, $sformatf("chunk arm of stream %0d", s));
+    end
+    ebc_tb_log::info($sformatf("arms of streams 0 to 3 land at %0d, %0d, %0d and %0d", chunk_at[0],
+                               chunk_at[1], chunk_at[2], chunk_at[3]));
+    env.wait_count(chunk_at[3] + 10 * nmax());
+    for (int s = 0; s < num_streams; s++) begin
+      check_landing(env, s, at, old_cfg[s], new_cfg[s]);
+      check_landing(env, s, chunk_at[s], chunk_before[s], chunk_after[s]);
+    end
+    env.finish(chunks(12), 8);
   endtask
 
   // Arms that must be refused leave everything as it was
