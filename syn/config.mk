@@ -221,6 +221,11 @@ ifeq ($(EBC_UNIT),channel)
 else ifeq ($(EBC_UNIT),fft_own)
   export DIE_AREA ?= 0 0 110 110
   export CORE_AREA ?= 2 2 108 108
+else ifeq ($(EBC_UNIT),control_own)
+  # Its 20,588 pins, most of them the settings that the banks hand through
+  # to the top's outputs, asked for 1,976 um of perimeter (PPL-0024)
+  export DIE_AREA ?= 0 0 500 500
+  export CORE_AREA ?= 2 2 498 498
 else ifeq ($(EBC_UNIT),resampler_own)
   export DIE_AREA ?= 0 0 95 95
   export CORE_AREA ?= 2 2 93 93
