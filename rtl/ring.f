@@ -1,5 +1,6 @@
 rtl/ring/ebc_ring_pkg.sv
 rtl/ring/ebc_skew_buffer.sv
+rtl/ring/ebc_beam_lane.sv
 rtl/ring/ebc_beam_lanes.sv
 rtl/ring/ebc_ring_tx.sv
 rtl/ring/ebc_ring_rx.sv
