@@ -38,6 +38,8 @@ module ebc_ring #(
   localparam int unsigned EngineRams = QueueRams * NumLinks;
   localparam int unsigned PendingWidth = 8;
   localparam int unsigned EventKinds = 3;
+  localparam int unsigned RxWords = RxDepth * RingPayloadFlits;
+  localparam int unsigned SkewWords = NumStreams * SkewRows;
 
   logic                                                                 skew_ready;
   skew_stat_req_t [  NumLinks-1:0]                                      stat_req;
@@ -60,6 +62,10 @@ module ebc_ring #(
   logic           [  NumLinks-1:0]                                      engine_generated;
   logic           [  NumLinks-1:0]                                      engine_skip;
   beam_events_t   [  NumLinks-1:0][   NumStreams-1:0]                   engine_events;
+  logic           [  NumLinks-1:0]                                      engine_blank;
+  logic           [  NumLinks-1:0]                                      engine_tag_miss;
+  logic                                                                 engine_rx_cause;
+  logic                                                                 init_done_all;
   logic           [NumStreams-1:0][   EventKinds-1:0][PendingWidth-1:0] pending_q;
   logic           [NumStreams-1:0][   EventKinds-1:0][PendingWidth-1:0] pending_d;
   logic           [NumStreams-1:0][   EventKinds-1:0][PendingWidth-1:0] total;
@@ -233,7 +239,9 @@ module ebc_ring #(
         .tx_o               (tx_write),
         .tx_ram_error_o     (tx_ram_error),
         .tail_o             (tail_o[engine]),
-        .events_o           (engine_events[engine])
+        .events_o           (engine_events[engine]),
+        .link_blank_o       (engine_blank[engine]),
+        .link_tag_miss_o    (engine_tag_miss[engine])
     );
 
     ebc_ring_tx #(
@@ -251,7 +259,12 @@ module ebc_ring #(
     );
   end
 
-  assign init_done_o = skew_ready && (&rx_ready) && (&rows_ready) && (&tx_ready);
+  // Take the ready flag of the deepest RAM alone, the receive queue's or the
+  // skew buffer's. Every RAM of the ring clears one word a cycle from the same
+  // reset, so that flag rises with the last of them, and the port needs no
+  // gate. The staging and transmit RAMs are shallower than both.
+  assign init_done_all = skew_ready && (&rx_ready) && (&rows_ready) && (&tx_ready);
+  assign init_done_o   = SkewWords > RxWords ? skew_ready : rx_ready[0];
 
   // Name the RAM in the upper address bits
   always_comb begin
@@ -287,23 +300,22 @@ module ebc_ring #(
       .event_o (ecc_queue_o)
   );
 
-  // Count drops by input and sent packets by output
+  // Count drops by input and sent packets by output. The receive queue alone
+  // drops for CRC and overflow and the engine alone for the other causes, so
+  // each cause is a wire from one of them, with no gate at the port.
   always_comb begin
+    engine_rx_cause = 1'b0;
     for (int link = 0; link < NumLinks; link++) begin
+      engine_rx_cause = engine_rx_cause || engine_drop[link][DropCrc] ||
+          engine_drop[link][DropOverflow];
       link_events_o[link].drop = engine_drop[link];
-      link_events_o[link].drop[DropCrc] = engine_drop[link][DropCrc] || rx_drop_crc[link];
-      link_events_o[link].drop[DropOverflow] = engine_drop[link][DropOverflow] ||
-          rx_drop_full[link];
+      link_events_o[link].drop[DropCrc] = rx_drop_crc[link];
+      link_events_o[link].drop[DropOverflow] = rx_drop_full[link];
       link_events_o[link].skip_sent = engine_skip[link];
       link_events_o[link].generated = engine_generated[link];
       link_events_o[link].tx_flit = tx_flit[link];
-      link_events_o[link].blank = 1'b0;
-      link_events_o[link].tag_miss = 1'b0;
-      for (int stream = 0; stream < NumStreams; stream++) begin
-        link_events_o[link].blank = link_events_o[link].blank || engine_events[link][stream].blank;
-        link_events_o[link].tag_miss = link_events_o[link].tag_miss ||
-            engine_events[link][stream].tag_miss;
-      end
+      link_events_o[link].blank = engine_blank[link];
+      link_events_o[link].tag_miss = engine_tag_miss[link];
     end
   end
 
@@ -342,6 +354,8 @@ module ebc_ring #(
   `EBC_ASSERT_INIT(two_links_a, NumLinks == 2)
   `EBC_ASSERT_NEVER(event_backlog_a, backlog_full, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(queue_addr_wide_a, queue_addr_wide, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(engine_rx_cause_a, engine_rx_cause, clk_i, rst_ni)
+  `EBC_ASSERT(init_done_last_a, init_done_o == init_done_all, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(link_valid_known_a, {link_o[0].valid, link_o[1].valid}, clk_i, rst_ni)
   `EBC_ASSERT_KNOWN(tail_valid_known_a, {tail_o[0].valid, tail_o[1].valid}, clk_i, rst_ni)
 

@@ -25,7 +25,9 @@ module ebc_ring_rows #(
     output ebc_pkg::ring_flit_t                              tx_o,
     output logic                                             tx_ram_error_o,
     output ebc_pkg::tail_flit_t                              tail_o,
-    output ebc_pkg::beam_events_t   [        NumStreams-1:0] events_o
+    output ebc_pkg::beam_events_t   [        NumStreams-1:0] events_o,
+    output logic                                             link_blank_o,
+    output logic                                             link_tag_miss_o
 );
 
   `include "ebc_assert.svh"
@@ -132,6 +134,8 @@ module ebc_ring_rows #(
   beam_row_t                      sum_row;
   logic                           sum_sat;
   logic                           row_blank;
+  logic                           link_blank;
+  logic                           link_tag_miss;
   logic                           row_ecc;
 
   // Output
@@ -322,6 +326,28 @@ module ebc_ring_rows #(
         events_o[stream].beam_sat <= sum_valid && sum_sat &&
             32'(sum_meta_q[BeamLaneLatency].stream) == stream;
       end
+    end
+  end
+
+  // Merge the stream events of the link ahead of a flop too, so that the
+  // ring passes them to its port without a gate
+  always_comb begin
+    link_blank = 1'b0;
+    link_tag_miss = 1'b0;
+    for (int stream = 0; stream < NumStreams; stream++) begin
+      link_blank = link_blank || (row_blank && 32'(meta_q[4].stream) == stream);
+      link_tag_miss = link_tag_miss ||
+          (row_blank && skew_rsp_i.tag_miss && 32'(meta_q[4].stream) == stream);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_blank_o <= 1'b0;
+      link_tag_miss_o <= 1'b0;
+    end else begin
+      link_blank_o <= link_blank;
+      link_tag_miss_o <= link_tag_miss;
     end
   end
 
