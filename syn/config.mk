@@ -69,7 +69,8 @@ EBC_PARTITIONS := resampler_own resampler_mac resampler_window resampler_coef pf
   packetizer_stage fft_own $(foreach stage,1 2 3 4 5 6 7 8 9 10 11 12 13,fft_stage$(stage)) \
   $(foreach stage,1 3 5 7 9 11,fft_twiddle$(stage)) fft_reorder \
   control_own control_table_port control_counters control_commit control_stream_bank \
-  control_beam_bank
+  control_beam_bank ring_own ring_engine_east ring_engine_west ring_rows ring_lanes ring_lane \
+  ring_tx
 EBC_UNITS += $(EBC_PARTITIONS)
 
 EBC_MODULE_resampler_own := ebc_resampler
@@ -130,6 +131,26 @@ $(foreach stage,1 3 5 7 9 11, \
   $(eval EBC_PARAMS_fft_twiddle$(stage) := Stage=$(stage)))
 EBC_MODULE_fft_reorder := ebc_fft_reorder
 EBC_PARAMS_fft_reorder := MaxLog2N=$(EBC_MaxLog2N)
+
+# The ring's engines differ in their direction, so each is a partition. The
+# receive queues and the skew buffer are partitioned apart from these.
+EBC_MODULE_ring_own := ebc_ring
+EBC_PARAMS_ring_own := $(EBC_PARAMS_ring)
+EBC_BLACKBOXES_ring_own := ebc_skew_buffer ebc_ring_rx ebc_ring_engine ebc_ring_rows ebc_ring_tx
+EBC_MODULE_ring_engine_east := ebc_ring_engine
+EBC_PARAMS_ring_engine_east := $(EBC_PARAMS_ring) Dir=ebc_pkg::DirEast JobDepth=8
+EBC_MODULE_ring_engine_west := ebc_ring_engine
+EBC_PARAMS_ring_engine_west := $(EBC_PARAMS_ring) Dir=ebc_pkg::DirWest JobDepth=8
+EBC_MODULE_ring_rows := ebc_ring_rows
+EBC_PARAMS_ring_rows := NumStreams=$(EBC_NumStreams) JobDepth=8
+EBC_BLACKBOXES_ring_rows := ebc_beam_lanes
+EBC_MODULE_ring_lanes := ebc_beam_lanes
+EBC_PARAMS_ring_lanes :=
+EBC_BLACKBOXES_ring_lanes := ebc_beam_lane
+EBC_MODULE_ring_lane := ebc_beam_lane
+EBC_PARAMS_ring_lane :=
+EBC_MODULE_ring_tx := ebc_ring_tx
+EBC_PARAMS_ring_tx := Depth=128
 
 EBC_MODULE_control_own := ebc_control
 EBC_PARAMS_control_own := $(EBC_PARAMS_control)

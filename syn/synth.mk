@@ -20,7 +20,8 @@ synth_partitions = resampler_own resampler_mac resampler_window resampler_coef p
   pfb_cfg packetizer_own packetizer_region packetizer_beams packetizer_beam packetizer_spectrum \
   packetizer_stage fft_own $(foreach stage,$(1),fft_stage$(stage)) \
   $(foreach stage,$(2),fft_twiddle$(stage)) fft_reorder control_own control_table_port \
-  control_counters control_commit control_stream_bank control_beam_bank
+  control_counters control_commit control_stream_bank control_beam_bank ring_own ring_engine_east \
+  ring_engine_west ring_rows ring_lanes ring_lane ring_tx
 SYNTH_PARTITIONS_default := $(call synth_partitions,1 2 3 4 5 6 7 8 9 10 11 12 13,1 3 5 7 9 11)
 SYNTH_PARTITIONS_reduced := $(call synth_partitions,4 5 6 7 8 9 10 11 12 13,5 7 9 11)
 SYNTH_PARTITIONS ?= $(SYNTH_PARTITIONS_$(SYNTH_BUILD))

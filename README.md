@@ -267,7 +267,11 @@ Targets not met or not measured:
   the worst from the counters' registered read word through the read-data
   merge to `prdata_o`) and `packetizer_own` -420.2 ps (536 paths from input
   to output, the worst from the beam banks' descriptor valid through the
-  read pick to the antenna region's `read_free_i`). A path from a partition
+  read pick to the antenna region's `read_free_i`). Both ring engine
+  partitions miss it too, `ring_engine_east` by 875.9 ps and
+  `ring_engine_west` by 889.6 ps, each on one path from the head of the
+  receive queue through the pick decision to `pick_o`, which moves the
+  queue's pick pointer in the same cycle. A path from a partition
   input to a partition output misses the budget by 228.6 ps before its
   first gate, so each needs a register at the partition port, which for
   `control_own` moves PRDATA or PSLVERR by a cycle. Timing is before
@@ -281,9 +285,10 @@ Targets not met or not measured:
   first channel ahead of the grant dropped the open packet. Not laid out on
   this release's RTL: `packetizer_region` and `packetizer_spectrum`, which
   need 9 to 16 GB in detailed routing and must run alone, and `pfb_own`,
-  `packetizer_own` and `control_own`, which miss their port budget. The ring
-  has no partitions (its receive queues and beam lanes are each past 40,000
-  cells with no submodule to split at), and the reduced skew buffer spent
+  `packetizer_own` and `control_own`, which miss their port budget. The
+  ring's partitions have no layout yet, its two engine partitions miss their
+  port budget, its receive queues are each past 40,000 cells with no
+  partitions, and the reduced skew buffer spent
   more than four hours in clock tree synthesis in an earlier run
   (`syn/README.rst`, Layout).
 - The whole default build is at least 2,680,555 cells and 2,061 macros and
