@@ -503,8 +503,8 @@ count and whether the time base was locked at it, and the receiver restores
 the upper bits from T when the entry is picked. This is exact while a packet waits less than 65,536 samples, and an
 assertion checks that the oldest entry has waited less than 32,768 samples.
 The engine keeps the arrival count that it holds for a flow (below) in 16 bits
-as well, and the receiver restores the one that the scan reads in the same
-way.
+as well, and restores the one that the scan reads in the same way from its
+own copy of T.
 The engine counts the packets of each flow in the receive queue, from the
 cycle after their arrival count until they are popped, whatever their
 outcome, and keeps the arrival count of the packet that found the count at

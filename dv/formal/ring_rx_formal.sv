@@ -16,7 +16,6 @@ module ring_rx_formal (
     input ebc_ring_pkg::slot_t release_slot,
     input logic        rows_release,
     input ebc_ring_pkg::slot_t rows_release_slot,
-    input ebc_ring_pkg::arrival_t hold_arrival,
     input logic [63:0] count
 );
 
@@ -130,8 +129,6 @@ module ring_rx_formal (
       .head_locked_o      (),
       .head_entry_o       (head_entry),
       .oldest_entry_o     (oldest_entry),
-      .hold_arrival_i     (hold_arrival),
-      .hold_time_o        (),
       .pick_i             (pick),
       .rewind_i           (rewind),
       .pop_i              (pop),

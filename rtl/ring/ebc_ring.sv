@@ -102,8 +102,6 @@ module ebc_ring #(
     unit_t                       head_unit_next;
     entry_t                      head_entry;
     entry_t                      oldest_entry;
-    arrival_t                    hold_arrival;
-    count_t                      hold_time;
     logic                        pick;
     logic                        rewind;
     logic                        pop;
@@ -146,8 +144,6 @@ module ebc_ring #(
         .head_unit_next_o   (head_unit_next),
         .head_entry_o       (head_entry),
         .oldest_entry_o     (oldest_entry),
-        .hold_arrival_i     (hold_arrival),
-        .hold_time_o        (hold_time),
         .pick_i             (pick),
         .rewind_i           (rewind),
         .pop_i              (pop),
@@ -190,8 +186,6 @@ module ebc_ring #(
         .head_unit_next_i(head_unit_next),
         .head_entry_i    (head_entry),
         .oldest_entry_i  (oldest_entry),
-        .hold_arrival_o  (hold_arrival),
-        .hold_time_i     (hold_time),
         .pick_o          (pick),
         .rewind_o        (rewind),
         .pop_o           (pop),

@@ -24,8 +24,6 @@ module ebc_ring_engine #(
     input  ebc_ring_pkg::unit_t                                  head_unit_next_i,
     input  ebc_ring_pkg::entry_t                                 head_entry_i,
     input  ebc_ring_pkg::entry_t                                 oldest_entry_i,
-    output ebc_ring_pkg::arrival_t                               hold_arrival_o,
-    input  ebc_pkg::count_t                                      hold_time_i,
     output logic                                                 pick_o,
     output logic                                                 rewind_o,
     output logic                                                 pop_o,
@@ -65,6 +63,7 @@ module ebc_ring_engine #(
 
   typedef logic [BeamIdWidth-1:0] beam_id_t;
   typedef logic [StreamWidth-1:0] stream_index_t;
+  typedef logic [CountWidth-ArrivalBits-1:0] count_high_t;
 
   // Candidate carried through the checks
   typedef struct packed {
@@ -84,7 +83,7 @@ module ebc_ring_engine #(
   } cand_t;
 
   // Flow table and lock
-  unit_t                            next_q          [NumBeams][NumStreams];
+  unit_t                            next_q            [NumBeams][NumStreams];
   logic                             tracking_q;
   logic                             arm_q;
   logic          [             2:0] init_q;
@@ -119,13 +118,15 @@ module ebc_ring_engine #(
   logic                             s5_stale;
 
   // Insertion
-  logic          [   WaitWidth-1:0] waiting_q       [NumBeams][NumStreams];
-  arrival_t                         hold_arrival_q  [NumBeams][NumStreams];
+  logic          [   WaitWidth-1:0] waiting_q         [NumBeams][NumStreams];
+  arrival_t                         hold_arrival_q    [NumBeams][NumStreams];
   logic                             arrive_bad;
   beam_id_t                         arrive_beam;
   stream_index_t                    arrive_stream;
   logic                             arrive_first;
   arrival_t                         scan_arrival;
+  count_t                           count_q;
+  count_high_t                      count_high_less_q;
   count_t                           hold_time;
   count_t                           unit_time_q;
   logic                             s5_hold_due_q;
@@ -255,10 +256,23 @@ module ebc_ring_engine #(
     end
   end
 
-  // Let the receive queue restore the held arrival count from T
+  // Keep T and its upper bits less one, to restore the held arrival count
+  // from its low bits as the receive queue restores its entries
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      count_high_less_q <= '0;
+    end else begin
+      count_q <= time_i.count;
+      count_high_less_q <= time_i.count[CountWidth-1:ArrivalBits] - 1'b1;
+    end
+  end
+
   assign scan_arrival = hold_arrival_q[scan_beam_q][scan_stream_q];
-  assign hold_arrival_o = scan_arrival;
-  assign hold_time = hold_time_i;
+  assign hold_time = {
+    scan_arrival > count_q[ArrivalBits-1:0] ? count_high_less_q : count_q[CountWidth-1:ArrivalBits],
+    scan_arrival
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
