@@ -1201,8 +1201,8 @@ target with that proof has not been timed.
        none lost or repeated
      - ``ebc_ring_rx`` at 8 data slots and 16 header entries (``ring_rx``)
      - Induction, 1
-     - 12 s (13 s of processor time) by ``make formal-ring_rx`` at a load
-       average of about 10
+     - 37 s (18 s of processor time) by ``make formal-ring_rx`` at a load
+       average of about 12
      - ``slot_taken_twice_a``, ``cut_free_slot_a``, ``check_free_slot_a``,
        ``drop_twice_a``, ``head_order_a``, ``release_free_a``,
        ``queue_overflow_a``
@@ -1417,11 +1417,12 @@ owner for every data slot (free, receiving, checking, queued at an entry, held
 by the engine) and its own counts of the packets accepted, popped and picked.
 The induction (``smtbmc bitwuzla``, one step) is strengthened by tying every
 queued data entry to the owner of its slot, keeping the entries of queued slots
-distinct, tying the entry count to the packets held, and tying the header in
-progress and in the check stage to the harness's tag. Deeper induction with
-``smtbmc yices`` did not finish in 5 minutes. At 8 slots and 16 entries
-``make formal-ring_rx`` passed in 48 s with 21 s of processor time, at a load
-average of about 25. At the former size of 16 slots and 32 entries the proof
+distinct, tying the entry count to the packets held, tying the pointers of
+the four entry stores and of the arrival store to the harness's counts, and
+tying the header in progress and in the check stage to the harness's tag.
+Deeper induction with ``smtbmc yices`` did not finish in 5 minutes. At 8
+slots and 16 entries ``make formal-ring_rx`` passed in 37 s with 18 s of
+processor time, at a load average of about 12. At the former size of 16 slots and 32 entries the proof
 passed in 288 s when it was run alone and in 474 s with ``make
 formal-ring_rx`` beside another proof, but in ``make -j2 formal`` it ran past
 540 s. At a load average of 19 ``make formal-ring_rx`` passed after 1,564 s

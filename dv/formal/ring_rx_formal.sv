@@ -81,6 +81,27 @@ module ring_rx_formal (
   logic       [Slots-1:0] engine_may_free;
   logic       [Slots-1:0] owned;
   pointer_t                queued;
+  logic       [RxPieceBits-1:0] stored_piece[RxEntryPieces][Entries];
+  rx_entry_t               stored            [Entries];
+  slot_index_t             stored_slot       [Entries];
+
+  // Gather each entry from the slices that the entry stores keep
+  for (genvar piece = 0; piece < RxEntryPieces; piece++) begin : g_stored
+    for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
+      assign stored_piece[piece][entry] = dut.g_piece[piece].u_entries.entries_q[entry];
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < int'(Entries); entry++) begin
+      logic [RxEntryPieces*RxPieceBits-1:0] bits;
+      for (int piece = 0; piece < int'(RxEntryPieces); piece++) begin
+        bits[piece*RxPieceBits+:RxPieceBits] = stored_piece[piece][entry];
+      end
+      stored[entry] = bits[$bits(rx_entry_t)-1:0];
+      stored_slot[entry] = dut.u_arrival.u_entries.entries_q[entry][SlotBits-1:0];
+    end
+  end
 
   // Reset in the first cycle only
   always_ff @(posedge clk) started_q <= 1'b1;
@@ -190,13 +211,13 @@ module ring_rx_formal (
       check_tag_q <= '0;
       check_skip_q <= 1'b0;
     end else begin
-      if (dut.take) begin
+      if (dut.u_front.take) begin
         packet_tag_q  <= flit_tag_q;
         packet_skip_q <= flit_skip_q;
       end
-      if (dut.is_last) begin
-        check_tag_q  <= dut.take ? flit_tag_q : packet_tag_q;
-        check_skip_q <= dut.take ? flit_skip_q : packet_skip_q;
+      if (dut.u_front.is_last) begin
+        check_tag_q  <= dut.u_front.take ? flit_tag_q : packet_tag_q;
+        check_skip_q <= dut.u_front.take ? flit_skip_q : packet_skip_q;
       end
     end
   end
@@ -210,11 +231,11 @@ module ring_rx_formal (
       end
     end else begin
       for (int slot = 0; slot < int'(Slots); slot++) begin
-        if (dut.is_row && dut.is_last && dut.slot_q == slot_index_t'(slot)) begin
+        if (dut.u_front.is_row && dut.u_front.is_last && dut.u_front.slot_q == slot_index_t'(slot)) begin
           owner_q[slot] <= SlotChecking;
         end
-        if (dut.check_q && dut.check_data_q && dut.check_slot_q == slot_index_t'(slot)) begin
-          owner_q[slot] <= dut.check_good ? SlotQueued : SlotFree;
+        if (dut.u_front.check_q && dut.u_front.check_data_q && dut.u_front.check_slot_q == slot_index_t'(slot)) begin
+          owner_q[slot] <= dut.u_front.check_good ? SlotQueued : SlotFree;
           owner_entry_q[slot] <= accepted_q[EntryWidth-1:0];
         end
         if (pop && owner_q[slot] == SlotQueued &&
@@ -223,10 +244,10 @@ module ring_rx_formal (
         end
         if ((release_head && 32'(release_slot) == slot) ||
             (rows_release && 32'(rows_release_slot) == slot) ||
-            (dut.cut && dut.slot_q == slot_index_t'(slot))) begin
+            (dut.u_front.cut && dut.u_front.slot_q == slot_index_t'(slot))) begin
           owner_q[slot] <= SlotFree;
         end
-        if (dut.take && !dut.is_skip && dut.free_slot == slot_index_t'(slot)) begin
+        if (dut.u_front.take && !dut.u_front.is_skip && dut.u_front.free_slot == slot_index_t'(slot)) begin
           owner_q[slot] <= SlotReceiving;
         end
       end
@@ -243,12 +264,12 @@ module ring_rx_formal (
       chosen_skip_q <= 1'b0;
       chosen_slot_q <= '0;
     end else begin
-      if (dut.check_good) begin
+      if (dut.u_front.check_good) begin
         accepted_q <= accepted_q + 1'b1;
         if (accepted_q == chosen) begin
           chosen_tag_q  <= check_tag_q;
           chosen_skip_q <= check_skip_q;
-          chosen_slot_q <= dut.check_slot_q;
+          chosen_slot_q <= dut.u_front.check_slot_q;
         end
       end
       if (pop) begin
@@ -262,17 +283,28 @@ module ring_rx_formal (
     end
   end
 
+  // Check the slice stores move their pointers with the arrival store
+  for (genvar piece = 0; piece < RxEntryPieces; piece++) begin : g_pointers
+    always_comb begin
+      if (started_q) begin
+        assert (dut.g_piece[piece].u_entries.wr_q == accepted_q &&
+                dut.g_piece[piece].u_entries.rd_q == popped_q &&
+                dut.g_piece[piece].u_entries.peek_q == peek_q);
+      end
+    end
+  end
+
   always_comb begin
     if (started_q) begin
       // Tie the queue to the packets accepted, popped and picked
-      assert (dut.wr_q == accepted_q && dut.rd_q == popped_q && dut.peek_q == peek_q);
+      assert (dut.u_arrival.u_entries.wr_q == accepted_q && dut.u_arrival.u_entries.rd_q == popped_q && dut.u_arrival.u_entries.peek_q == peek_q);
       assert (queued <= pointer_t'(Entries));
       assert (peek_q - popped_q <= queued);
-      assert (32'(dut.fill_q) == 32'(queued) + 32'(dut.busy_q) + 32'(dut.check_q));
-      assert (32'(dut.fill_q) <= Entries);
-      assert (!dut.busy_q || !packet_skip_q);
-      assert (!dut.check_q || dut.check_data_q == !check_skip_q);
-      assert (!(dut.busy_q && dut.check_q && dut.check_data_q && dut.slot_q == dut.check_slot_q));
+      assert (32'(dut.u_front.fill_q) == 32'(queued) + 32'(dut.u_front.busy_q) + 32'(dut.u_front.check_q));
+      assert (32'(dut.u_front.fill_q) <= Entries);
+      assert (!dut.u_front.busy_q || !packet_skip_q);
+      assert (!dut.u_front.check_q || dut.u_front.check_data_q == !check_skip_q);
+      assert (!(dut.u_front.busy_q && dut.u_front.check_q && dut.u_front.check_data_q && dut.u_front.slot_q == dut.u_front.check_slot_q));
 
       // Check the ports show the queue in arrival order
       assert (head_valid == (peek_q != accepted_q));
@@ -285,29 +317,29 @@ module ring_rx_formal (
       end
 
       // Check a drop is one packet and each entry goes to one packet
-      assert (!(dut.cut && dut.check_bad));
-      assert (!dut.check_good || queued < pointer_t'(Entries));
+      assert (!(dut.u_front.cut && dut.u_front.check_bad));
+      assert (!dut.u_front.check_good || queued < pointer_t'(Entries));
 
       // Check a slot is given only when free, and freed only by its owner
-      if (dut.take && !dut.is_skip) begin
-        assert (owner_q[dut.free_slot] == SlotFree ||
-                (dut.cut && dut.slot_q == dut.free_slot));
+      if (dut.u_front.take && !dut.u_front.is_skip) begin
+        assert (owner_q[dut.u_front.free_slot] == SlotFree ||
+                (dut.u_front.cut && dut.u_front.slot_q == dut.u_front.free_slot));
       end
-      if (dut.cut) begin
-        assert (packet_skip_q || owner_q[dut.slot_q] == SlotReceiving);
+      if (dut.u_front.cut) begin
+        assert (packet_skip_q || owner_q[dut.u_front.slot_q] == SlotReceiving);
       end
-      if (dut.check_q && dut.check_data_q) begin
-        assert (owner_q[dut.check_slot_q] == SlotChecking);
+      if (dut.u_front.check_q && dut.u_front.check_data_q) begin
+        assert (owner_q[dut.u_front.check_slot_q] == SlotChecking);
       end
-      assert (dut.used_q == owned);
+      assert (dut.u_front.used_q == owned);
 
       // Tie every owner to the packet state that holds it
       for (int slot = 0; slot < int'(Slots); slot++) begin
         if (owner_q[slot] == SlotReceiving) begin
-          assert (dut.busy_q && dut.slot_q == slot_index_t'(slot));
+          assert (dut.u_front.busy_q && dut.u_front.slot_q == slot_index_t'(slot));
         end
         if (owner_q[slot] == SlotChecking) begin
-          assert (dut.check_q && dut.check_data_q && dut.check_slot_q == slot_index_t'(slot));
+          assert (dut.u_front.check_q && dut.u_front.check_data_q && dut.u_front.check_slot_q == slot_index_t'(slot));
         end
         if (owner_q[slot] == SlotQueued) begin
           assert (pointer_t'(entry_distance(owner_entry_q[slot])) < queued);
@@ -319,41 +351,41 @@ module ring_rx_formal (
         end
         assert (owner_q[slot] <= SlotEngine);
       end
-      if (dut.busy_q) begin
-        assert (owner_q[dut.slot_q] == SlotReceiving);
+      if (dut.u_front.busy_q) begin
+        assert (owner_q[dut.u_front.slot_q] == SlotReceiving);
       end
-      if (dut.check_q && dut.check_data_q) begin
-        assert (owner_q[dut.check_slot_q] == SlotChecking);
+      if (dut.u_front.check_q && dut.u_front.check_data_q) begin
+        assert (owner_q[dut.u_front.check_slot_q] == SlotChecking);
       end
       for (int entry = 0; entry < int'(Entries); entry++) begin
         if (pointer_t'(entry_distance(entry_index_t'(entry))) < queued) begin
-          assert (!dut.entries_q[entry].bad);
-          if (!dut.entries_q[entry].skip) begin
-            assert (owner_q[dut.entries_q[entry].slot] == SlotQueued &&
-                    owner_entry_q[dut.entries_q[entry].slot] == entry_index_t'(entry));
+          assert (stored[entry].beam[7:4] == '0);
+          if (!stored[entry].skip) begin
+            assert (owner_q[stored_slot[entry]] == SlotQueued &&
+                    owner_entry_q[stored_slot[entry]] == entry_index_t'(entry));
           end
         end
       end
       if (pointer_t'(chosen - popped_q) < queued) begin
-        assert (dut.entries_q[chosen[EntryWidth-1:0]].beam == chosen_tag_q);
-        assert (dut.entries_q[chosen[EntryWidth-1:0]].skip == chosen_skip_q);
-        assert (chosen_skip_q || dut.entries_q[chosen[EntryWidth-1:0]].slot == chosen_slot_q);
+        assert (stored[chosen[EntryWidth-1:0]].beam == 8'(chosen_tag_q));
+        assert (stored[chosen[EntryWidth-1:0]].skip == chosen_skip_q);
+        assert (chosen_skip_q || stored_slot[chosen[EntryWidth-1:0]] == chosen_slot_q);
       end
-      if (dut.check_q) begin
-        assert (dut.check_fields_q.beam == 8'(check_tag_q) &&
-                dut.check_fields_q.kind == (check_skip_q ? 8'(RingSkip) : 8'(RingData)));
-        assert (dut.check_fields_q.stream == '0 && dut.check_fields_q.timestamp == '0);
+      if (dut.u_front.check_q) begin
+        assert (dut.u_front.check_fields_q.beam == 8'(check_tag_q) &&
+                dut.u_front.check_fields_q.kind == (check_skip_q ? 8'(RingSkip) : 8'(RingData)));
+        assert (dut.u_front.check_fields_q.stream == '0 && dut.u_front.check_fields_q.timestamp == '0);
       end
-      if (dut.busy_q) begin
-        assert (dut.fields_q.beam == 8'(packet_tag_q) && dut.fields_q.kind == 8'(RingData));
-        assert (dut.fields_q.stream == '0 && dut.fields_q.timestamp == '0);
+      if (dut.u_front.busy_q) begin
+        assert (dut.u_front.fields_q.beam == 8'(packet_tag_q) && dut.u_front.fields_q.kind == 8'(RingData));
+        assert (dut.u_front.fields_q.stream == '0 && dut.u_front.fields_q.timestamp == '0);
       end
-      if (dut.flit_q.sop) begin
-        assert (dut.flit_q.data[7:0] == (flit_skip_q ? 8'(RingSkip) : 8'(RingData)) &&
-                dut.flit_q.data[15:8] == 8'(flit_tag_q));
-        assert (dut.flit_q.data[FlitWidth-33:16] == '0);
+      if (dut.u_front.flit_q.sop) begin
+        assert (dut.u_front.flit_q.data[7:0] == (flit_skip_q ? 8'(RingSkip) : 8'(RingData)) &&
+                dut.u_front.flit_q.data[15:8] == 8'(flit_tag_q));
+        assert (dut.u_front.flit_q.data[FlitWidth-33:16] == '0);
       end else begin
-        assert (dut.flit_q.data == '0);
+        assert (dut.u_front.flit_q.data == '0);
       end
     end
   end

@@ -87,6 +87,28 @@ package ebc_ring_pkg;
     logic [17:0] threshold_n;
   } unit_cfg_t;
 
+  // Header entry of a receive queue, as its entry stores keep it. A packet
+  // whose kind, beam, stream or timestamp offset no build accepts keeps beam
+  // 8'hFF, so that the engine drops it.
+  typedef struct packed {
+    unit_t       unit_next;
+    logic [7:0]  hops;
+    logic [7:0]  flags;
+    logic [7:0]  contributors;
+    logic [15:0] stream_epoch;
+    logic [15:0] beam_epoch;
+    logic [7:0]  chunk;
+    logic [7:0]  log2n;
+    unit_t       unit;
+    stream_id_t  stream;
+    logic [7:0]  beam;
+    logic        skip;
+  } rx_entry_t;
+
+  // Entry stores of a receive queue, each with a slice of every entry
+  localparam int unsigned RxEntryPieces = 4;
+  localparam int unsigned RxPieceBits = ($bits(rx_entry_t) + RxEntryPieces - 1) / RxEntryPieces;
+
   // Clear the CRC and the reserved bits of a header. The engines keep neither,
   // so that synthesis removes their flops.
   function automatic ring_hdr_t header_fields(ring_hdr_t header);

@@ -683,13 +683,13 @@ module tb_ring;
       seen_queue_ded++;
       record_queue_error();
     end
-    slots = $countones(dut.g_engine[0].u_rx.used_q);
+    slots = $countones(dut.g_engine[0].u_rx.u_front.used_q);
     if (dut.g_engine[0].u_engine.due_pass) due_catch_ups++;
     if (count >= hold_from && count < hold_to && dut.g_engine[0].u_engine.waiting_q[0][0] == '0)
       hold_gaps++;
     if (slots > most_slots) most_slots = slots;
-    if (int'(dut.g_engine[0].u_rx.fill_q) > most_entries)
-      most_entries = int'(dut.g_engine[0].u_rx.fill_q);
+    if (int'(dut.g_engine[0].u_rx.u_front.fill_q) > most_entries)
+      most_entries = int'(dut.g_engine[0].u_rx.u_front.fill_q);
   endfunction
 
   // Advance one core cycle: sample at the falling edge, then drive
