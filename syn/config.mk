@@ -148,6 +148,54 @@ EBC_MODULE_control_beam_bank := ebc_beam_bank
 EBC_PARAMS_control_beam_bank := NumStreams=$(EBC_NumStreams) MaxLog2N=$(EBC_MaxLog2N) \
   SkewRows=$(EBC_SkewRows)
 
+# Receive queue depth of the build, as rx_queue_depth in ebc_ring_pkg gives it
+EBC_RxDepth := $(shell awk -v log2n=$(EBC_MaxLog2N) -v rows=$(EBC_SkewRows) ' \
+  $$1 == "localparam" && $$5 == "=" { value[$$4] = $$6 + 0 } \
+  $$4 == "CatchUpFlows" { flows_per = $$6 + 0 } \
+  END { \
+    split("RingWaitCycles SlotsPerPeriod SlotCycles DeadlineCap RowSamples RingReadyMargin " \
+      "ReleaseLengths ChunkSamples MaxStreams CatchUpPassCycles", names); \
+    for (name in names) if (!(names[name] in value)) exit 1; \
+    wait = int((value["RingWaitCycles"] * value["SlotsPerPeriod"] + value["SlotCycles"] - 1) / \
+      value["SlotCycles"]); \
+    limit = value["DeadlineCap"]; \
+    row_limit = value["RowSamples"] * rows - (value["RingReadyMargin"] + wait + 1); \
+    bank_limit = (value["ReleaseLengths"] - 2) * 2 ^ log2n - \
+      (value["RingReadyMargin"] - value["ChunkSamples"]) - wait - 1; \
+    if (row_limit < limit) limit = row_limit; \
+    if (bank_limit < limit) limit = bank_limit; \
+    units = int(limit / value["ChunkSamples"]) + 2; \
+    flows = flows_per * value["MaxStreams"]; \
+    cycles = value["ChunkSamples"] * value["SlotCycles"] / value["SlotsPerPeriod"]; \
+    packets = flows + 4 + int((units * value["CatchUpPassCycles"] * flows * flows + cycles - 1) / cycles); \
+    depth = 1; while (depth < packets) depth *= 2; print depth }' \
+  $(EBC_TREE)/rtl/pkg/ebc_pkg.sv $(EBC_TREE)/rtl/ring/ebc_ring_pkg.sv)
+ifeq ($(EBC_RxDepth),)
+  $(error syn/config.mk: the receive queue depth could not be computed from the packages)
+endif
+
+# Partitions of the ring's receive queue. The four entry stores of each
+# queue have the same parameters, so ring_rx_entries stands for all of them.
+EBC_RING_RX_PARTITIONS := ring_rx ring_rx_front ring_rx_entries ring_rx_arrival
+EBC_PARTITIONS += $(EBC_RING_RX_PARTITIONS)
+EBC_UNITS += $(EBC_RING_RX_PARTITIONS)
+
+EBC_MODULE_ring_rx := ebc_ring_rx
+EBC_PARAMS_ring_rx := Slots=$(EBC_RxDepth) Entries=$(EBC_RxDepth)
+EBC_BLACKBOXES_ring_rx := ebc_ring_rx_front ebc_ring_rx_entries ebc_ring_rx_arrival
+EBC_MODULE_ring_rx_front := ebc_ring_rx_front
+EBC_PARAMS_ring_rx_front := $(EBC_PARAMS_ring_rx)
+EBC_MODULE_ring_rx_entries := ebc_ring_rx_entries
+EBC_PARAMS_ring_rx_entries := Entries=$(EBC_RxDepth)
+EBC_MODULE_ring_rx_arrival := ebc_ring_rx_arrival
+EBC_PARAMS_ring_rx_arrival := $(EBC_PARAMS_ring_rx)
+
+# Raise the memory limit for the entry stores, whose 128 entries of 49 bits
+# in the default build stay in flops (see the limit of the ring below)
+ifeq ($(EBC_UNIT),ring_rx_entries)
+  export SYNTH_MEMORY_MAX_BITS = 8192
+endif
+
 ifeq ($(EBC_MODULE_$(EBC_UNIT)),)
   $(error EBC_UNIT=$(EBC_UNIT) is not one of: $(EBC_UNITS))
 endif
@@ -188,7 +236,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Raise the memory limit for the ring and the top that holds it. The header
-# entries of each receive queue (up to 128 of 213 bits) stay in flops,
+# entries of each receive queue (up to 128 of 217 bits) stay in flops,
 # because the engine reads the entry at the pick pointer in the cycle after
 # it moves the pointer, and a rewind sends the pointer back to the oldest
 # entry, so a RAM read could not start early enough.

@@ -21,6 +21,10 @@ synth_partitions = resampler_own resampler_mac resampler_window resampler_coef p
   packetizer_stage fft_own $(foreach stage,$(1),fft_stage$(stage)) \
   $(foreach stage,$(2),fft_twiddle$(stage)) fft_reorder control_own control_table_port \
   control_counters control_commit control_stream_bank control_beam_bank
+
+# Partitions of the ring's receive queue
+synth_partitions += ring_rx ring_rx_front ring_rx_entries ring_rx_arrival
+
 SYNTH_PARTITIONS_default := $(call synth_partitions,1 2 3 4 5 6 7 8 9 10 11 12 13,1 3 5 7 9 11)
 SYNTH_PARTITIONS_reduced := $(call synth_partitions,4 5 6 7 8 9 10 11 12 13,5 7 9 11)
 SYNTH_PARTITIONS ?= $(SYNTH_PARTITIONS_$(SYNTH_BUILD))

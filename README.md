@@ -253,7 +253,8 @@ Features not built yet:
 - A receive header is kept in flops, not in a SECDED RAM, because the engine
   reads the head entry in the cycle after it moves the pick pointer and a
   rewind moves it back to the oldest entry. The flow's memory limit is raised
-  for the ring and the top in `syn/config.mk` for that reason. A double-bit
+  for the ring, the top and the receive queue's entry stores in
+  `syn/config.mk` for that reason. A double-bit
   error in a receive header therefore has no rule and no test.
 
 Targets not met or not measured:
@@ -281,9 +282,14 @@ Targets not met or not measured:
   first channel ahead of the grant dropped the open packet. Not laid out on
   this release's RTL: `packetizer_region` and `packetizer_spectrum`, which
   need 9 to 16 GB in detailed routing and must run alone, and `pfb_own`,
-  `packetizer_own` and `control_own`, which miss their port budget. The ring
-  has no partitions (its receive queues and beam lanes are each past 40,000
-  cells with no submodule to split at), and the reduced skew buffer spent
+  `packetizer_own` and `control_own`, which miss their port budget. Each
+  receive queue of the ring is split into the partitions `ring_rx`,
+  `ring_rx_front`, `ring_rx_entries` and `ring_rx_arrival`, which meet their
+  port budget after synthesis (`make synth-<partition>
+  SYNTH_BUILD=reduced`) and are not laid out yet. `ring_rx` has 32,767 cells
+  with 144 macros, more than any partition laid out so far. The rest of the
+  ring has no partitions (its beam lanes are past 40,000 cells with no
+  submodule to split at), and the reduced skew buffer spent
   more than four hours in clock tree synthesis in an earlier run
   (`syn/README.rst`, Layout).
 - The whole default build is at least 2,680,555 cells and 2,061 macros and
