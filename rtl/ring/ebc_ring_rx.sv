@@ -51,6 +51,7 @@ module ebc_ring_rx #(
   localparam int unsigned SlotBits = $clog2(Slots);
   localparam int unsigned Depth = Slots * RingPayloadFlits;
   localparam int unsigned AddrWidth = $clog2(Depth);
+  localparam int unsigned EntryWidth = $bits(rx_entry_t);
   localparam int unsigned PieceBits = RxEntryPieces * RxPieceBits;
 
   logic                                            ram_ready;
@@ -148,8 +149,10 @@ module ebc_ring_rx #(
 
   // Rebuild the header of the entry at the pick pointer
   assign head_bits  = piece_head;
-  assign head_entry = head_bits[$bits(rx_entry_t)-1:0];
+  assign head_entry = head_bits[EntryWidth-1:0];
 
+  // Give the kind as the skip bit alone, because RingData is 0 and RingSkip
+  // is 1, so that the header leaves the stores through wires only
   always_comb begin
     head_o = '0;
     head_o.kind = 8'(head_entry.skip);
@@ -169,9 +172,7 @@ module ebc_ring_rx #(
 
   // The stores move their pointers together, so the arrival store alone
   // gives the queue state
-  assign unused_pieces = ^{piece_valid, piece_entry, piece_oldest, head_bits[PieceBits-1:$bits(
-      rx_entry_t
-  )]};
+  assign unused_pieces = ^{piece_valid, piece_entry, piece_oldest, head_bits[PieceBits-1:EntryWidth]};
 
   // Store the payload rows. The row path gives each read one cycle ahead,
   // and the RAM registers both ports per bank, because its 16 or 32 banks
@@ -203,7 +204,7 @@ module ebc_ring_rx #(
   assign ecc_o = ram_err;
   assign init_done_o = ram_ready;
 
-  `EBC_ASSERT_INIT(pieces_a, PieceBits >= $bits(rx_entry_t))
+  `EBC_ASSERT_INIT(pieces_a, PieceBits >= EntryWidth && RingData == 0 && RingSkip == 1)
   `EBC_ASSERT_NEVER(rd_slot_range_a, rd_en_i && 32'(rd_slot_i) >= Slots, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(read_too_early_a, rd_en_i && !ram_ready, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(pieces_apart_a, piece_valid != {RxEntryPieces{head_valid_o}}, clk_i, rst_ni)
