@@ -1422,8 +1422,8 @@ the four entry stores and of the arrival store to the harness's counts, and
 tying the header in progress and in the check stage to the harness's tag.
 Deeper induction with ``smtbmc yices`` did not finish in 5 minutes. At 8
 slots and 16 entries ``make formal-ring_rx`` passed in 37 s with 18 s of
-processor time, at a load average of about 12. At the former size of 16 slots and 32 entries the proof
-passed in 288 s when it was run alone and in 474 s with ``make
+processor time, at a load average of about 12. At the former size of 16
+slots and 32 entries the proof passed in 288 s when it was run alone and in 474 s with ``make
 formal-ring_rx`` beside another proof, but in ``make -j2 formal`` it ran past
 540 s. At a load average of 19 ``make formal-ring_rx`` passed after 1,564 s
 with 397 s of processor time, and ``packetizer_region_data`` passed after

@@ -254,8 +254,8 @@ Features not built yet:
   reads the head entry in the cycle after it moves the pick pointer and a
   rewind moves it back to the oldest entry. The flow's memory limit is raised
   for the ring, the top and the receive queue's entry stores in
-  `syn/config.mk` for that reason. A double-bit
-  error in a receive header therefore has no rule and no test.
+  `syn/config.mk` for that reason. A double-bit error in a receive header
+  therefore has no rule and no test.
 
 Targets not met or not measured:
 
