@@ -253,8 +253,9 @@ Features not built yet:
 - A receive header is kept in flops, not in a SECDED RAM, because the engine
   reads the head entry in the cycle after it moves the pick pointer and a
   rewind moves it back to the oldest entry. The flow's memory limit is raised
-  for the ring and the top in `syn/config.mk` for that reason. A double-bit
-  error in a receive header therefore has no rule and no test.
+  for the ring, the top and the receive queue's entry stores in
+  `syn/config.mk` for that reason. A double-bit error in a receive header
+  therefore has no rule and no test.
 
 Targets not met or not measured:
 
