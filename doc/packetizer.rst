@@ -84,8 +84,9 @@ the size of the beam region (see Beam packets).
 Assembly
 --------
 
-A stream opens a packet on a channel with ``chunk_first`` and takes the format,
-length, epoch and chunk index from it. Channels are shifted into a 512-bit
+The channels are registered at the port, and a stream opens a packet on a
+channel with ``chunk_first`` and takes the format, length, epoch and chunk
+index from it. Channels are shifted into a 512-bit
 register from the top, so after 32 channels (8+8) or 64 channels (4+4) channel
 0 of the beat sits in the lowest bits. A full beat moves to a holding register
 that waits for the FIFO write port, and the register starts on the next beat.
@@ -93,7 +94,7 @@ The flags of all 448 channels are ORed into the header flags. The packet closes
 on the channel with ``chunk_last``, which is also the last channel of the last
 beat.
 
-Space is reserved one to ``NumStreams`` cycles after ``chunk_first``, one stream
+Space is reserved two to ``NumStreams`` + 1 cycles after ``chunk_first``, one stream
 per cycle with the lowest stream number first. A reservation needs 15 free beats
 (8+8) or 8 (4+4) and a free entry in an order queue of 2 x ``NumStreams``
 packets. Without them the whole chunk is dropped and counted, and the stream
@@ -237,9 +238,19 @@ a whole packet at a time, and issues one read per cycle. A beam turn goes to
 the engines in turn as well. A complete dump
 packet takes every other turn while other packets wait, and the antenna and
 beam regions keep their own turns among the rest, so without dumps the order
-is the same as in a build without the dump region. A stage of six beats in flops covers the two-cycle
-read latency and drives TDATA, which stays stable while TVALID is high and
-TREADY low. With TREADY high, packets leave back to back at one beat per cycle.
+is the same as in a build without the dump region.
+
+The reader picks the next packet one cycle ahead of its pop, and the pop, the
+freed beats of a void packet and the start of the read come from registers.
+A region whose head is being popped cannot be picked in that cycle, because
+its head has not yet moved. The read words are registered, a stage of six
+beats in flops (``ebc_fifo_sync``) covers the three-cycle read latency, and two
+output registers after the stage drive TDATA, which stays stable while TVALID
+is high and TREADY low. The stage is popped whenever the second output
+register is free, so TREADY reaches only flops. With TREADY high, packets
+leave back to back at one beat per cycle. The exception is a run of one-beat
+packets of one region (skip headers of the beam banks) while no other region
+has a complete packet, which leaves at one beat per two cycles.
 
 .. list-table::
    :header-rows: 1
@@ -248,7 +259,7 @@ TREADY low. With TREADY high, packets leave back to back at one beat per cycle.
      - Value
      - Source
    * - Header on TDATA after the chunk's last channel, idle output
-     - 11 cycles
+     - 15 cycles
      - ``make test-packetizer``, case ``plain``
    * - Load with four streams in 8+8, no beams
      - 60 beats per 896 cycles (2.048 us)

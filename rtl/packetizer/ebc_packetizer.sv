@@ -91,6 +91,11 @@ module ebc_packetizer #(
   frame_flags_t                                        flags_q             [NumStreams];
   fields_t                                             closing_q           [NumStreams];
 
+  // Channels and slot strobe one cycle after the port
+  logic         [     NumStreams-1:0]                  chan_valid_q;
+  chan_t        [     NumStreams-1:0]                  chan_q;
+  logic                                                slot_q;
+
   // Stream packets in the antenna region
   logic         [     NumStreams-1:0]                  start;
   logic         [     NumStreams-1:0]                  take;
@@ -134,24 +139,38 @@ module ebc_packetizer #(
 
   // Read side
   logic                                                descriptor_valid;
-  logic                                                descriptor_pop;
+  logic                                                descriptor_pop_q;
   logic                                                descriptor_void;
   logic         [      SizeWidth-1:0]                  descriptor_size;
   logic         [        SizeWidth:0]                  antenna_free;
+  logic         [      SizeWidth-1:0]                  skip_antenna_q;
   logic                                                read_active_q;
+  logic                                                read_active_d;
   logic         [  ReadSizeWidth-1:0]                  read_left_q;
+  logic         [  ReadSizeWidth-1:0]                  read_left_d;
   logic                                                read_issue;
-  logic         [      SizeWidth-1:0]                  skip_size;
   logic                                                read_last;
+  logic                                                read_start;
   logic         [                1:0]                  tag_valid_q;
   logic         [                1:0]                  tag_last_q;
   logic                                                ram_rd_valid;
   logic         [       OutWidth-1:0]                  ram_rd_data;
-  logic                                                stage_ready;
+  logic                                                stage_write_q;
+  logic         [     StageWidth-1:0]                  stage_word_q;
+  logic                                                stage_pop;
+  logic                                                stage_valid;
   logic         [     StageWidth-1:0]                  stage_head;
   logic         [StageLevelWidth-1:0]                  stage_level;
+  logic         [StageLevelWidth-1:0]                  stage_fill_q;
   logic         [StageLevelWidth-1:0]                  stage_claimed_q;
+  logic         [StageLevelWidth-1:0]                  stage_claimed_d;
   logic                                                stage_write_ready;
+  logic                                                out_head_valid_q;
+  logic         [     StageWidth-1:0]                  out_head_q;
+  logic                                                out_spare_valid_q;
+  logic         [     StageWidth-1:0]                  out_spare_q;
+  logic                                                out_taken;
+  logic                                                init_done_q;
 
   // Beam region
   logic                                                beam_init_done;
@@ -161,19 +180,28 @@ module ebc_packetizer #(
   logic         [       OutWidth-1:0]                  beam_read_data;
   logic         [                1:0]                  tag_beam_q;
   logic                                                beam_desc_valid;
-  logic                                                beam_desc_pop;
+  logic                                                beam_desc_pop_q;
   logic                                                beam_desc_void;
   logic         [      SizeWidth-1:0]                  beam_desc_size;
   logic                                                read_beam_q;
   logic         [       OutWidth-1:0]                  stage_data;
   logic                                                last_beam_q;
-  logic                                                pick_beam;
-  logic                                                pick_any;
-  logic                                                pick_void;
-  logic         [  ReadSizeWidth-1:0]                  pick_size;
+
+  // Pick of the next packet and its pop a cycle later
+  logic                                                antenna_ready;
+  logic                                                beam_ready;
+  logic                                                spec_ready;
   logic                                                other_valid;
   logic                                                pick_window;
+  logic                                                pick_any;
+  logic                                                pick_antenna;
+  logic                                                pick_beam;
   logic                                                pick_spec;
+  logic                                                popped_any;
+  logic                                                popped_void;
+  logic         [  ReadSizeWidth-1:0]                  popped_size;
+
+  // Spectrometer region
   logic                                                last_spec_q;
   logic                                                read_spec_q;
   logic         [                1:0]                  tag_spec_q;
@@ -182,17 +210,18 @@ module ebc_packetizer #(
   ecc_event_t   [                3:0]                  region_ecc;
   ecc_event_t                                          merged_ecc;
   logic                                                spec_desc_valid;
-  logic                                                spec_desc_pop;
+  logic                                                spec_desc_pop_q;
   logic                                                spec_desc_void;
   logic         [  ReadSizeWidth-1:0]                  spec_desc_size;
   logic         [    ReadSizeWidth:0]                  spec_free;
+  logic         [  ReadSizeWidth-1:0]                  skip_spec_q;
   logic                                                spec_read_valid;
   logic         [       OutWidth-1:0]                  spec_read_data;
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_stream
     chan_t channel;
 
-    assign channel = chan_i[s];
+    assign channel = chan_q[s];
 
     // Keep the waiting header's fields when the region closes over them
     logic keep_closing;
@@ -213,12 +242,12 @@ module ebc_packetizer #(
     ebc_packetizer_decide #(
         .CountWidth(CountWidth9)
     ) u_decide (
-        .valid_i   (chan_valid_i[s]),
+        .valid_i   (chan_valid_q[s]),
         .first_i   (first[s]),
         .last_i    (last[s]),
         .enable_i  (1'b1),
         .ready_i   (ram_init_done),
-        .slot_i    (time_i.slot),
+        .slot_i    (slot_q),
         .open_i    (region_open[s]),
         .granted_i (region_granted[s]),
         .count_i   (region_count[s]),
@@ -271,6 +300,23 @@ module ebc_packetizer #(
     end
   end
 
+  // Register the channels at the port, because the region takes the packet
+  // size in the cycle of the first channel. A channel that arrives before the
+  // antenna RAM is clear is dropped here, as the region would have dropped it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chan_valid_q <= '0;
+      slot_q <= 1'b0;
+    end else begin
+      chan_valid_q <= ram_init_done ? chan_valid_i : '0;
+      slot_q <= time_i.slot;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    chan_q <= chan_i;
+  end
+
   // Assemble the chunks into beats in the antenna region
   ebc_packetizer_region #(
       .NumStreams     (NumStreams),
@@ -283,8 +329,8 @@ module ebc_packetizer #(
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .enable_i       (1'b1),
-      .slot_i         (time_i.slot),
-      .valid_i        (chan_valid_i),
+      .slot_i         (slot_q),
+      .valid_i        (chan_valid_q),
       .first_i        (first),
       .last_i         (last),
       .half_i         (half),
@@ -314,7 +360,7 @@ module ebc_packetizer #(
       .init_done_o    (ram_init_done),
       .ecc_o          (antenna_ecc),
       .desc_valid_o   (descriptor_valid),
-      .desc_pop_i     (descriptor_pop),
+      .desc_pop_i     (descriptor_pop_q),
       .desc_void_o    (descriptor_void),
       .desc_size_o    (descriptor_size),
       .read_en_i      (read_issue && !read_beam_q && !read_spec_q),
@@ -395,7 +441,7 @@ module ebc_packetizer #(
       .init_done_o (beam_init_done),
       .ecc_o       (beam_ecc),
       .desc_valid_o(beam_desc_valid),
-      .desc_pop_i  (beam_desc_pop),
+      .desc_pop_i  (beam_desc_pop_q),
       .desc_void_o (beam_desc_void),
       .desc_size_o (beam_desc_size),
       .read_en_i   (read_issue && read_beam_q),
@@ -422,7 +468,7 @@ module ebc_packetizer #(
         .init_done_o (spec_init_done),
         .ecc_o       (spec_ecc),
         .desc_valid_o(spec_desc_valid),
-        .desc_pop_i  (spec_desc_pop),
+        .desc_pop_i  (spec_desc_pop_q),
         .desc_void_o (spec_desc_void),
         .desc_size_o (spec_desc_size),
         .read_en_i   (read_issue && read_spec_q),
@@ -442,7 +488,7 @@ module ebc_packetizer #(
     assign spec_drop_o = '0;
 
     logic unused_spec;
-    assign unused_spec = ^{spec_valid_i, spec_i, spec_desc_pop, spec_free};
+    assign unused_spec = ^{spec_valid_i, spec_i, spec_desc_pop_q, spec_free};
   end
 
   // Place the regions' addresses one above the other
@@ -477,50 +523,89 @@ module ebc_packetizer #(
   // Read whole packets from the regions, taking turns, and skip void ones.
   // A spectrometer packet takes every other turn, and the antenna and beam
   // regions alternate among the rest as they do without it.
-  assign other_valid = descriptor_valid || beam_desc_valid;
-  assign pick_window = !read_active_q || (read_issue && read_last);
-  assign pick_any = (other_valid || spec_desc_valid) && pick_window;
-  assign pick_spec = spec_desc_valid && (!other_valid || !last_spec_q);
-  assign pick_beam = !pick_spec && beam_desc_valid && (!descriptor_valid || !last_beam_q);
-  assign descriptor_pop = pick_any && !pick_spec && !pick_beam;
-  assign beam_desc_pop = pick_any && pick_beam;
-  assign spec_desc_pop = pick_any && pick_spec;
+  //
+  // Pick from the heads a cycle ahead and pop from registers, so that no
+  // region output reaches a region input in the same cycle. A head whose pop
+  // is under way has not moved yet and is left out. The window is that of the
+  // next cycle, so a pop still falls in or after the last read before it.
+  assign antenna_ready = descriptor_valid && !descriptor_pop_q;
+  assign beam_ready = beam_desc_valid && !beam_desc_pop_q;
+  assign spec_ready = spec_desc_valid && !spec_desc_pop_q;
+  assign other_valid = antenna_ready || beam_ready;
+  assign pick_any = (other_valid || spec_ready) && pick_window;
+  assign pick_spec = spec_ready && (!other_valid || !last_spec_q);
+  assign pick_beam = !pick_spec && beam_ready && (!antenna_ready || !last_beam_q);
+  assign pick_antenna = pick_any && !pick_spec && !pick_beam;
+
+  // Take the popped descriptor from its source. The beam banks may show the
+  // other engine's head after the pick, so every source is read in the pop cycle.
+  assign popped_any = descriptor_pop_q || beam_desc_pop_q || spec_desc_pop_q;
   always_comb begin
-    if (pick_spec) begin
-      pick_void = spec_desc_void;
-      pick_size = spec_desc_size;
-    end else if (pick_beam) begin
-      pick_void = beam_desc_void;
-      pick_size = ReadSizeWidth'(beam_desc_size);
+    if (spec_desc_pop_q) begin
+      popped_void = spec_desc_void;
+      popped_size = spec_desc_size;
+    end else if (beam_desc_pop_q) begin
+      popped_void = beam_desc_void;
+      popped_size = ReadSizeWidth'(beam_desc_size);
     end else begin
-      pick_void = descriptor_void;
-      pick_size = ReadSizeWidth'(descriptor_size);
+      popped_void = descriptor_void;
+      popped_size = ReadSizeWidth'(descriptor_size);
     end
   end
-  assign skip_size = descriptor_pop && descriptor_void ? descriptor_size : '0;
-  assign antenna_free = (SizeWidth + 1)'(read_issue && !read_beam_q && !read_spec_q) +
-      (SizeWidth + 1)'(skip_size);
-  assign spec_free = (ReadSizeWidth + 1)'(spec_desc_pop && spec_desc_void ? spec_desc_size : '0) +
-      (ReadSizeWidth + 1)'(read_issue && read_spec_q);
+  assign read_start = popped_any && !popped_void;
 
   assign read_issue = read_active_q && 32'(stage_claimed_q) < StageDepth;
-  assign read_last = read_left_q == ReadSizeWidth'(LastBeat);
+  assign read_last  = read_left_q == ReadSizeWidth'(LastBeat);
+
+  // Step the read of the current packet
+  always_comb begin
+    read_active_d = read_active_q;
+    read_left_d   = read_left_q;
+    if (read_issue) begin
+      read_left_d = read_left_q - 1'b1;
+      if (read_last) begin
+        read_active_d = 1'b0;
+      end
+    end
+    if (read_start) begin
+      read_active_d = 1'b1;
+      read_left_d   = popped_size;
+    end
+  end
+
+  // Open the window when the next cycle is idle or issues the last read
+  assign stage_claimed_d = stage_claimed_q + StageLevelWidth'(read_issue) -
+      StageLevelWidth'(stage_pop);
+  assign pick_window = !read_active_d ||
+      (read_left_d == ReadSizeWidth'(LastBeat) && 32'(stage_claimed_d) < StageDepth);
+
+  // Free the beats of a read, or of a void packet in the cycle of its pop
+  assign antenna_free = (SizeWidth + 1)'(read_issue && !read_beam_q && !read_spec_q) +
+      (SizeWidth + 1)'(skip_antenna_q);
+  assign spec_free = (ReadSizeWidth + 1)'(skip_spec_q) +
+      (ReadSizeWidth + 1)'(read_issue && read_spec_q);
 
   // Count claimed stage entries
-  // The count stands for the stage level plus the two reads in flight. It is
-  // kept here so that the read issue and the pops start at flops and not at
+  // The count stands for the stage level plus the three words in flight. It
+  // is kept here so that the read issue and the pops start at flops and not at
   // the stage's level port.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_claimed_q <= '0;
+      stage_fill_q <= '0;
     end else begin
-      stage_claimed_q <= stage_claimed_q + StageLevelWidth'(read_issue) -
-          StageLevelWidth'(stage_ready);
+      stage_claimed_q <= stage_claimed_d;
+      stage_fill_q <= stage_fill_q + StageLevelWidth'(stage_write_q) - StageLevelWidth'(stage_pop);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      descriptor_pop_q <= 1'b0;
+      beam_desc_pop_q <= 1'b0;
+      spec_desc_pop_q <= 1'b0;
+      skip_antenna_q <= '0;
+      skip_spec_q <= '0;
       read_active_q <= 1'b0;
       read_left_q <= '0;
       tag_valid_q <= '0;
@@ -532,23 +617,25 @@ module ebc_packetizer #(
       last_beam_q <= 1'b0;
       last_spec_q <= 1'b0;
     end else begin
-      if (read_issue) begin
-        read_left_q <= read_left_q - 1'b1;
-        if (read_last) begin
-          read_active_q <= 1'b0;
-        end
-      end
+      // Pop the picked head next cycle
+      descriptor_pop_q <= pick_antenna;
+      beam_desc_pop_q <= pick_any && pick_beam;
+      spec_desc_pop_q <= pick_any && pick_spec;
+      skip_antenna_q <= pick_antenna && descriptor_void ? descriptor_size : '0;
+      skip_spec_q <= pick_any && pick_spec && spec_desc_void ? spec_desc_size : '0;
       if (pick_any && !pick_spec) begin
         last_beam_q <= pick_beam;
       end
       if (pick_any) begin
         last_spec_q <= pick_spec;
       end
-      if (pick_any && !pick_void) begin
-        read_active_q <= 1'b1;
-        read_left_q   <= pick_size;
-        read_beam_q   <= pick_beam;
-        read_spec_q   <= pick_spec;
+
+      // Start and step the read
+      read_active_q <= read_active_d;
+      read_left_q   <= read_left_d;
+      if (read_start) begin
+        read_beam_q <= beam_desc_pop_q;
+        read_spec_q <= spec_desc_pop_q;
       end
       tag_valid_q <= {tag_valid_q[0], read_issue};
       tag_last_q  <= {tag_last_q[0], read_issue && read_last};
@@ -567,6 +654,19 @@ module ebc_packetizer #(
     end
   end
 
+  // Register the read word ahead of the stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_write_q <= 1'b0;
+    end else begin
+      stage_write_q <= tag_valid_q[1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stage_word_q <= {tag_last_q[1], stage_data};
+  end
+
   // Absorb the RAM read latency
   ebc_fifo_sync #(
       .Width(StageWidth),
@@ -575,25 +675,68 @@ module ebc_packetizer #(
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .clear_i   (1'b0),
-      .wr_valid_i(tag_valid_q[1]),
+      .wr_valid_i(stage_write_q),
       .wr_ready_o(stage_write_ready),
-      .wr_data_i ({tag_last_q[1], stage_data}),
-      .rd_valid_o(m_axis_tvalid_o),
-      .rd_ready_i(stage_ready),
+      .wr_data_i (stage_word_q),
+      .rd_valid_o(stage_valid),
+      .rd_ready_i(stage_pop),
       .rd_data_o (stage_head),
       .level_o   (stage_level)
   );
 
-  assign stage_ready = m_axis_tvalid_o && m_axis_tready_i;
-  // Hold TLAST low without a beat, because the stage's words are not reset
-  assign m_axis_tlast_o = m_axis_tvalid_o && stage_head[OutWidth];
-  assign m_axis_tdata_o = stage_head[OutWidth-1:0];
+  // Drive the output from two registers, the head and a spare. The stage is
+  // popped from flops alone whenever the spare is free, because TREADY may not
+  // reach the stage's read port in the same cycle. With the head taken in every
+  // cycle, one register stays full and beats leave back to back.
+  assign stage_pop = stage_fill_q != '0 && !out_spare_valid_q;
+  assign out_taken = out_head_valid_q && m_axis_tready_i;
 
-  assign init_done_o = ram_init_done && beam_init_done && spec_init_done;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_head_valid_q  <= 1'b0;
+      out_spare_valid_q <= 1'b0;
+    end else if (stage_pop) begin
+      if (out_head_valid_q && !out_taken) begin
+        out_spare_valid_q <= 1'b1;
+      end
+      out_head_valid_q <= 1'b1;
+    end else if (out_taken) begin
+      out_head_valid_q  <= out_spare_valid_q;
+      out_spare_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_pop) begin
+      if (out_head_valid_q && !out_taken) begin
+        out_spare_q <= stage_head;
+      end else begin
+        out_head_q <= stage_head;
+      end
+    end else if (out_taken && out_spare_valid_q) begin
+      out_head_q <= out_spare_q;
+    end
+  end
+
+  assign m_axis_tvalid_o = out_head_valid_q;
+  // Hold TLAST low without a beat, because the output words are not reset
+  assign m_axis_tlast_o  = out_head_valid_q && out_head_q[OutWidth];
+  assign m_axis_tdata_o  = out_head_q[OutWidth-1:0];
+
+  // Register the done flag, whose parts come from the three regions
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= ram_init_done && beam_init_done && spec_init_done;
+    end
+  end
+
+  assign init_done_o = init_done_q;
 
   // Fields this unit does not read
   logic unused_fields;
-  assign unused_fields = ^{time_i.locked, chan_i};
+  assign unused_fields = time_i.locked;
 
   `EBC_ASSERT_HANDSHAKE(axis_hold_a, m_axis_tvalid_o, m_axis_tready_i, {
                         m_axis_tdata_o, m_axis_tlast_o}, clk_i, rst_ni)
@@ -605,9 +748,25 @@ module ebc_packetizer #(
   `EBC_ASSERT_NEVER(spec_and_beam_a, read_spec_q && read_beam_q, clk_i, rst_ni)
   `EBC_ASSERT(tag_matches_beam_a, (tag_valid_q[1] && tag_beam_q[1]) == beam_read_valid, clk_i,
               rst_ni)
-  `EBC_ASSERT_NEVER(stage_overflow_a, tag_valid_q[1] && !stage_write_ready, clk_i, rst_ni)
-  `EBC_ASSERT(stage_claimed_a,
-              32'(stage_claimed_q) == 32'(stage_level) + 32'(tag_valid_q[0]) + 32'(tag_valid_q[1]),
+  `EBC_ASSERT_NEVER(stage_overflow_a, stage_write_q && !stage_write_ready, clk_i, rst_ni)
+  `EBC_ASSERT(
+      stage_claimed_a,
+      32'(stage_claimed_q) == 32'(stage_level) + 32'(tag_valid_q[0]) + 32'(tag_valid_q[1]) + 32'(stage_write_q),
+      clk_i, rst_ni)
+  `EBC_ASSERT(stage_fill_a, stage_fill_q == stage_level && (stage_fill_q != '0) == stage_valid,
               clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(spare_without_head_a, out_spare_valid_q && !out_head_valid_q, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(
+      pop_empty_a,
+      (descriptor_pop_q && !descriptor_valid) || (beam_desc_pop_q && !beam_desc_valid) || (spec_desc_pop_q && !spec_desc_valid),
+      clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(pop_outside_window_a,
+                    popped_any && read_active_q && !(read_issue && read_last), clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(antenna_head_moved_a,
+                    descriptor_pop_q && (descriptor_void ? descriptor_size : '0) != skip_antenna_q,
+                    clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(spec_head_moved_a,
+                    spec_desc_pop_q && (spec_desc_void ? spec_desc_size : '0) != skip_spec_q,
+                    clk_i, rst_ni)
 
 endmodule
