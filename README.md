@@ -262,8 +262,8 @@ Targets not met or not measured:
   port registers were added. The registers add latency, and a cycle between
   packets only in a run of one-beat packets of one region (see Weaknesses
   found and not fixed). The unit case `back_to_back` and the top-level tests
-  `top_output_absorb`, `top_output_ready` and `top_output_spec_drop` pass on
-  the final RTL.
+  `top_output_absorb`, `top_output_ready`, `top_output_spec_drop` and
+  `ring_output_ready` pass on the final RTL.
 - Synthesis: every unit of both builds meets timing (see Measured results),
   but two own-logic partitions of the reduced build miss their port
   budget (`make synth-<partition> SYNTH_BUILD=reduced`): `pfb_own`
@@ -301,9 +301,11 @@ Targets not met or not measured:
   been synthesized from this RTL. `make netlist-top-test NETLIST_BUILD=reduced`
   ran `top_basic` on the reduced harness with the netlist of each of the 12
   reduced units in place, a few units at a time, and every run passed (48
-  packets of both streams equal to the model). The netlists of the control
-  block and the packetizer were checked again on the final RTL, together in
-  one run, and both also pass `make netlist-xcheck`. `top_basic` forms no beam and leaves the spectrometer off, so its beam and
+  packets of both streams equal to the model). The netlist of the control
+  block was checked together with the packetizer's netlist of the RTL before
+  its port registers, and the packetizer's netlist of the final RTL was
+  checked again alone (`make netlist-top-test NETLIST_UNIT=packetizer`). Both
+  also pass `make netlist-xcheck`. `top_basic` forms no beam and leaves the spectrometer off, so its beam and
   dump paths saw only reset. All twelve in one build reached 5.1 GB and did
   not finish the Verilator step in 25 minutes, and none of the Verilator
   options tried lowered the peak (`syn/README.rst`, Netlist checks). The
