@@ -198,7 +198,7 @@ does not install:
 
 | Target | What it runs | Last passed |
 |---|---|---|
-| `make test-throughput` (`tb-long-throughput`) | four nodes at 8,192 points with ten beams, 200,000 samples per stream | passed on the final RTL, see Measured results |
+| `make test-throughput` (`tb-long-throughput`) | four nodes at 8,192 points with ten beams, 200,000 samples per stream | passed on the RTL before the packetizer's port registers, not run on the final RTL, see Measured results |
 | `make test-long`, `make tb-long-<name>` | every long form of `dv/tests/cases/long_tests.txt`, among them the tb13 random tests with the whole resampler table (`+WIDE=1 +STEPS=60`) and the four-node fault tests with `+ROUNDS=4` | all 52 passed on the RTL before the last changes of the control block, the packetizer and the ring engine (`make -j3 test-long`, 70 minutes), not run on the final RTL |
 | `make test-model-eval-long` | model evaluator over 10 s segments of two geometries and both delay limits | on the RTL of the figure under Measured results |
 | `make model` | the two Murphi models of the ring (Debian package rumur), the pipeline model also from a reset (`ring_lock`) | on this release's ring rules: `ring_msg` 1,443,941 states in 59 s, `ring_pipe` 3,212,088 states in 33 s; `ring_lock` fails (see Known issues) |
@@ -221,9 +221,9 @@ does not install:
 | Output FIFO, four streams at 8+8, TREADY low without loss | (none stated) | 2,560 cycles (5.85 us) | `make test-packetizer` |
 | Ingest at the largest playout delay (48) | no TREADY drop | 20,224 samples, none, FIFO peak 44 of 64 | `make test-ingest` |
 | Reconfiguration: a change of stream 1 from 1,024 to 256 points and from 8+8 to 4+4 lands at its armed count, the other streams stay identical to a run without the change (every chunk compared, 40 per stream), first valid new-mode frame | within nine frames | lands at the armed count, other streams identical, the eighth frame | `make test-top` (`top_reconfig`) |
-| Ingest beat to output header, constant per stream | fixed | 2,802 to 2,828 samples by stream at 1,024 points, 17,153 samples at 8,192 points, each constant over the run | `make test-top` |
+| Ingest beat to output header, constant per stream | fixed | 2,805 to 2,830 samples by stream at 1,024 points, 17,155 to 17,181 samples by stream at 8,192 points, each constant over the run | `make test-top` (`top_basic`, `top_full13`) |
 | Output against the reference model, single node | bit-exact | every packet equal in every passing single-node test, including arms, the interpolator crossing an integer inside a frame, random settings and spectrometer dumps | `make test-top` |
-| Throughput: four streams at 8,192 points, ten beams, four nodes, 204,800 samples per stream counted from the first valid frame | no blanked or flagged sample, every link under 75 % | no flagged antenna or beam packet, no fault counted, 2,560 packets per node equal to the model; link load 73.68 % and 73.64 % on the two most loaded links, 44.18 % to 58.93 % on the others (link counters), on the final RTL | `make test-throughput` (outside CI, 668 s beside the CI run) |
+| Throughput: four streams at 8,192 points, ten beams, four nodes, 204,800 samples per stream counted from the first valid frame | no blanked or flagged sample, every link under 75 % | no flagged antenna or beam packet, no fault counted, 2,560 packets per node equal to the model; link load 73.68 % and 73.64 % on the two most loaded links, 44.18 % to 58.93 % on the others (link counters), on the RTL before the packetizer's port registers, not run on the final RTL | `make test-throughput` (outside CI, 668 s beside the CI run) |
 | Ring link load from the link counters, five beams in one direction at 256 points on the four-node harness | under 75 % (the throughput target's figure) | 73.61 % to 73.72 % on the three loaded links | `make test-ring` (`ring_five_beams_256`) |
 | Ring link load, six beams in one direction at 256 points | 88 % in the ring specification (Ring load), no drop | 88.32 % to 88.36 % on the three loaded links, no drop, every packet equal to the model | `make test-ring` (`ring_six_beams_256`) |
 | Slow-corner setup slack by unit after synthesis, default build, cell delays only, each unit port budgeted at 55 % of the period (`syn/README.rst`) | no negative slack at 437.5 MHz (core) and 250 MHz (ingest) | ring +30.7 ps (1,064,421 cells, 932 macros), packetizer +188.0 ps (178,620, 90), fft +55.8 ps (143,398, 127, on the RTL before the bank select change), control +446.1 ps (97,531), resampler +252.8 ps (74,207, 9), pfb +122.6 ps (62,208, 60), spectrometer +19.7 ps (60,847, 224), model_eval +138.4 ps (28,523), rotator +360.3 ps (16,139), channel +314.0 ps (14,031, 7), ingest +443.0 ps core and +1,075.3 ps ingest (10,145, 3), ecc_merge +695.8 ps (448), scrub +817.3 ps (140); no failing endpoint in any unit; the whole build at least 2,683,295 cells and 2,061 macros without the top's own logic, summed from these reports | `make synth-<unit>` (outside CI) |
@@ -233,7 +233,7 @@ does not install:
 | Line and branch coverage of the default build's RTL (Verilator's line and branch points), per RTL folder and in total, and the test plan's cover points | at least 90 % of lines and 90 % of branches per unit and in total, every cover point hit | over the CI tests of one `.ci/run` of this release: 99.0 % of lines (937 of 946) and 98.2 % of branches (1,388 of 1,413), every folder at or above 96.8 % of lines and 90.9 % of branches (the rotator's 20 of 22); every cover bin of the single-node and four-node covergroups hit, with `change_cg` counting only real length changes, 30 of them, which `top_lengths_c` takes | `make coverage` |
 | Four-node ring against the reference model | bit-exact | every ring, beam and antenna packet equal in every passing four-node test | `make test-ring` |
 
-The throughput figures were measured on the final RTL of this release. The link loads of `ring_five_beams_256` and `ring_six_beams_256` were
+The throughput figures were measured on this release's RTL before the packetizer's port registers were added, and not again after. The link loads of `ring_five_beams_256` and `ring_six_beams_256` were
 measured on an earlier release, before the ring's pick order and delay limit
 changed, and were not taken again. The four-node bit-exact row and the
 coverage come from the CI run of this release, and the synthesis figures from
@@ -259,6 +259,12 @@ Features not built yet:
 
 Targets not met or not measured:
 
+- Throughput (`make test-throughput`) was not run after the packetizer's
+  port registers were added. The registers add latency, and a cycle between
+  packets only in a run of one-beat packets of one region (see Weaknesses
+  found and not fixed). The unit case `back_to_back` and the top-level tests
+  `top_output_absorb`, `top_output_ready`, `top_output_spec_drop` and
+  `ring_output_ready` pass on the final RTL.
 - Synthesis: every unit of both builds meets timing (see Measured results),
   but two own-logic partitions of the reduced build miss their port
   budget (`make synth-<partition> SYNTH_BUILD=reduced`): `control_own` -457.0 ps (48 paths from a submodule's pins to an output,
@@ -356,8 +362,8 @@ changes of the control block (the late-input forms of its submodule inputs
 and STATUS.arm_landed in the release cycle), the packetizer (its claimed
 count of output stage entries) and the ring engine (received packets
 decided while unlocked), and all 52 passed (`make -j3 test-long`, 70
-minutes). They were not run on the final RTL. `throughput` was run again on
-the final RTL and passed.
+minutes). They were not run on the final RTL. `throughput` passed on the RTL
+before the packetizer's port registers and was not run after them.
 
 M156 (a reset value of ones for the valid pipeline inside `ebc_mac_sum`),
 which survived the previous release, is killed by `make formal-mac_sum`, which
@@ -452,6 +458,13 @@ Weaknesses found and not fixed:
   for cycle, which needs an equivalence check of the old and new RTL. The
   top-level tests check that each drop is whole and counted, and only the
   unit cases check that the space left allowed it.
+- Packetizer: the reader picks the next packet a cycle before its pop and
+  cannot pick a region again in the cycle of that region's pop, because its
+  head has not yet moved. A run of one-beat packets of one region (skip
+  headers of the beam banks) with no other packet waiting therefore leaves at
+  one beat per two cycles, as follows from the pick rule. No test measures
+  this rate. The banks take a burst of P packets unread, and the unit cases
+  `beam_skip_both`, `beam_skip_alone` and `beam_burst` pass without a drop.
 - Packetizer: broken chunks on every stream at once fill the order queue of
   2 x `NumStreams` packets with void entries, so the whole chunk that
   follows on the last stream can be refused and counted, as the drop rules
