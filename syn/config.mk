@@ -225,8 +225,8 @@ else ifeq ($(EBC_UNIT),resampler_own)
   export DIE_AREA ?= 0 0 95 95
   export CORE_AREA ?= 2 2 93 93
 else ifeq ($(EBC_UNIT)-$(EBC_BUILD),skew-reduced)
-  # Place the 40 tiles of the two copies in one row per copy along the bottom
-  # and top edges (syn/skew_macros.tcl), with the standard cells between
+  # Place the 40 tiles in two rows along the bottom and top edges, each copy
+  # in its own half (syn/skew_macros.tcl), with the standard cells between
   export DIE_AREA ?= 0 0 256 168
   export CORE_AREA ?= 2 2 254 166
   export MACRO_PLACEMENT_TCL ?= $(EBC_TREE)/syn/skew_macros.tcl

@@ -3,11 +3,14 @@
 # Every tile has its pins on one vertical edge and blocks M1 to M4. Packed
 # several tiles deep, the pins of the inner tiles could leave only on M6 over
 # their neighbours, and global routing ended in congestion (GRT-0116), most of
-# it on M6 at the edges of the packed blocks. Each copy's tiles are therefore
-# placed in one row along a core edge (copy 0 at the bottom, copy 1 at the
-# top), pins to the left, so that every pin reaches the standard cells below
-# or above on M3, M5 and M7. The tiles of one column sit side by side, because
-# they share the write data and the read multiplexer.
+# it on M6 at the edges of the packed blocks. The tiles are therefore placed
+# in two rows along the bottom and top core edges, pins to the left, so that
+# every pin reaches the standard cells beside its row on M3, M5 and M7. Each
+# copy takes its own half of both rows (copy 0 on the left), ten tiles a row,
+# to keep its read multiplexer and decoder close to every tile. With each copy
+# in one row across the core, that read path had 6 ps of setup slack after
+# clock tree synthesis. The tiles of one column sit side by side, because they
+# share the write data and the read multiplexer.
 
 # Keep a strip of rows between each row of tiles and its core edge. The
 # legalizer moves a cell by at most 100 rows (27 um), and without the strip
@@ -41,27 +44,31 @@ foreach inst [$block getInsts] {
 if { [llength $tiles] == 0 } {
   utl::error FLW 1 "skew_macros: no macros"
 }
+set row_tiles [expr {([llength $tiles] + 3) / 4}]
 
-# Place each row from the left edge of the core, one gap before every tile
+# Place each copy's tiles from the left edge of its half, one gap before
+# every tile, the first row at the bottom
 set placed {0 0}
+set half [expr {([$core xMax] - [$core xMin]) / 2}]
 foreach tile [lsort -integer -index 0 [lsort -integer -index 1 [lsort -integer -index 2 $tiles]]] {
   lassign $tile copy column bank inst
   set master [$inst getMaster]
   set width [$master getWidth]
   set height [$master getHeight]
   set index [lindex $placed $copy]
-  set x [expr {[$core xMin] + $gap + $index * ($width + $gap)}]
-  if { $copy == 0 } {
+  set slot [expr {$index % $row_tiles}]
+  set x [expr {[$core xMin] + $copy * $half + $gap + $slot * ($width + $gap)}]
+  if { $index < $row_tiles } {
     set y [expr {(([$core yMin] + $strip + $track - 1) / $track) * $track}]
   } else {
     set y [expr {(([$core yMax] - $strip - $height) / $track) * $track}]
   }
-  if { $x + $width + $halo > [$core xMax] } {
-    utl::error FLW 1 "skew_macros: row $copy does not fit in the core width"
+  if { $x + $width + $halo > [$core xMin] + ($copy + 1) * $half } {
+    utl::error FLW 1 "skew_macros: copy $copy does not fit in its half of the core"
   }
   $inst setOrient R0
   $inst setLocation $x $y
   $inst setPlacementStatus FIRM
   lset placed $copy [expr {$index + 1}]
 }
-puts "skew_macros: placed [lindex $placed 0] and [lindex $placed 1] tiles in two rows"
+puts "skew_macros: placed [lindex $placed 0] and [lindex $placed 1] tiles, $row_tiles a row"
