@@ -88,7 +88,7 @@ $(addprefix synth-sta-,$(SYNTH_TARGETS)): synth-sta-%:
 # Place and route one partition of the reduced build at a time
 PNR_BUILD ?= reduced
 PNR_CORES ?= $(shell nproc)
-PNR_PARTITIONS ?= ingest model_eval scrub ecc_merge rotator channel spectrometer \
+PNR_PARTITIONS ?= ingest model_eval scrub ecc_merge rotator channel spectrometer skew \
   $(SYNTH_PARTITIONS_$(PNR_BUILD))
 
 .PHONY: pnr pnr-table $(addprefix pnr-,$(SYNTH_UNITS_default) $(SYNTH_PARTITIONS_default) skew)
