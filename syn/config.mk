@@ -202,12 +202,12 @@ EBC_PARTITIONS += $(EBC_RING_RX_PARTITIONS)
 EBC_UNITS += $(EBC_RING_RX_PARTITIONS)
 
 EBC_MODULE_ring_rx := ebc_ring_rx
-EBC_PARAMS_ring_rx := Slots=$(EBC_RxDepth) Entries=$(EBC_RxDepth)
+EBC_PARAMS_ring_rx := NumStreams=$(EBC_NumStreams) Slots=$(EBC_RxDepth) Entries=$(EBC_RxDepth)
 EBC_BLACKBOXES_ring_rx := ebc_ring_rx_front ebc_ring_rx_entries ebc_ring_rx_arrival
 EBC_MODULE_ring_rx_front := ebc_ring_rx_front
-EBC_PARAMS_ring_rx_front := $(EBC_PARAMS_ring_rx)
+EBC_PARAMS_ring_rx_front := Slots=$(EBC_RxDepth) Entries=$(EBC_RxDepth)
 EBC_MODULE_ring_rx_entries := ebc_ring_rx_entries
-EBC_PARAMS_ring_rx_entries := Entries=$(EBC_RxDepth)
+EBC_PARAMS_ring_rx_entries := NumStreams=$(EBC_NumStreams) Entries=$(EBC_RxDepth)
 EBC_MODULE_ring_rx_arrival := ebc_ring_rx_arrival
 EBC_PARAMS_ring_rx_arrival := $(EBC_PARAMS_ring_rx)
 

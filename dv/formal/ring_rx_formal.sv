@@ -9,7 +9,8 @@ module ring_rx_formal (
     input logic [ 3:0] link_tag,
     input logic [31:0] link_crc,
     input logic        init_end,
-    input logic        pick,
+    input ebc_ring_pkg::pick_state_t pick_state,
+    input ebc_ring_pkg::pick_space_t job_space,
     input logic        rewind,
     input logic        pop,
     input logic        release_head,
@@ -25,6 +26,7 @@ module ring_rx_formal (
   // Prove a queue of 8 data slots and 16 header entries. Every rule the
   // proof checks is the same at the shipped size, and the induction of the
   // shipped size would take hours.
+  localparam int unsigned NumStreams = 4;
   localparam int unsigned Slots = 8;
   localparam int unsigned Entries = 16;
   localparam int unsigned SlotBits = $clog2(Slots);
@@ -50,6 +52,7 @@ module ring_rx_formal (
   ring_flit_t              link;
   ecc_inject_t             inject;
   logic                    init_done;
+  logic                    pick;
   logic                    head_valid;
   ring_hdr_t               head;
   slot_t                   head_slot;
@@ -128,8 +131,9 @@ module ring_rx_formal (
   end
 
   ebc_ring_rx #(
-      .Slots  (Slots),
-      .Entries(Entries)
+      .NumStreams(NumStreams),
+      .Slots     (Slots),
+      .Entries   (Entries)
   ) dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
@@ -150,7 +154,8 @@ module ring_rx_formal (
       .head_locked_o      (),
       .head_entry_o       (head_entry),
       .oldest_entry_o     (oldest_entry),
-      .pick_i             (pick),
+      .pick_state_i       (pick_state),
+      .job_space_i        (job_space),
       .rewind_i           (rewind),
       .pop_i              (pop),
       .release_i          (release_head),
@@ -166,6 +171,17 @@ module ring_rx_formal (
       .drop_crc_o         (drop_crc),
       .drop_full_o        (drop_full),
       .ecc_o              (ecc)
+  );
+
+  // Pick as the engine does from its free state and the head at the port
+  assign pick = ring_pick(
+      head_valid,
+      pick_flow(head.kind, head.beam, head.stream, head.timestamp[$clog2(ChunkSamples)-1:0],
+                NumStreams),
+      pick_state,
+      job_space,
+      1'b1,
+      rewind
   );
 
   // Find the slots the engine holds, the popped one included

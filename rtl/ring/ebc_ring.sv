@@ -98,38 +98,39 @@ module ebc_ring #(
     localparam int unsigned Input = NumLinks - 1 - engine;
     localparam ring_dir_e EngineDir = engine == 0 ? DirEast : DirWest;
 
-    logic                        arrive;
-    ring_hdr_t                   arrive_fields;
-    logic                        head_valid;
-    ring_hdr_t                   head;
-    count_t                      head_arrival;
-    logic                        head_locked;
-    slot_t                       head_slot;
-    unit_t                       head_unit_next;
-    entry_t                      head_entry;
-    entry_t                      oldest_entry;
-    logic                        pick;
-    logic                        rewind;
-    logic                        pop;
-    logic                        release_head;
-    slot_t                       release_slot;
-    logic                        rows_release;
-    slot_t                       rows_release_slot;
-    logic                        rx_rd_en;
-    slot_t                       rx_rd_slot;
-    row_t                        rx_rd_row;
-    logic                        rx_rd_valid;
-    beam_row_t                   rx_rd_data;
-    logic                        rx_rd_ded;
-    logic       [SpaceWidth-1:0] job_space;
-    logic                        job_valid;
-    ring_job_t                   job;
-    ring_flit_t                  tx_write;
-    logic                        tx_ram_error;
+    logic                         arrive;
+    ring_hdr_t                    arrive_fields;
+    logic                         head_valid;
+    ring_hdr_t                    head;
+    count_t                       head_arrival;
+    logic                         head_locked;
+    slot_t                        head_slot;
+    unit_t                        head_unit_next;
+    entry_t                       head_entry;
+    entry_t                       oldest_entry;
+    pick_state_t                  pick_state;
+    logic                         rewind;
+    logic                         pop;
+    logic                         release_head;
+    slot_t                        release_slot;
+    logic                         rows_release;
+    slot_t                        rows_release_slot;
+    logic                         rx_rd_en;
+    slot_t                        rx_rd_slot;
+    row_t                         rx_rd_row;
+    logic                         rx_rd_valid;
+    beam_row_t                    rx_rd_data;
+    logic                         rx_rd_ded;
+    logic        [SpaceWidth-1:0] job_space;
+    logic                         job_valid;
+    ring_job_t                    job;
+    ring_flit_t                   tx_write;
+    logic                         tx_ram_error;
 
     ebc_ring_rx #(
-        .Slots  (RxDepth),
-        .Entries(RxDepth)
+        .NumStreams(NumStreams),
+        .Slots     (RxDepth),
+        .Entries   (RxDepth)
     ) u_rx (
         .clk_i              (clk_i),
         .rst_ni             (rst_ni),
@@ -150,7 +151,8 @@ module ebc_ring #(
         .head_unit_next_o   (head_unit_next),
         .head_entry_o       (head_entry),
         .oldest_entry_o     (oldest_entry),
-        .pick_i             (pick),
+        .pick_state_i       (pick_state),
+        .job_space_i        (pick_space_t'(job_space)),
         .rewind_i           (rewind),
         .pop_i              (pop),
         .release_i          (release_head),
@@ -192,7 +194,7 @@ module ebc_ring #(
         .head_unit_next_i(head_unit_next),
         .head_entry_i    (head_entry),
         .oldest_entry_i  (oldest_entry),
-        .pick_o          (pick),
+        .pick_state_o    (pick_state),
         .rewind_o        (rewind),
         .pop_o           (pop),
         .release_o       (release_head),
@@ -237,6 +239,18 @@ module ebc_ring #(
         .link_blank_o       (engine_blank[engine]),
         .link_tag_miss_o    (engine_tag_miss[engine])
     );
+
+    // Check every entry store picks as the engine does
+`ifndef SYNTHESIS
+    logic [RxEntryPieces:0] rx_pick;
+
+    for (genvar piece = 0; piece < RxEntryPieces; piece++) begin : g_pick
+      assign rx_pick[piece] = u_rx.g_piece[piece].u_entries.pick;
+    end
+    assign rx_pick[RxEntryPieces] = u_rx.u_arrival.u_entries.pick;
+`endif
+
+    `EBC_ASSERT(pick_agree_a, rx_pick == {(RxEntryPieces + 1) {u_engine.pick_rx}}, clk_i, rst_ni)
 
     ebc_ring_tx #(
         .Depth(TxQueueFlits)

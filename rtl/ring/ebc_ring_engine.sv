@@ -7,37 +7,37 @@ module ebc_ring_engine #(
     parameter ebc_pkg::ring_dir_e Dir        = ebc_pkg::DirEast,
     parameter int unsigned        JobDepth   = 8
 ) (
-    input  logic                                                 clk_i,
-    input  logic                                                 rst_ni,
-    input  ebc_pkg::timebase_t                                   time_i,
-    input  logic                                                 relock_i,
-    input  ebc_pkg::stream_sw_t     [            NumStreams-1:0] stream_sw_i,
-    input  ebc_pkg::beam_sw_t       [     ebc_pkg::NumBeams-1:0] beam_sw_i,
-    input  ebc_pkg::ring_cfg_t                                   cfg_i,
-    input  logic                                                 arrive_i,
-    input  ebc_pkg::ring_hdr_t                                   arrive_fields_i,
-    input  logic                                                 head_valid_i,
-    input  ebc_pkg::ring_hdr_t                                   head_i,
-    input  ebc_pkg::count_t                                      head_arrival_i,
-    input  logic                                                 head_locked_i,
-    input  ebc_ring_pkg::slot_t                                  head_slot_i,
-    input  ebc_ring_pkg::unit_t                                  head_unit_next_i,
-    input  ebc_ring_pkg::entry_t                                 head_entry_i,
-    input  ebc_ring_pkg::entry_t                                 oldest_entry_i,
-    output logic                                                 pick_o,
-    output logic                                                 rewind_o,
-    output logic                                                 pop_o,
-    output logic                                                 release_o,
-    output ebc_ring_pkg::slot_t                                  release_slot_o,
-    output ebc_pkg::skew_stat_req_t                              stat_req_o,
-    output logic                                                 stat_valid_o,
-    input  ebc_pkg::skew_stat_rsp_t                              stat_rsp_i,
-    input  logic                    [    $clog2(JobDepth+1)-1:0] job_space_i,
-    output logic                                                 job_valid_o,
-    output ebc_ring_pkg::ring_job_t                              job_o,
-    output logic                    [ebc_pkg::NumDropCauses-1:0] drop_o,
-    output logic                                                 generated_o,
-    output logic                                                 skip_o
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    input  ebc_pkg::timebase_t                                     time_i,
+    input  logic                                                   relock_i,
+    input  ebc_pkg::stream_sw_t       [            NumStreams-1:0] stream_sw_i,
+    input  ebc_pkg::beam_sw_t         [     ebc_pkg::NumBeams-1:0] beam_sw_i,
+    input  ebc_pkg::ring_cfg_t                                     cfg_i,
+    input  logic                                                   arrive_i,
+    input  ebc_pkg::ring_hdr_t                                     arrive_fields_i,
+    input  logic                                                   head_valid_i,
+    input  ebc_pkg::ring_hdr_t                                     head_i,
+    input  ebc_pkg::count_t                                        head_arrival_i,
+    input  logic                                                   head_locked_i,
+    input  ebc_ring_pkg::slot_t                                    head_slot_i,
+    input  ebc_ring_pkg::unit_t                                    head_unit_next_i,
+    input  ebc_ring_pkg::entry_t                                   head_entry_i,
+    input  ebc_ring_pkg::entry_t                                   oldest_entry_i,
+    output ebc_ring_pkg::pick_state_t                              pick_state_o,
+    output logic                                                   rewind_o,
+    output logic                                                   pop_o,
+    output logic                                                   release_o,
+    output ebc_ring_pkg::slot_t                                    release_slot_o,
+    output ebc_pkg::skew_stat_req_t                                stat_req_o,
+    output logic                                                   stat_valid_o,
+    input  ebc_pkg::skew_stat_rsp_t                                stat_rsp_i,
+    input  logic                      [    $clog2(JobDepth+1)-1:0] job_space_i,
+    output logic                                                   job_valid_o,
+    output ebc_ring_pkg::ring_job_t                                job_o,
+    output logic                      [ebc_pkg::NumDropCauses-1:0] drop_o,
+    output logic                                                   generated_o,
+    output logic                                                   skip_o
 );
 
   `include "ebc_assert.svh"
@@ -50,10 +50,8 @@ module ebc_ring_engine #(
   localparam int unsigned UnitShift = $clog2(ChunkSamples);
   localparam int unsigned UnitWidth = $bits(unit_t);
 
-  localparam int unsigned BeamIdWidth = $clog2(NumBeams);
   localparam int unsigned StreamWidth = NumStreams > 1 ? $clog2(NumStreams) : 1;
-  localparam int unsigned Stages = 5;
-  localparam int unsigned SpaceWidth = $clog2(JobDepth + 1);
+  localparam int unsigned Stages = PickStages;
   localparam int unsigned ReadyMargin = 2 * (1 << MaxLog2N) + RingReadyMargin;
   localparam int unsigned ReadyUnits = ReadyMargin / ChunkSamples;
   localparam int unsigned LowUnitBits = 28;
@@ -61,7 +59,6 @@ module ebc_ring_engine #(
   localparam int unsigned Half = CountWidth / 2;
   localparam int unsigned WaitWidth = $clog2(RxHeaderEntries + 1);
 
-  typedef logic [BeamIdWidth-1:0] beam_id_t;
   typedef logic [StreamWidth-1:0] stream_index_t;
   typedef logic [CountWidth-ArrivalBits-1:0] count_high_t;
 
@@ -134,18 +131,18 @@ module ebc_ring_engine #(
   logic                             catching_q;
   beam_id_t                         scan_beam_q;
   stream_index_t                    scan_stream_q;
+  pick_flow_t                       head_flow;
   logic                             head_bad;
   beam_id_t                         head_beam;
   stream_index_t                    head_stream;
-  logic                             head_busy;
+  logic          [      Stages-1:0] head_first;
   logic                             head_follows;
   unit_t                            head_next;
   logic                             scan_busy;
   logic                             squash;
-  logic                             space_ok;
   logic                             scan_want;
   logic                             scan_turn_q;
-  logic          [  SpaceWidth-1:0] inflight;
+  pick_state_t                      pick_state;
   logic                             pick_rx;
   logic                             pick_scan;
   logic                             scan_step;
@@ -220,17 +217,12 @@ module ebc_ring_engine #(
   // that the packet ahead will leave if it is accepted in sequence, or as it
   // is when the packet ahead is at the hop limit. Stage 5 replays the packet
   // when that guess was wrong.
-  function automatic logic fields_bad(logic [7:0] kind, logic [7:0] beam, logic [7:0] stream,
-                                      logic [UnitShift-1:0] offset);
-    return 32'(beam) >= NumBeams || 32'(stream) >= NumStreams || kind > 8'(RingSkip) ||
-        offset != '0;
-  endfunction
-
-  assign head_bad = fields_bad(
-      head_i.kind, head_i.beam, head_i.stream, head_i.timestamp[UnitShift-1:0]
+  assign head_flow = pick_flow(
+      head_i.kind, head_i.beam, head_i.stream, head_i.timestamp[UnitShift-1:0], NumStreams
   );
-  assign head_beam = head_bad ? '0 : beam_id_t'(head_i.beam);
-  assign head_stream = head_bad ? '0 : stream_index_t'(head_i.stream);
+  assign head_bad = head_flow.bad;
+  assign head_beam = head_flow.beam;
+  assign head_stream = stream_index_t'(head_flow.stream);
 
   // Count the packets of each flow in the receive queue. A packet is counted
   // from the cycle after its arrival count until it is popped.
@@ -238,7 +230,8 @@ module ebc_ring_engine #(
       arrive_fields_i.kind,
       arrive_fields_i.beam,
       arrive_fields_i.stream,
-      arrive_fields_i.timestamp[UnitShift-1:0]
+      arrive_fields_i.timestamp[UnitShift-1:0],
+      NumStreams
   );
   assign arrive_beam = beam_id_t'(arrive_fields_i.beam);
   assign arrive_stream = stream_index_t'(arrive_fields_i.stream);
@@ -296,44 +289,50 @@ module ebc_ring_engine #(
 
   assign held = {s5_q, s4_q, s3_q, s2_q, s1_q};
 
+  // Hand the flops that the pick reads to the receive queue
   always_comb begin
-    logic found;
+    pick_state = '0;
+    pick_state.stages.valid = valid_q;
+    for (int stage = 1; stage <= Stages; stage++) begin
+      pick_state.stages.rx[stage-1] = held[stage].rx;
+      pick_state.stages.flow[stage-1] = '{
+          bad: held[stage].bad,
+          beam: held[stage].beam,
+          stream: stream_id_t'(held[stage].stream)
+      };
+    end
+    pick_state.restart   = '{arm: arm_q, init: init_q, tracking: tracking_q};
+    pick_state.scan_turn = scan_turn_q;
+  end
 
-    head_busy = 1'b0;
+  assign pick_state_o = pick_state;
+
+  // Take next from the youngest candidate of the head's flow
+  assign head_first   = pick_first(head_flow, pick_state.stages);
+
+  always_comb begin
     head_follows = 1'b0;
     head_next = '0;
     scan_busy = 1'b0;
-    inflight = '0;
-    found = 1'b0;
     for (int stage = 1; stage <= Stages; stage++) begin
       if (valid_q[stage]) begin
-        inflight = inflight + 1'b1;
         scan_busy = scan_busy || (!(held[stage].rx && held[stage].bad) &&
                                   held[stage].beam == scan_beam_q &&
                                   held[stage].stream == scan_stream_q);
-        if (!found && !head_bad && !(held[stage].rx && held[stage].bad) &&
-            held[stage].beam == head_beam && held[stage].stream == head_stream) begin
-          found = 1'b1;
-          head_follows = held[stage].rx;
-          head_busy = !held[stage].rx;
-          head_next = held[stage].keep ? held[stage].next : held[stage].unit_next;
-        end
+      end
+      if (head_first[stage-1]) begin
+        head_follows = held[stage].rx;
+        head_next = held[stage].keep ? held[stage].next : held[stage].unit_next;
       end
     end
   end
 
-  // Alternate received packets and scan steps while both wait, so that the
-  // scan reaches a due unit within one round whatever the links bring
-  assign space_ok = job_space_i > inflight;
-  assign scan_want = tracking_q && space_ok && !arm_q && init_q == '0;
-
-  // Decide received packets while the time base is unlocked too, and hold
-  // them only from the lock to the restart of the flows, so that the pipeline
-  // empties for the restart
-  assign pick_rx = head_valid_i && !head_busy && space_ok && !(arm_q && time_i.locked) &&
-      init_q == '0 && !squash &&
-      !(scan_turn_q && scan_want);
-  assign pick_o = pick_rx;
+  // Decide the pick as the receive queue decides it, so that the scan
+  // reaches a due unit within one round whatever the links bring
+  assign scan_want = pick_scan_want(pick_state.restart, valid_q, pick_space_t'(job_space_i));
+  assign pick_rx = ring_pick(
+      head_valid_i, head_flow, pick_state, pick_space_t'(job_space_i), time_i.locked, squash
+  );
   assign scan_step = scan_want && !pick_rx;
   assign pick_scan = scan_step && !scan_busy;
 
@@ -638,6 +637,7 @@ module ebc_ring_engine #(
 
   `EBC_ASSERT_INIT(flows_fit_a, NumStreams >= 1 && NumStreams <= MaxStreams)
   `EBC_ASSERT_INIT(units_split_a, HighUnitBits <= Half && ReadyUnits >= 2)
+  `EBC_ASSERT_INIT(space_fits_a, JobDepth < (1 << $bits(pick_space_t)))
   `EBC_ASSERT_NEVER(job_overflow_a, job_valid_o && job_space_i == '0, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(scan_and_rx_a, pick_rx && pick_scan, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(pop_not_oldest_a, pop_o && s5_q.entry != oldest_entry_i, clk_i, rst_ni)

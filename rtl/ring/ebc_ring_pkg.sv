@@ -109,6 +109,114 @@ package ebc_ring_pkg;
   localparam int unsigned RxEntryPieces = 4;
   localparam int unsigned RxPieceBits = ($bits(rx_entry_t) + RxEntryPieces - 1) / RxEntryPieces;
 
+  // Candidate stages of an engine, which the pick compares with the head of
+  // its receive queue
+  localparam int unsigned PickStages = 5;
+  localparam int unsigned BeamIdBits = $clog2(NumBeams);
+
+  typedef logic [BeamIdBits-1:0] beam_id_t;
+  typedef logic [7:0] pick_space_t;
+
+  // Flow of a candidate or of the head packet, as the pick compares it
+  typedef struct packed {
+    logic       bad;
+    beam_id_t   beam;
+    stream_id_t stream;
+  } pick_flow_t;
+
+  // Candidates in the stages of an engine, stage 1 in bit 0
+  typedef struct packed {
+    logic [PickStages-1:0]       valid;
+    logic [PickStages-1:0]       rx;
+    pick_flow_t [PickStages-1:0] flow;
+  } pick_stages_t;
+
+  // Flow restart state of an engine
+  typedef struct packed {
+    logic       arm;
+    logic [2:0] init;
+    logic       tracking;
+  } pick_restart_t;
+
+  // Engine flops that the pick reads. The receive queue takes them straight
+  // from the engine and decides the pick itself, so that no path runs from
+  // the queue's head to the engine and back in one cycle.
+  typedef struct packed {
+    pick_stages_t  stages;
+    pick_restart_t restart;
+    logic          scan_turn;
+  } pick_state_t;
+
+  // Flow fields of the entry at the pick pointer, as every entry store
+  // receives them
+  typedef struct packed {
+    logic [7:0] beam;
+    stream_id_t stream;
+    logic       skip;
+  } rx_flow_t;
+
+  // Find a header that no flow of the build takes
+  function automatic logic fields_bad(logic [7:0] kind, logic [7:0] beam, logic [7:0] stream,
+                                      logic [$clog2(ChunkSamples)-1:0] offset,
+                                      int unsigned num_streams);
+    return 32'(beam) >= NumBeams || 32'(stream) >= num_streams || kind > 8'(RingSkip) ||
+        offset != '0;
+  endfunction
+
+  // Name the flow of a header, flow 0 for a bad one
+  function automatic pick_flow_t pick_flow(logic [7:0] kind, logic [7:0] beam, logic [7:0] stream,
+                                           logic [$clog2(ChunkSamples)-1:0] offset,
+                                           int unsigned num_streams);
+    pick_flow_t flow;
+    flow.bad = fields_bad(kind, beam, stream, offset, num_streams);
+    flow.beam = flow.bad ? '0 : beam_id_t'(beam);
+    flow.stream = flow.bad ? '0 : stream_id_t'(stream);
+    return flow;
+  endfunction
+
+  // Find the youngest candidate of the head's flow in the pipeline
+  function automatic logic [PickStages-1:0] pick_first(pick_flow_t head, pick_stages_t stages);
+    logic [PickStages-1:0] first;
+    logic found;
+    first = '0;
+    found = 1'b0;
+    for (int stage = 0; stage < PickStages; stage++) begin
+      if (stages.valid[stage] && !found && !head.bad &&
+          !(stages.rx[stage] && stages.flow[stage].bad) &&
+          stages.flow[stage].beam == head.beam && stages.flow[stage].stream == head.stream) begin
+        found = 1'b1;
+        first[stage] = 1'b1;
+      end
+    end
+    return first;
+  endfunction
+
+  // Check the staging queue has room for every candidate in flight and one more
+  function automatic logic pick_space(logic [PickStages-1:0] valid, pick_space_t job_space);
+    return job_space > pick_space_t'($countones(valid));
+  endfunction
+
+  // Ask for a scan step
+  function automatic logic pick_scan_want(pick_restart_t restart, logic [PickStages-1:0] valid,
+                                          pick_space_t job_space);
+    return restart.tracking && pick_space(valid, job_space) && !restart.arm && restart.init == '0;
+  endfunction
+
+  // Pick the head of the receive queue. Received packets are decided while
+  // the time base is unlocked too, and held only from the lock to the restart
+  // of the flows, so that the pipeline empties for the restart. Received
+  // packets and scan steps alternate while both wait.
+  function automatic logic ring_pick(logic head_valid, pick_flow_t head, pick_state_t state,
+                                     pick_space_t job_space, logic locked, logic squash);
+    logic busy;
+    logic scan_want;
+    busy = (pick_first(head, state.stages) & ~state.stages.rx) != '0;
+    scan_want = pick_scan_want(state.restart, state.stages.valid, job_space);
+    return head_valid && !busy && pick_space(state.stages.valid, job_space) &&
+        !(state.restart.arm && locked) && state.restart.init == '0 && !squash &&
+        !(state.scan_turn && scan_want);
+  endfunction
+
   // Clear the CRC and the reserved bits of a header. The engines keep neither,
   // so that synthesis removes their flops.
   function automatic ring_hdr_t header_fields(ring_hdr_t header);

@@ -1,44 +1,46 @@
 // Ring link receive queue
 
 module ebc_ring_rx #(
-    parameter int unsigned Slots   = ebc_ring_pkg::RxDataSlots,
-    parameter int unsigned Entries = ebc_ring_pkg::RxHeaderEntries
+    parameter int unsigned NumStreams = 4,
+    parameter int unsigned Slots      = ebc_ring_pkg::RxDataSlots,
+    parameter int unsigned Entries    = ebc_ring_pkg::RxHeaderEntries
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  ebc_pkg::ecc_inject_t inject_i,
-    output logic                 init_done_o,
-    input  logic                 node_ready_i,
-    input  ebc_pkg::count_t      count_i,
-    input  logic                 locked_i,
-    input  logic                 relock_i,
-    input  ebc_pkg::ring_flit_t  link_i,
-    output logic                 arrive_o,
-    output ebc_pkg::ring_hdr_t   arrive_fields_o,
-    output logic                 head_valid_o,
-    output ebc_pkg::ring_hdr_t   head_o,
-    output ebc_pkg::count_t      head_arrival_o,
-    output logic                 head_locked_o,
-    output ebc_ring_pkg::slot_t  head_slot_o,
-    output ebc_ring_pkg::unit_t  head_unit_next_o,
-    output ebc_ring_pkg::entry_t head_entry_o,
-    output ebc_ring_pkg::entry_t oldest_entry_o,
-    input  logic                 pick_i,
-    input  logic                 rewind_i,
-    input  logic                 pop_i,
-    input  logic                 release_i,
-    input  ebc_ring_pkg::slot_t  release_slot_i,
-    input  logic                 rows_release_i,
-    input  ebc_ring_pkg::slot_t  rows_release_slot_i,
-    input  logic                 rd_en_i,
-    input  ebc_ring_pkg::slot_t  rd_slot_i,
-    input  ebc_ring_pkg::row_t   rd_row_i,
-    output logic                 rd_valid_o,
-    output ebc_pkg::beam_row_t   rd_row_o,
-    output logic                 rd_ded_o,
-    output logic                 drop_crc_o,
-    output logic                 drop_full_o,
-    output ebc_pkg::ecc_event_t  ecc_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  ebc_pkg::ecc_inject_t      inject_i,
+    output logic                      init_done_o,
+    input  logic                      node_ready_i,
+    input  ebc_pkg::count_t           count_i,
+    input  logic                      locked_i,
+    input  logic                      relock_i,
+    input  ebc_pkg::ring_flit_t       link_i,
+    output logic                      arrive_o,
+    output ebc_pkg::ring_hdr_t        arrive_fields_o,
+    output logic                      head_valid_o,
+    output ebc_pkg::ring_hdr_t        head_o,
+    output ebc_pkg::count_t           head_arrival_o,
+    output logic                      head_locked_o,
+    output ebc_ring_pkg::slot_t       head_slot_o,
+    output ebc_ring_pkg::unit_t       head_unit_next_o,
+    output ebc_ring_pkg::entry_t      head_entry_o,
+    output ebc_ring_pkg::entry_t      oldest_entry_o,
+    input  ebc_ring_pkg::pick_state_t pick_state_i,
+    input  ebc_ring_pkg::pick_space_t job_space_i,
+    input  logic                      rewind_i,
+    input  logic                      pop_i,
+    input  logic                      release_i,
+    input  ebc_ring_pkg::slot_t       release_slot_i,
+    input  logic                      rows_release_i,
+    input  ebc_ring_pkg::slot_t       rows_release_slot_i,
+    input  logic                      rd_en_i,
+    input  ebc_ring_pkg::slot_t       rd_slot_i,
+    input  ebc_ring_pkg::row_t        rd_row_i,
+    output logic                      rd_valid_o,
+    output ebc_pkg::beam_row_t        rd_row_o,
+    output logic                      rd_ded_o,
+    output logic                      drop_crc_o,
+    output logic                      drop_full_o,
+    output ebc_pkg::ecc_event_t       ecc_o
 );
 
   `include "ebc_assert.svh"
@@ -65,6 +67,7 @@ module ebc_ring_rx #(
   entry_t     [RxEntryPieces-1:0]                  piece_oldest;
   logic       [    PieceBits-1:0]                  head_bits;
   rx_entry_t                                       head_entry;
+  rx_flow_t                                        head_flow;
   logic                                            unused_pieces;
 
   logic                                            ram_wr;
@@ -108,13 +111,17 @@ module ebc_ring_rx #(
 
   for (genvar piece = 0; piece < RxEntryPieces; piece++) begin : g_piece
     ebc_ring_rx_entries #(
-        .Entries(Entries)
+        .NumStreams(NumStreams),
+        .Entries   (Entries)
     ) u_entries (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .write_i       (write),
         .data_i        (entry_bits[piece*RxPieceBits+:RxPieceBits]),
-        .pick_i        (pick_i),
+        .head_flow_i   (head_flow),
+        .pick_state_i  (pick_state_i),
+        .job_space_i   (job_space_i),
+        .locked_i      (locked_i),
         .rewind_i      (rewind_i),
         .pop_i         (pop_i),
         .head_valid_o  (piece_valid[piece]),
@@ -126,8 +133,9 @@ module ebc_ring_rx #(
 
   // Keep the arrival count, lock state and data slot of each entry
   ebc_ring_rx_arrival #(
-      .Slots  (Slots),
-      .Entries(Entries)
+      .NumStreams(NumStreams),
+      .Slots     (Slots),
+      .Entries   (Entries)
   ) u_arrival (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -136,7 +144,9 @@ module ebc_ring_rx #(
       .relock_i      (relock_i),
       .write_i       (write),
       .slot_i        (write_slot),
-      .pick_i        (pick_i),
+      .head_flow_i   (head_flow),
+      .pick_state_i  (pick_state_i),
+      .job_space_i   (job_space_i),
       .rewind_i      (rewind_i),
       .pop_i         (pop_i),
       .head_valid_o  (head_valid_o),
@@ -169,6 +179,10 @@ module ebc_ring_rx #(
   end
 
   assign head_unit_next_o = head_entry.unit_next;
+
+  // Hand the head's flow back to every store, which picks from it. These are
+  // wires only, so that no gate stands between two stores.
+  assign head_flow = '{beam: head_entry.beam, stream: head_entry.stream, skip: head_entry.skip};
 
   // The stores move their pointers together, so the arrival store alone
   // gives the queue state

@@ -1,25 +1,28 @@
 // Receive queue arrival counts and data slots
 
 module ebc_ring_rx_arrival #(
-    parameter int unsigned Slots   = ebc_ring_pkg::RxDataSlots,
-    parameter int unsigned Entries = ebc_ring_pkg::RxHeaderEntries
+    parameter int unsigned NumStreams = 4,
+    parameter int unsigned Slots      = ebc_ring_pkg::RxDataSlots,
+    parameter int unsigned Entries    = ebc_ring_pkg::RxHeaderEntries
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  ebc_pkg::count_t                          count_i,
-    input  logic                                     locked_i,
-    input  logic                                     relock_i,
-    input  logic                                     write_i,
-    input  logic                 [$clog2(Slots)-1:0] slot_i,
-    input  logic                                     pick_i,
-    input  logic                                     rewind_i,
-    input  logic                                     pop_i,
-    output logic                                     head_valid_o,
-    output ebc_pkg::count_t                          head_arrival_o,
-    output logic                                     head_locked_o,
-    output ebc_ring_pkg::slot_t                      head_slot_o,
-    output ebc_ring_pkg::entry_t                     head_entry_o,
-    output ebc_ring_pkg::entry_t                     oldest_entry_o
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  ebc_pkg::count_t                               count_i,
+    input  logic                                          locked_i,
+    input  logic                                          relock_i,
+    input  logic                                          write_i,
+    input  logic                      [$clog2(Slots)-1:0] slot_i,
+    input  ebc_ring_pkg::rx_flow_t                        head_flow_i,
+    input  ebc_ring_pkg::pick_state_t                     pick_state_i,
+    input  ebc_ring_pkg::pick_space_t                     job_space_i,
+    input  logic                                          rewind_i,
+    input  logic                                          pop_i,
+    output logic                                          head_valid_o,
+    output ebc_pkg::count_t                               head_arrival_o,
+    output logic                                          head_locked_o,
+    output ebc_ring_pkg::slot_t                           head_slot_o,
+    output ebc_ring_pkg::entry_t                          head_entry_o,
+    output ebc_ring_pkg::entry_t                          oldest_entry_o
 );
 
   `include "ebc_assert.svh"
@@ -49,14 +52,18 @@ module ebc_ring_rx_arrival #(
       };
 
   ebc_ring_rx_entries #(
-      .Entries(Entries),
-      .Width  ($bits(arrival_entry_t))
+      .NumStreams(NumStreams),
+      .Entries   (Entries),
+      .Width     ($bits(arrival_entry_t))
   ) u_entries (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .write_i       (write_i),
       .data_i        (written),
-      .pick_i        (pick_i),
+      .head_flow_i   (head_flow_i),
+      .pick_state_i  (pick_state_i),
+      .job_space_i   (job_space_i),
+      .locked_i      (locked_i),
       .rewind_i      (rewind_i),
       .pop_i         (pop_i),
       .head_valid_o  (head_valid_o),

@@ -1,20 +1,24 @@
 // Receive queue entry store
 
 module ebc_ring_rx_entries #(
-    parameter int unsigned Entries = ebc_ring_pkg::RxHeaderEntries,
-    parameter int unsigned Width   = ebc_ring_pkg::RxPieceBits
+    parameter int unsigned NumStreams = 4,
+    parameter int unsigned Entries    = ebc_ring_pkg::RxHeaderEntries,
+    parameter int unsigned Width      = ebc_ring_pkg::RxPieceBits
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             write_i,
-    input  logic                 [Width-1:0] data_i,
-    input  logic                             pick_i,
-    input  logic                             rewind_i,
-    input  logic                             pop_i,
-    output logic                             head_valid_o,
-    output logic                 [Width-1:0] head_o,
-    output ebc_ring_pkg::entry_t             head_entry_o,
-    output ebc_ring_pkg::entry_t             oldest_entry_o
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  write_i,
+    input  logic                      [Width-1:0] data_i,
+    input  ebc_ring_pkg::rx_flow_t                head_flow_i,
+    input  ebc_ring_pkg::pick_state_t             pick_state_i,
+    input  ebc_ring_pkg::pick_space_t             job_space_i,
+    input  logic                                  locked_i,
+    input  logic                                  rewind_i,
+    input  logic                                  pop_i,
+    output logic                                  head_valid_o,
+    output logic                      [Width-1:0] head_o,
+    output ebc_ring_pkg::entry_t                  head_entry_o,
+    output ebc_ring_pkg::entry_t                  oldest_entry_o
 );
 
   `include "ebc_assert.svh"
@@ -30,6 +34,7 @@ module ebc_ring_rx_entries #(
   pointer_t wr_q;
   pointer_t rd_q;
   pointer_t peek_q;
+  logic     pick;
 
   // Keep the entries in flops, because the engine reads the entry at the
   // pick pointer in the cycle after it moves the pointer, and a rewind sends
@@ -40,6 +45,19 @@ module ebc_ring_rx_entries #(
       entries_q[wr_q[EntryBits-1:0]] <= data_i;
     end
   end
+
+  // Take the engine's pick decision from its flops and the head's flow. The
+  // rewind is the engine's squash, which it forms from flops alone.
+  assign pick = ring_pick(
+      head_valid_o,
+      pick_flow(
+          8'(head_flow_i.skip), head_flow_i.beam, 8'(head_flow_i.stream), '0, NumStreams
+      ),
+      pick_state_i,
+      job_space_i,
+      locked_i,
+      rewind_i
+  );
 
   // Pop the oldest, and pick ahead of it until the engine rewinds
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -56,7 +74,7 @@ module ebc_ring_rx_entries #(
       end
       if (rewind_i) begin
         peek_q <= rd_q + pointer_t'(pop_i);
-      end else if (pick_i) begin
+      end else if (pick) begin
         peek_q <= peek_q + 1'b1;
       end
     end
@@ -69,12 +87,12 @@ module ebc_ring_rx_entries #(
 
   `EBC_ASSERT_INIT(sizes_a, Entries == (1 << EntryBits) && Entries <= RxHeaderEntries)
   `EBC_ASSERT_NEVER(pop_empty_a, pop_i && rd_q == wr_q, clk_i, rst_ni)
-  `EBC_ASSERT_NEVER(pick_empty_a, pick_i && !head_valid_o, clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(pick_empty_a, pick && !head_valid_o, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(pop_past_pick_a, pop_i && rd_q == peek_q && !rewind_i, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(queue_overflow_a, write_i && (wr_q - rd_q) == pointer_t'(Entries), clk_i,
                     rst_ni)
   `EBC_ASSERT_KNOWN(pop_known_a, pop_i, clk_i, rst_ni)
-  `EBC_ASSERT_KNOWN(pick_known_a, {pick_i, rewind_i}, clk_i, rst_ni)
+  `EBC_ASSERT_KNOWN(pick_known_a, {pick, rewind_i}, clk_i, rst_ni)
 
   // Queue order of the formal harness, checked in simulation
 `ifndef SYNTHESIS
