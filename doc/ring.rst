@@ -498,6 +498,13 @@ every other check of a received packet that belongs to a flow. A candidate is
 also held back unless the job queue has room for it and every candidate ahead
 of it.
 
+The receive queue moves its pick pointer in the cycle in which the engine
+picks the head entry. It takes the same decision itself (``ring_pick`` in
+``ebc_ring_pkg``) from the engine's stage, restart and scan turn flops, the
+job space, the lock bit, the engine's rewind and its own head entry, so no
+pick signal runs from the engine to the queue. The engine evaluates the same
+function for its pipeline.
+
 Each header entry of the receive queue keeps the 16 low bits of the arrival
 count and whether the time base was locked at it, and the receiver restores
 the upper bits from T when the entry is picked. This is exact while a packet waits less than 65,536 samples, and an

@@ -1202,8 +1202,8 @@ target with that proof has not been timed.
        none lost or repeated
      - ``ebc_ring_rx`` at 8 data slots and 16 header entries (``ring_rx``)
      - Induction, 1
-     - 37 s (18 s of processor time) by ``make formal-ring_rx`` at a load
-       average of about 12
+     - 19 s (16 s of processor time) by ``make formal-ring_rx`` at a load
+       average of about 15
      - ``slot_taken_twice_a``, ``cut_free_slot_a``, ``check_free_slot_a``,
        ``drop_twice_a``, ``head_order_a``, ``release_free_a``,
        ``queue_overflow_a``
@@ -1412,7 +1412,9 @@ the former size of 16 and 32 already took 290 to 400 s of processor time. The
 RAM wrapper is replaced by the abstract RAM, and only
 the kind, an 8-bit tag and the CRC word of a header are free, so the CRC check
 can pass or fail while the payload rows are zero. The harness plays the engine:
-it picks only a waiting entry, rewinds, pops only the oldest entry after it was
+it drives the engine state that the queue's pick reads (``pick_state_i`` and
+the job space) freely, follows the pick that ``ring_pick`` gives on the head
+at the queue's port, rewinds, pops only the oldest entry after it was
 picked, and releases only a slot whose packet was popped, once. It keeps an
 owner for every data slot (free, receiving, checking, queued at an entry, held
 by the engine) and its own counts of the packets accepted, popped and picked.
@@ -1422,8 +1424,8 @@ distinct, tying the entry count to the packets held, tying the pointers of
 the four entry stores and of the arrival store to the harness's counts, and
 tying the header in progress and in the check stage to the harness's tag.
 Deeper induction with ``smtbmc yices`` did not finish in 5 minutes. At 8
-slots and 16 entries ``make formal-ring_rx`` passed in 37 s with 18 s of
-processor time, at a load average of about 12. At the former size of 16
+slots and 16 entries ``make formal-ring_rx`` passed in 19 s with 16 s of
+processor time, at a load average of about 15. At the former size of 16
 slots and 32 entries the proof passed in 288 s when it was run alone and in 474 s with ``make
 formal-ring_rx`` beside another proof, but in ``make -j2 formal`` it ran past
 540 s. At a load average of 19 ``make formal-ring_rx`` passed after 1,564 s

@@ -265,11 +265,7 @@ Targets not met or not measured:
   the worst from the counters' registered read word through the read-data
   merge to `prdata_o`) and `packetizer_own` -420.2 ps (536 paths from input
   to output, the worst from the beam banks' descriptor valid through the
-  read pick to the antenna region's `read_free_i`). Both ring engine
-  partitions miss it too, `ring_engine_east` by 875.9 ps and
-  `ring_engine_west` by 889.6 ps, each on one path from the head of the
-  receive queue through the pick decision to `pick_o`, which moves the
-  queue's pick pointer in the same cycle. A path from a partition
+  read pick to the antenna region's `read_free_i`). A path from a partition
   input to a partition output misses the budget by 228.6 ps before its
   first gate, so each needs a register at the partition port, which for
   `control_own` moves PRDATA or PSLVERR by a cycle. Timing is before
