@@ -335,7 +335,7 @@ Targets not met or not measured:
   | `top_basic` (seed 1) before and after the SECDED encoder and decoder compute their parity from constant masks instead of a loop over every code position | 76.4 s before, 16.3 s after, the same log line for line | the simulator of `make tb-run-top_basic`, run directly |
   | Four-node tests in the CI run, after that change | 146 s (`ring_random_e`) and 197 s (`ring_random_d`), against 411 to 1,059 s of wall time per four-node test in the run before | `make test` in `.ci/run` |
   | Hand-placed rows in the CI run, with the harness from the cache | H1 90 s (2 of 54 C++ files compiled), H2 221 s (4 of 92), H3 67 s (1 of 54), against 1,061 s and 1,827 s for H1 and H2 in the run before | `make mutants` in `.ci/run` |
-  | Receive queue proof, passed | 397 s (1,564 s wall-clock) in that release; 13 s in a run of this release at 8 data slots | `make formal-ring_rx` |
+  | Receive queue proof, passed | 397 s (1,564 s wall-clock) in that release; 16 s (19 s wall-clock) in a run of this release at 8 data slots | `make formal-ring_rx` |
 
   The new SECDED encoder and decoder were proved equal to the old ones by a
   Yosys miter and `sat` at every data width from 1 to 80 bits and at 120 and
