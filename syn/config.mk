@@ -305,8 +305,10 @@ else ifeq ($(EBC_UNIT)-$(EBC_BUILD),skew-reduced)
   export CORE_AREA ?= 2 2 254 166
   export MACRO_PLACEMENT_TCL ?= $(EBC_TREE)/syn/skew_macros.tcl
 else ifeq ($(EBC_UNIT),pfb_own)
-  # Power its 111 fakeram_512x8 tiles, which are narrower than the M5 strap pitch
-  export CORE_UTILIZATION ?= 40
+  # Power its 111 fakeram_512x8 tiles, which are narrower than the M5 strap
+  # pitch, and leave room beside them, where clock tree synthesis could not
+  # place a leaf buffer at 40 % (DPL-0036)
+  export CORE_UTILIZATION ?= 25
   export PDN_TCL ?= $(EBC_TREE)/syn/pdn.tcl
 else ifeq ($(EBC_UNIT),pfb_cfg)
   export CORE_UTILIZATION ?= 15
