@@ -162,6 +162,12 @@ class ebc_tb_env;
     core_release_time = $time;
     model = new(num_streams, max_log2n, node);
     scoreboard.cut(model);
+
+    // Count drops from zero again, because the core reset cleared the node's counters
+    for (int s = 0; s < num_streams; s++) begin
+      scoreboard.missing[s] = 0;
+      scoreboard.spec_missing[s] = 0;
+    end
     tracker.restart(model, core_release_time);
     cp.forget(model);
     ebc_tb_log::info($sformatf("%s: core reset released", name));
