@@ -295,6 +295,10 @@ else ifeq ($(EBC_UNIT),control_own)
   # to the top's outputs, asked for 1,976 um of perimeter (PPL-0024)
   export DIE_AREA ?= 0 0 500 500
   export CORE_AREA ?= 2 2 498 498
+else ifeq ($(EBC_UNIT),packetizer_own)
+  # Its 7,077 pins asked for 679 um of perimeter at 40 % (PPL-0024)
+  export DIE_AREA ?= 0 0 175 175
+  export CORE_AREA ?= 2 2 173 173
 else ifeq ($(EBC_UNIT),resampler_own)
   export DIE_AREA ?= 0 0 95 95
   export CORE_AREA ?= 2 2 93 93
