@@ -226,9 +226,9 @@ does not install:
 | Throughput: four streams at 8,192 points, ten beams, four nodes, 204,800 samples per stream counted from the first valid frame | no blanked or flagged sample, every link under 75 % | no flagged antenna or beam packet, no fault counted, 2,560 packets per node equal to the model; link load 73.68 % and 73.64 % on the two most loaded links, 44.18 % to 58.93 % on the others (link counters), on the RTL before the packetizer's port registers, not run on the final RTL | `make test-throughput` (outside CI, 668 s beside the CI run) |
 | Ring link load from the link counters, five beams in one direction at 256 points on the four-node harness | under 75 % (the throughput target's figure) | 73.61 % to 73.72 % on the three loaded links | `make test-ring` (`ring_five_beams_256`) |
 | Ring link load, six beams in one direction at 256 points | 88 % in the ring specification (Ring load), no drop | 88.32 % to 88.36 % on the three loaded links, no drop, every packet equal to the model | `make test-ring` (`ring_six_beams_256`) |
-| Slow-corner setup slack by unit after synthesis, default build, cell delays only, each unit port budgeted at 55 % of the period (`syn/README.rst`) | no negative slack at 437.5 MHz (core) and 250 MHz (ingest) | ring +30.7 ps (1,064,421 cells, 932 macros), packetizer +188.0 ps (178,620, 90), fft +55.8 ps (143,398, 127, on the RTL before the bank select change), control +446.1 ps (97,531), resampler +252.8 ps (74,207, 9), pfb +122.6 ps (62,208, 60), spectrometer +19.7 ps (60,847, 224), model_eval +138.4 ps (28,523), rotator +360.3 ps (16,139), channel +314.0 ps (14,031, 7), ingest +443.0 ps core and +1,075.3 ps ingest (10,145, 3), ecc_merge +695.8 ps (448), scrub +817.3 ps (140); no failing endpoint in any unit; the whole build at least 2,683,295 cells and 2,061 macros without the top's own logic, summed from these reports | `make synth-<unit>` (outside CI) |
-| The same for the reduced build | as above | ring +102.6 ps (750,924 cells, 364 macros), packetizer +430.2 ps (147,878, 54), fft +496.5 ps (93,917, 15), control +378.9 ps (80,691), resampler +252.8 ps (74,207, 9), pfb +200.3 ps (59,108, 111), spectrometer +433.8 ps (18,938, 14), model_eval +167.5 ps (16,157), rotator +360.3 ps (16,139), channel +313.5 ps (13,849, 1), ingest +333.2 ps core (8,184, 3), ecc_merge +763.0 ps (364), scrub +817.3 ps (132); the whole build at least 1,539,892 cells and 707 macros without the top's own logic, summed from these reports | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
-| Layout of the reduced build's partitions, every net routed, no router DRC, setup and hold at the slow (WC) and fast (BC) corners | no violation, no negative slack | 38 partitions pass, WC setup / hold and BC setup / hold in ps: `packetizer_region` (26,277, 18 macros, on the RTL before the close over a waiting header and before a first channel ahead of the grant dropped the open packet) +94.0 / +31.5, +533.9 / +20.6; `packetizer_beams` (26,200, 18 macros) +44.9 / +23.9, +522.7 / +21.2; `resampler_mac` (25,061) +875.1 / +20.3, +963.5 / +19.2; `packetizer_beam` (24,881) +123.8 / +21.7, +583.7 / +19.3; `spectrometer` (20,515, 14 macros) +266.7 / +25.3, +684.2 / +14.1; `resampler_coef` (19,274, 8 macros) +45.0 / +64.8, +531.3 / +16.6; `pfb_mac` (17,252) +718.6 / +16.4, +975.4 / +21.2; `control_commit` (16,095) +252.2 / +23.0, +668.2 / +18.3; `control_counters` (15,159) +175.3 / +21.6, +654.4 / +19.1; `packetizer_stage` (15,197) +274.3 / +31.8, +623.7 / +20.6; `fft_twiddle5` (11,752) +472.7 / +18.1, +776.8 / +16.8; `fft_twiddle7` (11,131) +453.5 / +29.5, +807.3 / +21.6; `fft_twiddle9` (10,924) +515.4 / +34.8, +837.6 / +20.1; `fft_twiddle11` (10,846) +561.0 / +33.3, +824.2 / +18.3; `fft_stage7` (10,602) +22.3 / +41.8, +553.6 / +23.4; `fft_stage8` (6,280) +92.3 / +30.7, +604.0 / +18.9; `control_stream_bank` (6,144) +280.7 / +27.0, +675.2 / +32.5; `fft_reorder` (4,876, 8 macros) +288.2 / +16.8, +679.9 / +16.7; `fft_stage9` (4,288) +32.2 / +27.1, +565.8 / +20.8; `control_beam_bank` (4,035) +428.6 / +31.3, +750.2 / +22.0; `fft_stage4` (3,962, 4 macros) +342.0 / +17.9, +682.3 / +16.5; `fft_stage5` (3,820, 2 macros) +461.4 / +31.7, +761.8 / +19.8; `fft_stage6` (3,456, 1 macro) +541.8 / +20.6, +780.5 / +19.6; `fft_stage10` (2,991) +85.7 / +30.6, +598.6 / +22.5; `fft_stage11` (2,844) +37.3 / +32.4, +568.6 / +19.8; `fft_stage13` (2,655) +22.4 / +35.0, +563.3 / +23.5; `fft_own` (2,625) +358.7 / +18.4, +714.9 / +20.0; `resampler_window` (2,603, 1 macro) +293.9 / +32.2, +693.9 / +21.0; `fft_stage12` (2,237) +80.5 / +35.9, +588.2 / +20.3; `control_table_port` (1,704) +568.6 / +25.9, +815.2 / +18.9; `pfb_cfg` (1,676) +331.2 / +34.3, +711.1 / +25.8; `ecc_merge` (403) +616.7 / +23.8, +821.9 / +19.1; `scrub` (144) +838.9 / +31.0, +937.4 / +25.3; `ingest` (8,278, 3 macros) +261.7 / +37.7, +672.7 / +21.1; `model_eval` (16,851) +89.3 / +34.9, +596.3 / +22.8; `rotator` (15,961) +241.0 / +20.7, +656.5 / +20.4; `channel` (14,332, 1 macro) +259.8 / +27.3, +672.8 / +14.1; `resampler_own` (6,450) +90.9 / +38.2, +597.0 / +22.4; the other partitions not laid out (Known issues) | `make pnr-<partition>` (outside CI) |
+| Slow-corner setup slack by unit after synthesis, default build, cell delays only, each unit port budgeted at 55 % of the period (`syn/README.rst`) | no negative slack at 437.5 MHz (core) and 250 MHz (ingest) | ring +30.7 ps (1,064,421 cells, 932 macros, on the RTL before its split into partitions), packetizer +330.4 ps (184,550, 90), fft +124.3 ps (143,288, 127), control +434.8 ps (98,387), resampler +252.8 ps (74,207, 9), pfb +122.6 ps (62,208, 60), spectrometer +19.7 ps (60,847, 224), model_eval +138.4 ps (28,523), rotator +360.3 ps (16,139), channel +314.0 ps (14,031, 7), ingest +443.0 ps core and +1,075.3 ps ingest (10,145, 3), ecc_merge +695.8 ps (448), scrub +817.3 ps (140); no failing endpoint in any unit; the whole build at least 2,689,641 cells and 2,061 macros without the top's own logic, summed from these reports | `make synth-<unit>` (outside CI) |
+| The same for the reduced build | as above | ring +102.6 ps (750,924 cells, 364 macros, on the RTL before its split into partitions), packetizer +501.6 ps (153,883, 54), fft +496.5 ps (93,917, 15), control +394.5 ps (77,299), resampler +252.8 ps (74,207, 9), pfb +200.3 ps (59,108, 111), spectrometer +433.8 ps (18,938, 14), model_eval +167.5 ps (16,157), rotator +360.3 ps (16,139), channel +313.5 ps (13,849, 1), ingest +333.2 ps core (8,184, 3), ecc_merge +763.0 ps (364), scrub +817.3 ps (132); the whole build at least 1,542,505 cells and 707 macros without the top's own logic, summed from these reports | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
+| Layout of the reduced build's partitions, every net routed, no router DRC, setup and hold at the slow (WC) and fast (BC) corners | no violation, no negative slack | on the final RTL or on RTL with the same logic, 34 of the 54 partitions and units pass (every row of `syn/README.rst`, Layout, without a mark), among them `packetizer_spectrum` (26,954 cells, 18 macros) WC +119.0 / +41.4 ps and BC +554.0 / +24.9 ps, `spectrometer` (20,402, 14 macros) +243.6 / +31.6, +678.9 / +12.6, `ring_lane` (9,083) +145.6 / +30.5, +573.2 / +23.8 and `fft_own` (2,467) +197.5 / +34.5, +642.5 / +22.4; `packetizer_region` and five control partitions pass on earlier RTL; the others have no passing layout (Known issues) | `make pnr-<partition>` (outside CI) |
 | Gray pointer crossings of both ingest FIFOs, both directions (`syn/README.rst`, Constraints) | entry pointer path at most 1,714 ps slower than the data pointer path, and each pointer's bits within one write interval (4,000 ps into core, 2,285.7 ps into ingest), met by a 1,500 ps max delay on every pointer path and no unlisted crossing | 26 bounded paths, none unlisted, worst slack +1,298.5 ps after synthesis of both builds, +1,268.7 ps (WC) and +1,400.0 ps (BC) after layout | `make synth-ingest`, `make synth-ingest SYNTH_BUILD=reduced`, `make pnr-ingest` (outside CI) |
 | Line and branch coverage of the default build's RTL (Verilator's line and branch points), per RTL folder and in total, and the test plan's cover points | at least 90 % of lines and 90 % of branches per unit and in total, every cover point hit | over the CI tests of one `.ci/run` of this release: 99.0 % of lines (937 of 946) and 98.2 % of branches (1,388 of 1,413), every folder at or above 96.8 % of lines and 90.9 % of branches (the rotator's 20 of 22); every cover bin of the single-node and four-node covergroups hit, with `change_cg` counting only real length changes, 30 of them, which `top_lengths_c` takes | `make coverage` |
 | Four-node ring against the reference model | bit-exact | every ring, beam and antenna packet equal in every passing four-node test | `make test-ring` |
@@ -266,35 +266,33 @@ Targets not met or not measured:
   `top_output_absorb`, `top_output_ready`, `top_output_spec_drop` and
   `ring_output_ready` pass on the final RTL.
 - Synthesis: every unit of both builds meets timing (see Measured results),
-  but two own-logic partitions of the reduced build miss their port
-  budget (`make synth-<partition> SYNTH_BUILD=reduced`): `control_own` -457.0 ps (48 paths from a submodule's pins to an output,
-  the worst from the counters' registered read word through the read-data
-  merge to `prdata_o`) and `packetizer_own` -420.2 ps (536 paths from input
-  to output, the worst from the beam banks' descriptor valid through the
-  read pick to the antenna region's `read_free_i`). A path from a partition
-  input to a partition output misses the budget by 228.6 ps before its
-  first gate, so each needs a register at the partition port, which for
-  `control_own` moves PRDATA or PSLVERR by a cycle. Timing is before
+  and every partition of the reduced build meets its port budget with no
+  output reached from an input (`make synth-<partition>
+  SYNTH_BUILD=reduced`, `syn/README.rst`, Partitions). The default build's
+  partitions were synthesized only for the own logic of the control block,
+  the packetizer, the pfb and the fft, which also pass. Timing is before
   placement, with cell delays only, and the glue of the top level between
-  units is budgeted but not timed.
-- Layout (`make pnr`): 38 partitions of the reduced build pass (every net
-  routed, no router DRC, no negative setup or hold slack at WC and BC),
-  listed under Measured results, and `make pnr-table` fails because the
-  others have no report. Of those 38, `packetizer_region` was laid out on the
-  RTL before it closed a packet over a waiting header as void and before a
-  first channel ahead of the grant dropped the open packet, and the five
-  control partitions on the RTL before the change of the control read path
-  and submodule requests. Not laid out on
-  this release's RTL: `packetizer_region` and `packetizer_spectrum`, which
-  need 9 to 16 GB in detailed routing and must run alone, `pfb_own`, which
-  meets its port budget in synthesis but has not been laid out, and
-  `packetizer_own` and `control_own`, which miss their port budget. The ring
-  has no partitions (its receive queues and beam lanes are each past 40,000
-  cells with no submodule to split at), and the reduced skew buffer spent
-  more than four hours in clock tree synthesis in an earlier run
-  (`syn/README.rst`, Layout).
-- The whole default build is at least 2,683,295 cells and 2,061 macros and
-  the reduced build at least 1,539,892 cells and 707 macros, summed from the
+  units is budgeted but not timed. The whole `ring` of both builds was not
+  synthesized again after its split into partitions, so its rows under
+  Measured results are from the RTL before it, and the path through the
+  shared pick decision is timed only in the partitions.
+- Layout (`make pnr`): the target now covers every unit of the reduced
+  build, 54 partitions and units, and fails, because not all of them have a
+  passing layout on the final RTL. `make pnr` itself was not run as one
+  command. Each partition was run alone with `make pnr-<partition>`, several
+  side by side. The rows that pass are in `syn/README.rst` (Layout), and
+  that section lists every partition without a layout on the final RTL and
+  why. In short: the ring's partitions (`ring_own`, both engines,
+  `ring_rows`, `ring_lanes`, `ring_tx` and the four receive queue
+  partitions) and the skew buffer were not laid out for lack of time in the
+  session, the skew buffer only to global routing; `control_own`,
+  `packetizer_own` and `pfb_own` stopped in pin placement (`PPL-0024`), the
+  power grid (`PDN-0233`) or clock tree synthesis (`DPL-0036`), each mended
+  in `syn/config.mk` but not run again to the end; and the other control
+  partitions have layouts only from the RTL before the change of their read
+  path.
+- The whole default build is at least 2,689,641 cells and 2,061 macros and
+  the reduced build at least 1,542,505 cells and 707 macros, summed from the
   unit reports, without the top's own logic outside its units. `make
   synth-table` was not run on the final RTL, because those reports come
   from several build folders (`syn/README.rst`, Results).
