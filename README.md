@@ -230,7 +230,7 @@ does not install:
 | The same for the reduced build | as above | ring +102.6 ps (750,924 cells, 364 macros, on the RTL before its split into partitions), packetizer +501.6 ps (153,883, 54), fft +496.5 ps (93,917, 15), control +394.5 ps (77,299), resampler +252.8 ps (74,207, 9), pfb +200.3 ps (59,108, 111), spectrometer +433.8 ps (18,938, 14), model_eval +167.5 ps (16,157), rotator +360.3 ps (16,139), channel +313.5 ps (13,849, 1), ingest +333.2 ps core (8,184, 3), ecc_merge +763.0 ps (364), scrub +817.3 ps (132); the whole build at least 1,542,505 cells and 707 macros without the top's own logic, summed from these reports | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
 | Layout of the reduced build's partitions, every net routed, no router DRC, setup and hold at the slow (WC) and fast (BC) corners | no violation, no negative slack | on the final RTL or on RTL with the same logic, 34 of the 54 partitions and units pass (every row of `syn/README.rst`, Layout, without a mark), among them `packetizer_spectrum` (26,954 cells, 18 macros) WC +119.0 / +41.4 ps and BC +554.0 / +24.9 ps, `spectrometer` (20,402, 14 macros) +243.6 / +31.6, +678.9 / +12.6, `ring_lane` (9,083) +145.6 / +30.5, +573.2 / +23.8 and `fft_own` (2,467) +197.5 / +34.5, +642.5 / +22.4; `packetizer_region` and five control partitions pass on earlier RTL; the others have no passing layout (Known issues) | `make pnr-<partition>` (outside CI) |
 | Gray pointer crossings of both ingest FIFOs, both directions (`syn/README.rst`, Constraints) | entry pointer path at most 1,714 ps slower than the data pointer path, and each pointer's bits within one write interval (4,000 ps into core, 2,285.7 ps into ingest), met by a 1,500 ps max delay on every pointer path and no unlisted crossing | 26 bounded paths, none unlisted, worst slack +1,298.5 ps after synthesis of both builds, +1,268.7 ps (WC) and +1,400.0 ps (BC) after layout | `make synth-ingest`, `make synth-ingest SYNTH_BUILD=reduced`, `make pnr-ingest` (outside CI) |
-| Line and branch coverage of the default build's RTL (Verilator's line and branch points), per RTL folder and in total, and the test plan's cover points | at least 90 % of lines and 90 % of branches per unit and in total, every cover point hit | over the CI tests of one `.ci/run` of this release: 99.0 % of lines (937 of 946) and 98.2 % of branches (1,388 of 1,413), every folder at or above 96.8 % of lines and 90.9 % of branches (the rotator's 20 of 22); every cover bin of the single-node and four-node covergroups hit, with `change_cg` counting only real length changes, 30 of them, which `top_lengths_c` takes | `make coverage` |
+| Line and branch coverage of the default build's RTL (Verilator's line and branch points), per RTL folder and in total, and the test plan's cover points | at least 90 % of lines and 90 % of branches per unit and in total, every cover point hit | over the CI tests of one `.ci/run` of this release: 99.1 % of lines (955 of 964) and 98.3 % of branches (1,410 of 1,435), every folder at or above 96.8 % of lines and 90.9 % of branches (the rotator's 20 of 22); every cover bin of the single-node and four-node covergroups hit (`change_cg` 35 of 35) | `make coverage` |
 | Four-node ring against the reference model | bit-exact | every ring, beam and antenna packet equal in every passing four-node test | `make test-ring` |
 
 The throughput figures were measured on this release's RTL before the packetizer's port registers were added, and not again after. The link loads of `ring_five_beams_256` and `ring_six_beams_256` were
@@ -321,13 +321,14 @@ Targets not met or not measured:
 - CI aims at half an hour for `.ci/run` on the 8-core machine and at under
   100 minutes on two cores (`taskset -c 0,1 .ci/run`). The run of this
   release on a clean clone of the tree, with an empty HOME, on the 8-core
-  machine with a layout, two syntheses of the ring and the throughput test
-  beside it, took 3,019 s (50 minutes) for its parts side by side: `make
-  lint elab` 223 s, `make formal` 941 s, `make test` 1,626 s, `make
-  coverage` 5 s and `make mutants` 3,011 s. It ended with `615 passed,
-  0 failed`, with 51 known failures, every one a deliberate test bug listed
-  in `dv/known_failures.txt`. The half-hour aim was therefore missed in this
-  run and not shown on a quiet machine, and the two-core aim is unmeasured.
+  machine with four layouts, a synthesis of the ring and the throughput test
+  beside it (load average about 15 to 23), took 4,172 s (70 minutes): `make
+  lint elab` 349 s, `make formal` 1,540 s, `make test` 2,368 s, `make
+  coverage` 8 s and `make mutants` 4,169 s, side by side. It ended with
+  `618 passed, 0 failed`, with 54 known failures, every one a deliberate
+  test bug listed in `dv/known_failures.txt`. The half-hour aim was
+  therefore missed in this run and not shown on a quiet machine, and the
+  two-core aim is unmeasured.
 - The changes behind that were measured one by one, in processor time,
   because the machine was shared (load average about 19):
 
@@ -387,7 +388,7 @@ details in `dv/mutants/survivors.rst`):
   the register-matching proof of `make mutants` cannot show it, and no
   sequential proof was made.
 - M05, M08, M09, M11, M13, M14, M22, M23, M24, M33, M37, M38, M41, M43, M44, M45,
-  M46, M48, M49, M50, M56, M58, M59, M63, M65, M66, M67, M70, M72, M79, M81,
+  M46, M48, M49, M50, M56, M58, M59, M63, M65, M66, M67, M70, M72, M79, M81, M82,
   M84, M85, M91, M96, M134, M139, M158 and H2 can no longer be placed, because their
   lines were rewritten or moved to other files, or (M134) its text stands
   three times in its file and a new port moved its line. Each fault runs again as a new row on
