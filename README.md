@@ -198,7 +198,7 @@ does not install:
 
 | Target | What it runs | Last passed |
 |---|---|---|
-| `make test-throughput` (`tb-long-throughput`) | four nodes at 8,192 points with ten beams, 200,000 samples per stream | passed on the RTL before the packetizer's port registers, not run on the final RTL, see Measured results |
+| `make test-throughput` (`tb-long-throughput`) | four nodes at 8,192 points with ten beams, 200,000 samples per stream | passed on the final RTL, see Measured results |
 | `make test-long`, `make tb-long-<name>` | every long form of `dv/tests/cases/long_tests.txt`, among them the tb13 random tests with the whole resampler table (`+WIDE=1 +STEPS=60`) and the four-node fault tests with `+ROUNDS=4` | all 52 passed on the RTL before the last changes of the control block, the packetizer and the ring engine (`make -j3 test-long`, 70 minutes), not run on the final RTL |
 | `make test-model-eval-long` | model evaluator over 10 s segments of two geometries and both delay limits | on the RTL of the figure under Measured results |
 | `make model` | the two Murphi models of the ring (Debian package rumur), the pipeline model also from a reset (`ring_lock`) | on this release's ring rules: `ring_msg` 1,443,941 states in 59 s, `ring_pipe` 3,212,088 states in 33 s; `ring_lock` fails (see Known issues) |
@@ -223,17 +223,17 @@ does not install:
 | Reconfiguration: a change of stream 1 from 1,024 to 256 points and from 8+8 to 4+4 lands at its armed count, the other streams stay identical to a run without the change (every chunk compared, 40 per stream), first valid new-mode frame | within nine frames | lands at the armed count, other streams identical, the eighth frame | `make test-top` (`top_reconfig`) |
 | Ingest beat to output header, constant per stream | fixed | 2,805 to 2,830 samples by stream at 1,024 points, 17,155 to 17,181 samples by stream at 8,192 points, each constant over the run | `make test-top` (`top_basic`, `top_full13`) |
 | Output against the reference model, single node | bit-exact | every packet equal in every passing single-node test, including arms, the interpolator crossing an integer inside a frame, random settings and spectrometer dumps | `make test-top` |
-| Throughput: four streams at 8,192 points, ten beams, four nodes, 204,800 samples per stream counted from the first valid frame | no blanked or flagged sample, every link under 75 % | no flagged antenna or beam packet, no fault counted, 2,560 packets per node equal to the model; link load 73.68 % and 73.64 % on the two most loaded links, 44.18 % to 58.93 % on the others (link counters), on the RTL before the packetizer's port registers, not run on the final RTL | `make test-throughput` (outside CI, 668 s beside the CI run) |
+| Throughput: four streams at 8,192 points, ten beams, four nodes, 204,800 samples per stream counted from the first valid frame | no blanked or flagged sample, every link under 75 % | no flagged antenna or beam packet, no fault counted, 2,560 packets per node equal to the model; link load 73.68 % and 73.64 % on the two most loaded links, 44.18 % to 58.93 % on the others (link counters), on the final RTL | `make test-throughput` (outside CI, 1,262 s beside the CI run and four layouts) |
 | Ring link load from the link counters, five beams in one direction at 256 points on the four-node harness | under 75 % (the throughput target's figure) | 73.61 % to 73.72 % on the three loaded links | `make test-ring` (`ring_five_beams_256`) |
 | Ring link load, six beams in one direction at 256 points | 88 % in the ring specification (Ring load), no drop | 88.32 % to 88.36 % on the three loaded links, no drop, every packet equal to the model | `make test-ring` (`ring_six_beams_256`) |
 | Slow-corner setup slack by unit after synthesis, default build, cell delays only, each unit port budgeted at 55 % of the period (`syn/README.rst`) | no negative slack at 437.5 MHz (core) and 250 MHz (ingest) | ring +30.7 ps (1,064,421 cells, 932 macros, on the RTL before its split into partitions), packetizer +330.4 ps (184,550, 90), fft +124.3 ps (143,288, 127), control +434.8 ps (98,387), resampler +252.8 ps (74,207, 9), pfb +122.6 ps (62,208, 60), spectrometer +19.7 ps (60,847, 224), model_eval +138.4 ps (28,523), rotator +360.3 ps (16,139), channel +314.0 ps (14,031, 7), ingest +443.0 ps core and +1,075.3 ps ingest (10,145, 3), ecc_merge +695.8 ps (448), scrub +817.3 ps (140); no failing endpoint in any unit; the whole build at least 2,689,641 cells and 2,061 macros without the top's own logic, summed from these reports | `make synth-<unit>` (outside CI) |
 | The same for the reduced build | as above | ring +102.6 ps (750,924 cells, 364 macros, on the RTL before its split into partitions), packetizer +501.6 ps (153,883, 54), fft +496.5 ps (93,917, 15), control +394.5 ps (77,299), resampler +252.8 ps (74,207, 9), pfb +200.3 ps (59,108, 111), spectrometer +433.8 ps (18,938, 14), model_eval +167.5 ps (16,157), rotator +360.3 ps (16,139), channel +313.5 ps (13,849, 1), ingest +333.2 ps core (8,184, 3), ecc_merge +763.0 ps (364), scrub +817.3 ps (132); the whole build at least 1,542,505 cells and 707 macros without the top's own logic, summed from these reports | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
-| Layout of the reduced build's partitions, every net routed, no router DRC, setup and hold at the slow (WC) and fast (BC) corners | no violation, no negative slack | on the final RTL or on RTL with the same logic, 34 of the 54 partitions and units pass (every row of `syn/README.rst`, Layout, without a mark), among them `packetizer_spectrum` (26,954 cells, 18 macros) WC +119.0 / +41.4 ps and BC +554.0 / +24.9 ps, `spectrometer` (20,402, 14 macros) +243.6 / +31.6, +678.9 / +12.6, `ring_lane` (9,083) +145.6 / +30.5, +573.2 / +23.8 and `fft_own` (2,467) +197.5 / +34.5, +642.5 / +22.4; `packetizer_region` and five control partitions pass on earlier RTL; the others have no passing layout (Known issues) | `make pnr-<partition>` (outside CI) |
+| Layout of the reduced build's partitions, every net routed, no router DRC, setup and hold at the slow (WC) and fast (BC) corners | no violation, no negative slack | on the final RTL or on RTL with the same logic, 35 of the 54 partitions and units pass (every row of `syn/README.rst`, Layout, without a mark), among them `packetizer_spectrum` (26,954 cells, 18 macros) WC +119.0 / +41.4 ps and BC +554.0 / +24.9 ps, `spectrometer` (20,402, 14 macros) +243.6 / +31.6, +678.9 / +12.6, `ring_lane` (9,083) +145.6 / +30.5, +573.2 / +23.8 and `fft_own` (2,467) +197.5 / +34.5, +642.5 / +22.4; `packetizer_region` and four control partitions pass on earlier RTL; the others have no passing layout (Known issues) | `make pnr-<partition>` (outside CI) |
 | Gray pointer crossings of both ingest FIFOs, both directions (`syn/README.rst`, Constraints) | entry pointer path at most 1,714 ps slower than the data pointer path, and each pointer's bits within one write interval (4,000 ps into core, 2,285.7 ps into ingest), met by a 1,500 ps max delay on every pointer path and no unlisted crossing | 26 bounded paths, none unlisted, worst slack +1,298.5 ps after synthesis of both builds, +1,268.7 ps (WC) and +1,400.0 ps (BC) after layout | `make synth-ingest`, `make synth-ingest SYNTH_BUILD=reduced`, `make pnr-ingest` (outside CI) |
 | Line and branch coverage of the default build's RTL (Verilator's line and branch points), per RTL folder and in total, and the test plan's cover points | at least 90 % of lines and 90 % of branches per unit and in total, every cover point hit | over the CI tests of one `.ci/run` of this release: 99.1 % of lines (955 of 964) and 98.3 % of branches (1,410 of 1,435), every folder at or above 96.8 % of lines and 90.9 % of branches (the rotator's 20 of 22); every cover bin of the single-node and four-node covergroups hit (`change_cg` 35 of 35) | `make coverage` |
 | Four-node ring against the reference model | bit-exact | every ring, beam and antenna packet equal in every passing four-node test | `make test-ring` |
 
-The throughput figures were measured on this release's RTL before the packetizer's port registers were added, and not again after. The link loads of `ring_five_beams_256` and `ring_six_beams_256` were
+The throughput figures were measured on the final RTL. The link loads of `ring_five_beams_256` and `ring_six_beams_256` were
 measured on an earlier release, before the ring's pick order and delay limit
 changed, and were not taken again. The four-node bit-exact row and the
 coverage come from the CI run of this release, and the synthesis figures from
@@ -259,12 +259,6 @@ Features not built yet:
 
 Targets not met or not measured:
 
-- Throughput (`make test-throughput`) was not run after the packetizer's
-  port registers were added. The registers add latency, and a cycle between
-  packets only in a run of one-beat packets of one region (see Weaknesses
-  found and not fixed). The unit case `back_to_back` and the top-level tests
-  `top_output_absorb`, `top_output_ready`, `top_output_spec_drop` and
-  `ring_output_ready` pass on the final RTL.
 - Synthesis: every unit of both builds meets timing (see Measured results),
   and every partition of the reduced build meets its port budget with no
   output reached from an input (`make synth-<partition>
@@ -288,7 +282,7 @@ Targets not met or not measured:
   session, the skew buffer only to global routing; `control_own`,
   `packetizer_own` and `pfb_own` stopped in pin placement (`PPL-0024`), the
   power grid (`PDN-0233`) or clock tree synthesis (`DPL-0036`), each mended
-  in `syn/config.mk` but not run again to the end; and the other control
+  in `syn/config.mk` but not run again to the end; and four other control
   partitions have layouts only from the RTL before the change of their read
   path.
 - The whole default build is at least 2,689,641 cells and 2,061 macros and
@@ -352,13 +346,12 @@ Targets not met or not measured:
 
 Every line of `dv/known_failures.txt` is a deliberate test bug.
 
-The long forms (`make test-long`) ran once, on the RTL before the last
-changes of the control block (the late-input forms of its submodule inputs
-and STATUS.arm_landed in the release cycle), the packetizer (its claimed
-count of output stage entries) and the ring engine (received packets
-decided while unlocked), and all 52 passed (`make -j3 test-long`, 70
-minutes). They were not run on the final RTL. `throughput` passed on the RTL
-before the packetizer's port registers and was not run after them.
+The long forms (`make test-long`) last ran on the RTL of the previous
+release, where all 52 passed (`make -j3 test-long`, 70 minutes). They were
+not run on this release's RTL, which changes the control read path, the
+packetizer's pick and output stage, the bank select of the pfb and the fft,
+and the ring's partitions and pick decision. `throughput` passed on the
+final RTL.
 
 M156 (a reset value of ones for the valid pipeline inside `ebc_mac_sum`),
 which survived the previous release, is killed by `make formal-mac_sum`, which
