@@ -282,7 +282,9 @@ Targets not met or not measured:
   session, the skew buffer only to global routing; `control_own`,
   `packetizer_own` and `pfb_own` stopped in pin placement (`PPL-0024`), the
   power grid (`PDN-0233`) or clock tree synthesis (`DPL-0036`), each mended
-  in `syn/config.mk` but not run again to the end; and four other control
+  in `syn/config.mk` but not run again to the end (`pfb_own` then had
+  -56.4 ps of WC setup after global routing, so it also misses timing
+  as it stands); and four other control
   partitions have layouts only from the RTL before the change of their read
   path.
 - The whole default build is at least 2,689,641 cells and 2,061 macros and
