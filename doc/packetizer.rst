@@ -242,15 +242,16 @@ is the same as in a build without the dump region.
 
 The reader picks the next packet one cycle ahead of its pop, and the pop, the
 freed beats of a void packet and the start of the read come from registers.
-A region whose head is being popped cannot be picked in that cycle, because
-its head has not yet moved. The read words are registered, a stage of six
+While a region's head is being popped, the head has not yet moved, so the
+region also offers whether a complete packet waits behind it
+(``desc_next_valid_o``), and the pick takes that one. Every region can
+therefore give a packet in every cycle. The beats of a void packet are freed
+in the cycle after its pop. The read words are registered, a stage of six
 beats in flops (``ebc_fifo_sync``) covers the three-cycle read latency, and two
 output registers after the stage drive TDATA, which stays stable while TVALID
 is high and TREADY low. The stage is popped whenever the second output
 register is free, so TREADY reaches only flops. With TREADY high, packets
-leave back to back at one beat per cycle. The exception is a run of one-beat
-packets of one region (skip headers of the beam banks) while no other region
-has a complete packet, which leaves at one beat per two cycles.
+leave back to back at one beat per cycle.
 
 .. list-table::
    :header-rows: 1

@@ -74,7 +74,10 @@ module packetizer_region_formal #(
   logic                                              init_done;
   ecc_event_t                                        ecc;
   logic                                              desc_valid;
+  logic                                              desc_next_valid;
+  logic                                              next_promised_q;
   logic                                              desc_pop;
+  logic           [     SizeWidth:0]                 skip_q;
   logic                                              desc_void;
   logic           [   SizeWidth-1:0]                 desc_size;
   logic                                              read_en;
@@ -277,6 +280,7 @@ module packetizer_region_formal #(
       .init_done_o    (init_done),
       .ecc_o          (ecc),
       .desc_valid_o   (desc_valid),
+      .desc_next_valid_o(desc_next_valid),
       .desc_pop_i     (desc_pop),
       .desc_void_o    (desc_void),
       .desc_size_o    (desc_size),
@@ -287,12 +291,22 @@ module packetizer_region_formal #(
       .drop_o         (drop)
   );
 
-  // Read packets as the output does: skip a void one whole, read the others
-  // beat by beat with free stalls
+  // Read packets as the output does: skip a void one whole in the cycle after
+  // its pop, read the others beat by beat with free stalls
   assign desc_pop = desc_valid && pop_go && (!reading_q || (read_en && read_left_q == 1));
   assign read_en = reading_q && read_go;
-  assign read_free = (SizeWidth + 1)'(read_en) +
-      ((desc_pop && desc_void) ? (SizeWidth + 1)'(desc_size) : '0);
+  assign read_free = (SizeWidth + 1)'(read_en) + skip_q;
+
+  // Hold the skip and the promise of an entry behind the popped head
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_q <= '0;
+      next_promised_q <= 1'b0;
+    end else begin
+      skip_q <= (desc_pop && desc_void) ? (SizeWidth + 1)'(desc_size) : '0;
+      next_promised_q <= desc_pop && desc_next_valid;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -405,6 +419,10 @@ module packetizer_region_formal #(
 
   always_comb begin
     if (started_q) begin
+      // Check that an entry offered behind a popped head is the next head
+      assert (!next_promised_q || desc_valid);
+      assert (!desc_next_valid || desc_valid);
+
       // Check descriptors leave in the order of their space, whole or void
       if (desc_valid && desc_count_q == chosen) begin
         assert (chosen_alloc_q && chosen_closed_q);

@@ -84,12 +84,12 @@ module ebc_packetizer #(
   } closing_t;
 
   // Open and closed packets, one per stream
-  out_fmt_e                                            fmt_q               [NumStreams];
-  log2n_t                                              log2n_q             [NumStreams];
-  logic         [               15:0]                  epoch_q             [NumStreams];
-  index_t                                              chunk_q             [NumStreams];
-  frame_flags_t                                        flags_q             [NumStreams];
-  fields_t                                             closing_q           [NumStreams];
+  out_fmt_e                                            fmt_q                 [NumStreams];
+  log2n_t                                              log2n_q               [NumStreams];
+  logic         [               15:0]                  epoch_q               [NumStreams];
+  index_t                                              chunk_q               [NumStreams];
+  frame_flags_t                                        flags_q               [NumStreams];
+  fields_t                                             closing_q             [NumStreams];
 
   // Channels and slot strobe one cycle after the port
   logic         [     NumStreams-1:0]                  chan_valid_q;
@@ -139,6 +139,7 @@ module ebc_packetizer #(
 
   // Read side
   logic                                                descriptor_valid;
+  logic                                                descriptor_next_valid;
   logic                                                descriptor_pop_q;
   logic                                                descriptor_void;
   logic         [      SizeWidth-1:0]                  descriptor_size;
@@ -180,6 +181,7 @@ module ebc_packetizer #(
   logic         [       OutWidth-1:0]                  beam_read_data;
   logic         [                1:0]                  tag_beam_q;
   logic                                                beam_desc_valid;
+  logic                                                beam_desc_next_valid;
   logic                                                beam_desc_pop_q;
   logic                                                beam_desc_void;
   logic         [      SizeWidth-1:0]                  beam_desc_size;
@@ -210,6 +212,7 @@ module ebc_packetizer #(
   ecc_event_t   [                3:0]                  region_ecc;
   ecc_event_t                                          merged_ecc;
   logic                                                spec_desc_valid;
+  logic                                                spec_desc_next_valid;
   logic                                                spec_desc_pop_q;
   logic                                                spec_desc_void;
   logic         [  ReadSizeWidth-1:0]                  spec_desc_size;
@@ -326,48 +329,49 @@ module ebc_packetizer #(
       .HalfWords      (1'b1),
       .DescriptorDepth(DescriptorDepth)
   ) u_region (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .enable_i       (1'b1),
-      .slot_i         (slot_q),
-      .valid_i        (chan_valid_q),
-      .first_i        (first),
-      .last_i         (last),
-      .half_i         (half),
-      .half_open_i    (half_open),
-      .word_i         (words),
-      .half_word_i    (half_words),
-      .expected_i     (expected),
-      .size_i         (sizes),
-      .open_o         (region_open),
-      .granted_o      (region_granted),
-      .count_o        (region_count),
-      .aged_o         (region_aged),
-      .refused_o      (region_refused),
-      .closing_valid_o(region_closing),
-      .pick_valid_o   (header_any),
-      .pick_stream_o  (header_stream),
-      .pick_void_o    (header_void),
-      .pick_addr_o    (header_addr),
-      .pick_entry_o   (header_entry),
-      .header_valid_i (header2_valid_q),
-      .header_stream_i(header2_stream_q),
-      .header_void_i  (header2_q.void_packet),
-      .header_addr_i  (header2_q.addr),
-      .header_entry_i (header2_q.entry),
-      .header_word_i  (header_word),
-      .inject_i       (inject_i),
-      .init_done_o    (ram_init_done),
-      .ecc_o          (antenna_ecc),
-      .desc_valid_o   (descriptor_valid),
-      .desc_pop_i     (descriptor_pop_q),
-      .desc_void_o    (descriptor_void),
-      .desc_size_o    (descriptor_size),
-      .read_en_i      (read_issue && !read_beam_q && !read_spec_q),
-      .read_free_i    (antenna_free),
-      .read_valid_o   (ram_rd_valid),
-      .read_data_o    (ram_rd_data),
-      .drop_o         (drop_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .enable_i         (1'b1),
+      .slot_i           (slot_q),
+      .valid_i          (chan_valid_q),
+      .first_i          (first),
+      .last_i           (last),
+      .half_i           (half),
+      .half_open_i      (half_open),
+      .word_i           (words),
+      .half_word_i      (half_words),
+      .expected_i       (expected),
+      .size_i           (sizes),
+      .open_o           (region_open),
+      .granted_o        (region_granted),
+      .count_o          (region_count),
+      .aged_o           (region_aged),
+      .refused_o        (region_refused),
+      .closing_valid_o  (region_closing),
+      .pick_valid_o     (header_any),
+      .pick_stream_o    (header_stream),
+      .pick_void_o      (header_void),
+      .pick_addr_o      (header_addr),
+      .pick_entry_o     (header_entry),
+      .header_valid_i   (header2_valid_q),
+      .header_stream_i  (header2_stream_q),
+      .header_void_i    (header2_q.void_packet),
+      .header_addr_i    (header2_q.addr),
+      .header_entry_i   (header2_q.entry),
+      .header_word_i    (header_word),
+      .inject_i         (inject_i),
+      .init_done_o      (ram_init_done),
+      .ecc_o            (antenna_ecc),
+      .desc_valid_o     (descriptor_valid),
+      .desc_next_valid_o(descriptor_next_valid),
+      .desc_pop_i       (descriptor_pop_q),
+      .desc_void_o      (descriptor_void),
+      .desc_size_o      (descriptor_size),
+      .read_en_i        (read_issue && !read_beam_q && !read_spec_q),
+      .read_free_i      (antenna_free),
+      .read_valid_o     (ram_rd_valid),
+      .read_data_o      (ram_rd_data),
+      .drop_o           (drop_o)
   );
 
   // Rebuild the chunk count in two steps
@@ -432,22 +436,23 @@ module ebc_packetizer #(
       .Packets  (BeamPackets),
       .SizeWidth(SizeWidth)
   ) u_beams (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .enable_i    (ram_init_done),
-      .node_id_i   (node_id_i),
-      .tail_i      (tail_i),
-      .inject_i    (inject_i),
-      .init_done_o (beam_init_done),
-      .ecc_o       (beam_ecc),
-      .desc_valid_o(beam_desc_valid),
-      .desc_pop_i  (beam_desc_pop_q),
-      .desc_void_o (beam_desc_void),
-      .desc_size_o (beam_desc_size),
-      .read_en_i   (read_issue && read_beam_q),
-      .read_valid_o(beam_read_valid),
-      .read_data_o (beam_read_data),
-      .drop_o      (beam_drop_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .enable_i         (ram_init_done),
+      .node_id_i        (node_id_i),
+      .tail_i           (tail_i),
+      .inject_i         (inject_i),
+      .init_done_o      (beam_init_done),
+      .ecc_o            (beam_ecc),
+      .desc_valid_o     (beam_desc_valid),
+      .desc_next_valid_o(beam_desc_next_valid),
+      .desc_pop_i       (beam_desc_pop_q),
+      .desc_void_o      (beam_desc_void),
+      .desc_size_o      (beam_desc_size),
+      .read_en_i        (read_issue && read_beam_q),
+      .read_valid_o     (beam_read_valid),
+      .read_data_o      (beam_read_data),
+      .drop_o           (beam_drop_o)
   );
 
   // Spectrometer dumps, left out of the correlator build
@@ -457,30 +462,32 @@ module ebc_packetizer #(
         .SlotWidth (SpecSlotWidth),
         .SizeWidth (ReadSizeWidth)
     ) u_spectrum (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .enable_i    (ram_init_done),
-        .slot_i      (time_i.slot),
-        .node_id_i   (node_id_i),
-        .spec_valid_i(spec_valid_i),
-        .spec_i      (spec_i),
-        .inject_i    (inject_i),
-        .init_done_o (spec_init_done),
-        .ecc_o       (spec_ecc),
-        .desc_valid_o(spec_desc_valid),
-        .desc_pop_i  (spec_desc_pop_q),
-        .desc_void_o (spec_desc_void),
-        .desc_size_o (spec_desc_size),
-        .read_en_i   (read_issue && read_spec_q),
-        .read_free_i (spec_free),
-        .read_valid_o(spec_read_valid),
-        .read_data_o (spec_read_data),
-        .drop_o      (spec_drop_o)
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .enable_i         (ram_init_done),
+        .slot_i           (time_i.slot),
+        .node_id_i        (node_id_i),
+        .spec_valid_i     (spec_valid_i),
+        .spec_i           (spec_i),
+        .inject_i         (inject_i),
+        .init_done_o      (spec_init_done),
+        .ecc_o            (spec_ecc),
+        .desc_valid_o     (spec_desc_valid),
+        .desc_next_valid_o(spec_desc_next_valid),
+        .desc_pop_i       (spec_desc_pop_q),
+        .desc_void_o      (spec_desc_void),
+        .desc_size_o      (spec_desc_size),
+        .read_en_i        (read_issue && read_spec_q),
+        .read_free_i      (spec_free),
+        .read_valid_o     (spec_read_valid),
+        .read_data_o      (spec_read_data),
+        .drop_o           (spec_drop_o)
     );
   end else begin : g_no_spectrum
     assign spec_init_done = 1'b1;
     assign spec_ecc = '0;
     assign spec_desc_valid = 1'b0;
+    assign spec_desc_next_valid = 1'b0;
     assign spec_desc_void = 1'b0;
     assign spec_desc_size = '0;
     assign spec_read_valid = 1'b0;
@@ -526,11 +533,12 @@ module ebc_packetizer #(
   //
   // Pick from the heads a cycle ahead and pop from registers, so that no
   // region output reaches a region input in the same cycle. A head whose pop
-  // is under way has not moved yet and is left out. The window is that of the
-  // next cycle, so a pop still falls in or after the last read before it.
-  assign antenna_ready = descriptor_valid && !descriptor_pop_q;
-  assign beam_ready = beam_desc_valid && !beam_desc_pop_q;
-  assign spec_ready = spec_desc_valid && !spec_desc_pop_q;
+  // is under way has not moved yet, so the pick sees the entry behind it. The
+  // window is that of the next cycle, so a pop still falls in or after the
+  // last read before it.
+  assign antenna_ready = descriptor_pop_q ? descriptor_next_valid : descriptor_valid;
+  assign beam_ready = beam_desc_pop_q ? beam_desc_next_valid : beam_desc_valid;
+  assign spec_ready = spec_desc_pop_q ? spec_desc_next_valid : spec_desc_valid;
   assign other_valid = antenna_ready || beam_ready;
   assign pick_any = (other_valid || spec_ready) && pick_window;
   assign pick_spec = spec_ready && (!other_valid || !last_spec_q);
@@ -579,7 +587,7 @@ module ebc_packetizer #(
   assign pick_window = !read_active_d ||
       (read_left_d == ReadSizeWidth'(LastBeat) && 32'(stage_claimed_d) < StageDepth);
 
-  // Free the beats of a read, or of a void packet in the cycle of its pop
+  // Free the beats of a read, or of a void packet in the cycle after its pop
   assign antenna_free = (SizeWidth + 1)'(read_issue && !read_beam_q && !read_spec_q) +
       (SizeWidth + 1)'(skip_antenna_q);
   assign spec_free = (ReadSizeWidth + 1)'(skip_spec_q) +
@@ -621,8 +629,8 @@ module ebc_packetizer #(
       descriptor_pop_q <= pick_antenna;
       beam_desc_pop_q <= pick_any && pick_beam;
       spec_desc_pop_q <= pick_any && pick_spec;
-      skip_antenna_q <= pick_antenna && descriptor_void ? descriptor_size : '0;
-      skip_spec_q <= pick_any && pick_spec && spec_desc_void ? spec_desc_size : '0;
+      skip_antenna_q <= descriptor_pop_q && descriptor_void ? descriptor_size : '0;
+      skip_spec_q <= spec_desc_pop_q && spec_desc_void ? spec_desc_size : '0;
       if (pick_any && !pick_spec) begin
         last_beam_q <= pick_beam;
       end
@@ -762,11 +770,7 @@ module ebc_packetizer #(
       clk_i, rst_ni)
   `EBC_ASSERT_NEVER(pop_outside_window_a,
                     popped_any && read_active_q && !(read_issue && read_last), clk_i, rst_ni)
-  `EBC_ASSERT_NEVER(antenna_head_moved_a,
-                    descriptor_pop_q && (descriptor_void ? descriptor_size : '0) != skip_antenna_q,
-                    clk_i, rst_ni)
-  `EBC_ASSERT_NEVER(spec_head_moved_a,
-                    spec_desc_pop_q && (spec_desc_void ? spec_desc_size : '0) != skip_spec_q,
-                    clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(void_free_with_read_a,
+                    (skip_antenna_q != '0 || skip_spec_q != '0) && read_issue, clk_i, rst_ni)
 
 endmodule

@@ -14,6 +14,7 @@ module ebc_packetizer_beams #(
     output logic                                 init_done_o,
     output ebc_pkg::ecc_event_t  [ NumLinks-1:0] ecc_o,
     output logic                                 desc_valid_o,
+    output logic                                 desc_next_valid_o,
     input  logic                                 desc_pop_i,
     output logic                                 desc_void_o,
     output logic                 [SizeWidth-1:0] desc_size_o,
@@ -64,6 +65,7 @@ module ebc_packetizer_beams #(
   logic        [NumLinks-1:0] bank_read_valid;
   logic        [OutWidth-1:0] bank_read_data  [NumLinks];
   logic        [NumLinks-1:0] bank_desc_valid;
+  logic        [NumLinks-1:0] bank_desc_more;
   descriptor_t                bank_desc       [NumLinks];
   logic        [NumLinks-1:0] bank_desc_pop;
 
@@ -269,8 +271,7 @@ module ebc_packetizer_beams #(
       end
     end
 
-    logic unused_level;
-    assign unused_level = ^desc_level;
+    assign bank_desc_more[e] = desc_level > ($clog2(DescriptorDepth + 1))'(1);
 
     `EBC_ASSERT_NEVER(entry_unowned_a,
                       head_valid[e] && !head_header[e] && !reserved_q && !dropping_q, clk_i, rst_ni)
@@ -286,6 +287,9 @@ module ebc_packetizer_beams #(
   assign pick_link = bank_desc_valid[1] && (!bank_desc_valid[0] || last_link_q == 1'b0);
   assign desc = bank_desc[pick_link];
   assign desc_valid_o = |bank_desc_valid;
+
+  // Offer a second packet of either bank behind the one that is popped
+  assign desc_next_valid_o = |bank_desc_more || &bank_desc_valid;
   assign desc_void_o = desc.void_packet;
   assign desc_size_o = desc.size;
 

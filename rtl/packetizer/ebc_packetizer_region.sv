@@ -45,6 +45,7 @@ module ebc_packetizer_region #(
     output logic                                                         init_done_o,
     output ebc_pkg::ecc_event_t                                          ecc_o,
     output logic                                                         desc_valid_o,
+    output logic                                                         desc_next_valid_o,
     input  logic                                                         desc_pop_i,
     output logic                                                         desc_void_o,
     output logic                 [        SizeWidth-1:0]                 desc_size_o,
@@ -496,8 +497,8 @@ module ebc_packetizer_region #(
   assign desc_void_o = desc_data[SizeWidth];
   assign desc_size_o = desc_data[SizeWidth-1:0];
 
-  logic unused_level;
-  assign unused_level = ^desc_level;
+  // Offer the entry behind the head, for a pick while the head's pop is under way
+  assign desc_next_valid_o = desc_level > ($clog2(DescriptorDepth + 1))'(1);
 
   `EBC_ASSERT_INIT(order_depth_pow2_a, (1 << OrderIndexWidth) == OrderDepth)
   `EBC_ASSERT_INIT(words_fill_beat_a, WordsPerBeat * WordBits == OutWidth)

@@ -448,13 +448,6 @@ Weaknesses found and not fixed:
   for cycle, which needs an equivalence check of the old and new RTL. The
   top-level tests check that each drop is whole and counted, and only the
   unit cases check that the space left allowed it.
-- Packetizer: the reader picks the next packet a cycle before its pop and
-  cannot pick a region again in the cycle of that region's pop, because its
-  head has not yet moved. A run of one-beat packets of one region (skip
-  headers of the beam banks) with no other packet waiting therefore leaves at
-  one beat per two cycles, as follows from the pick rule. No test measures
-  this rate. The banks take a burst of P packets unread, and the unit cases
-  `beam_skip_both`, `beam_skip_alone` and `beam_burst` pass without a drop.
 - Packetizer: broken chunks on every stream at once fill the order queue of
   2 x `NumStreams` packets with void entries, so the whole chunk that
   follows on the last stream can be refused and counted, as the drop rules
