@@ -316,8 +316,8 @@ else ifeq ($(EBC_UNIT),pfb_own)
   export PDN_TCL ?= $(EBC_TREE)/syn/pdn.tcl
 else ifeq ($(EBC_UNIT),pfb_cfg)
   export CORE_UTILIZATION ?= 15
-else ifneq ($(filter $(EBC_UNIT),packetizer_spectrum spectrometer),)
-  # Leave room beside the macros (18 and 14), where clock tree synthesis
+else ifneq ($(filter $(EBC_UNIT),packetizer_beams packetizer_spectrum spectrometer),)
+  # Leave room beside the macros (18, 18 and 14), where clock tree synthesis
   # could not place a leaf buffer at 40 % (DPL-0036)
   export CORE_UTILIZATION ?= 30
 else
