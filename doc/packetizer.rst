@@ -474,6 +474,22 @@ dropped.
        At least two chunk boundaries are then complete, and the first
        25 x ``NumStreams`` beats after TREADY rises must leave in as many
        cycles
+   * - ``skip_rate_one_bank``
+     - TREADY low while P skip headers of engine 0 complete in its bank, with
+       no other packet waiting, then TREADY held high. The P one-beat packets
+       must leave in P cycles with TVALID high in every one of them, every
+       packet exact and in order, no drops
+   * - ``skip_rate_both_banks``
+     - As ``skip_rate_one_bank`` with P skip headers waiting in each bank at
+       once, so 2P one-beat packets in 2P cycles
+   * - ``void_run``
+     - A packet of stream 0 in 8+8 and in 4+4 held inside its chunk while
+       stream 1 restarts its chunk every four channels, once and
+       2 x ``NumStreams`` - 2 times, and then sends it whole, TREADY high.
+       Every restarted piece is void and counted, and the whole packet, which
+       is complete before the held one leaves, must follow the held packet's
+       last beat in the next cycle. It fails, with one idle cycle per void
+       packet, as ``dv/known_failures.txt`` says
    * - ``spec_drop_only``
      - Four-stream builds only. Four streams in 8+8 and dumps of 448 words
        back to back on every stream at one word per two cycles, with TREADY

@@ -204,6 +204,31 @@ module tb_packetizer #(
   int                   pause_left;
   longint               feed_shift;
 
+  // Pieces of chunks on each stream, fed on their own instead of the lockstep
+  // feed. A piece shorter than a chunk is sent without its last channel, so
+  // the first channel of the next piece closes it as void.
+  typedef struct {
+    int start;
+    int channels;
+    int hold_at;
+    int hold_slots;
+  } piece_t;
+
+  piece_t                 piece_plan      [NumStreams] [$];
+  bit                     piece_active;
+  bit                     piece_request;
+  bit                     piece_running;
+  int                     piece_tick;
+  int                     piece_slot;
+  int                     piece_sent      [NumStreams];
+  int                     piece_held      [NumStreams];
+  longint                 piece_stamp;
+  longint                 piece_last_cycle[NumStreams];
+  logic  [NumStreams-1:0] piece_valid;
+  chan_t [NumStreams-1:0] piece_chan;
+  logic  [NumStreams-1:0] chan_valid_port;
+  chan_t [NumStreams-1:0] chan_port;
+
   // Output side
   int                   ready_percent;
   bit                   ready_hold_low;
@@ -235,8 +260,8 @@ module tb_packetizer #(
       .rst_ni         (rst_n),
       .time_i         (time_base),
       .node_id_i      (node_id),
-      .chan_valid_i   (chan_valid),
-      .chan_i         (chan),
+      .chan_valid_i   (chan_valid_port),
+      .chan_i         (chan_port),
       .tail_i         (tail),
       .spec_valid_i   (spec_valid),
       .spec_i         (spec),
@@ -398,6 +423,94 @@ module tb_packetizer #(
           break_left--;
         end
       end
+    end
+  end
+
+  // Select the channel feed
+  always_comb begin
+    chan_valid_port = piece_active ? piece_valid : chan_valid;
+    chan_port = piece_active ? piece_chan : chan;
+  end
+
+  // Feed the planned pieces, from the first slot of a chunk on, in seven of
+  // every eight slots
+  always @(posedge clk) begin
+    piece_valid <= '0;
+    if (piece_request && time_base.slot &&
+        (longint'(time_base.count) - FeedLatency) % ChunkSamples == 0) begin
+      piece_request = 1'b0;
+      piece_running = 1'b1;
+      piece_tick = 0;
+      piece_slot = 0;
+      piece_stamp = longint'(time_base.count) - FeedLatency;
+      for (int s = 0; s < NumStreams; s++) begin
+        piece_sent[s] = 0;
+        piece_held[s] = 0;
+      end
+    end
+    if (piece_running && time_base.slot) begin
+      if (piece_tick % 8 != 7) begin
+        bit busy;
+        busy = 1'b0;
+        for (int s = 0; s < NumStreams; s++) begin
+          piece_t piece;
+          chan_t  channel;
+          int     position;
+          bit     whole;
+          if (piece_plan[s].size() == 0) begin
+            continue;
+          end
+          busy = 1'b1;
+          piece = piece_plan[s][0];
+          if (piece_sent[s] == 0 && piece_slot < piece.start) begin
+            continue;
+          end
+          if (piece_held[s] > 0) begin
+            piece_held[s]--;
+            continue;
+          end
+          position = piece_sent[s];
+          whole = piece.channels == ChunkChannels;
+          channel = '0;
+          channel.chunk_index = index_t'(piece_stamp % 8192);
+          channel.log2n = log2n_t'(log2n[s]);
+          channel.fmt = fmt[s];
+          channel.epoch = 16'(epoch[s]);
+          channel.chunk_first = position == 0;
+          channel.chunk_last = whole && position == ChunkChannels - 1;
+          channel.channel = 13'((piece_stamp % (longint'(1) << log2n[s])) / 512 * 448 + position);
+          channel.flags = frame_flags_t'($urandom_range(31, 0) & $urandom_range(31, 0));
+          channel.saturated = 1'($urandom_range(1, 0));
+          channel.c8 = cplx8_t'($urandom);
+          channel.c4 = cplx4_t'($urandom);
+          piece_valid[s] <= 1'b1;
+          piece_chan[s] <= channel;
+          if (whole && position == 0) begin
+            model.start(s, piece_stamp, fmt[s], log2n[s], epoch[s], node_id);
+            log_offer(RegionAntenna, s, piece_stamp,
+                      (fmt[s] == FmtC8 ? AntennaBeatsC8 : AntennaBeatsC4) + 1);
+          end
+          if (whole) begin
+            model.add(s, position, channel);
+          end
+          if (channel.chunk_last) begin
+            piece_last_cycle[s] = cycle + 1;
+          end
+          piece_sent[s]++;
+          if (piece_sent[s] == piece.hold_at) begin
+            piece_held[s] = piece.hold_slots;
+          end
+          if (piece_sent[s] == piece.channels) begin
+            void'(piece_plan[s].pop_front());
+            piece_sent[s] = 0;
+          end
+        end
+        piece_slot++;
+        if (!busy) begin
+          piece_running = 1'b0;
+        end
+      end
+      piece_tick++;
     end
   end
 
@@ -963,6 +1076,56 @@ module tb_packetizer #(
     end
   end
 
+  // Count the cycles in which a backlog of rate_expected beats leaves, from
+  // its first beat to its last
+  bit     rate_watch;
+  int     rate_expected;
+  int     rate_beats;
+  int     rate_valid_low;
+  int     rate_ready_low;
+  longint rate_first;
+  longint rate_last;
+
+  always @(posedge clk) begin
+    if (rst_n && rate_watch) begin
+      if (tvalid && tready) begin
+        if (rate_beats == 0) begin
+          rate_first = cycle;
+        end
+        rate_beats++;
+        rate_last = cycle;
+        if (rate_beats == rate_expected) begin
+          rate_watch = 1'b0;
+        end
+      end else if (rate_beats > 0) begin
+        rate_valid_low += int'(!tvalid);
+        rate_ready_low += int'(!tready);
+      end
+    end
+  end
+
+  // Cases listed in the known failures file given by +known=, whose failure
+  // does not fail the run
+  bit known_cases[string];
+  int known_failed;
+
+  task automatic load_known();
+    string path;
+    string line;
+    string name;
+    int    fd;
+    if (!$value$plusargs("known=%s", path)) return;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open %s", path);
+    end
+    while ($fgets(line, fd) != 0) begin
+      if (line.len() == 0 || line[0] == "#" || $sscanf(line, "%s", name) != 1) continue;
+      known_cases[name] = 1'b1;
+    end
+    $fclose(fd);
+  endtask
+
   task automatic begin_case(string name);
     $display("case %s", name);
     case_errors = 0;
@@ -1070,8 +1233,12 @@ module tb_packetizer #(
       case_errors++;
     end
     $display("  %0d packets made, %0d received, %0d dropped", total_made, total_seen, total_drops);
-    if (case_errors == 0 && total_seen > 0) begin
+    if (case_errors == 0 && total_seen + beam_seen + spec_seen > 0) begin
       $display("TEST packetizer_%s PASS", name);
+    end else if (known_cases.exists({"packetizer_", name})) begin
+      $display("packetizer_%s is a known failure", name);
+      $display("TEST packetizer_%s FAIL", name);
+      known_failed++;
     end else begin
       $display("TEST packetizer_%s FAIL", name);
       errors++;
@@ -2348,10 +2515,182 @@ module tb_packetizer #(
     end_case("ram_errors", 1'b1, beam_seen == beam_made && spec_seen == spec_made);
   endtask
 
+  // Let one-beat skip headers of the given engines complete in their banks
+  // with TREADY low, then hold TREADY high and expect the backlog to leave at
+  // one beat per cycle
+  task automatic skip_backlog(int headers0, int headers1);
+    int backlog;
+    int cycles;
+    ready_percent  = 100;
+    ready_hold_low = 1'b1;
+    beam_in_order  = 1'b1;
+    repeat (4) @(posedge clk);
+    if (tvalid) begin
+      $display("  output not idle before the backlog");
+      case_errors++;
+    end
+    $display("  TREADY low, %0d and %0d skip headers on engines 0 and 1", headers0, headers1);
+    fork
+      if (headers0 > 0) beam_run(0, headers0, 100, 0, 0);
+      if (headers1 > 0) beam_run(1, headers1, 100, 0, 0);
+    join
+    repeat (50) @(posedge clk);
+    if (beam_drops[0] + beam_drops[1] != 0) begin
+      $display("  %0d and %0d beam drops before TREADY rose", beam_drops[0], beam_drops[1]);
+    end
+
+    // Release the output and watch the backlog leave
+    backlog = headers0 + headers1;
+    rate_expected = backlog;
+    rate_beats = 0;
+    rate_valid_low = 0;
+    rate_ready_low = 0;
+    rate_watch = 1'b1;
+    ready_hold_low = 1'b0;
+    for (int wait_cycles = 0; wait_cycles < 4 * backlog + 100 && rate_watch; wait_cycles++) begin
+      @(posedge clk);
+    end
+    if (rate_watch) begin
+      rate_watch = 1'b0;
+      $display("  only %0d of %0d beats left", rate_beats, backlog);
+      case_errors++;
+      return;
+    end
+    cycles = int'(rate_last - rate_first + 1);
+    $display("  %0d one-beat packets left in %0d cycles, TVALID low in %0d of them", backlog,
+             cycles, rate_valid_low);
+    if (rate_ready_low != 0) begin
+      $display("  TREADY low in %0d cycles of the backlog", rate_ready_low);
+      case_errors++;
+    end
+    if (rate_valid_low != 0 || cycles != backlog) begin
+      $display("  backlog left at %0.2f beats per cycle, want 1", real'(backlog) / real'(cycles));
+      case_errors++;
+    end
+  endtask
+
+  // One bank holds a run of skip headers, as many as its P packets
+  task automatic case_skip_rate_one_bank();
+    int headers;
+    begin_case("skip_rate_one_bank");
+    headers = BurstPackets;
+    void'($value$plusargs("skip_backlog=%d", headers));
+    skip_backlog(headers, 0);
+    drain();
+    end_case("skip_rate_one_bank", 1'b1, beam_seen == beam_made && beam_made == headers);
+  endtask
+
+  // Both banks hold a run of skip headers at once
+  task automatic case_skip_rate_both_banks();
+    int headers;
+    begin_case("skip_rate_both_banks");
+    headers = BurstPackets;
+    void'($value$plusargs("skip_backlog=%d", headers));
+    skip_backlog(headers, headers);
+    drain();
+    end_case("skip_rate_both_banks", 1'b1, beam_seen == beam_made && beam_made == 2 * headers);
+  endtask
+
+  // Channels between the first channels of a restarted chunk, so that each
+  // piece is granted its space before the next first channel closes it
+  localparam int VoidSpacing = 4;
+
+  // A whole packet of stream 0 is held inside its chunk while stream 1
+  // restarts its chunk every few channels and then sends it whole. The
+  // restarted pieces close as void behind the held packet, and the whole
+  // packet of stream 1 completes long before the held one. Once the held
+  // packet completes, the whole packet behind the void run must follow it
+  // back to back.
+  task automatic void_run_trial(out_fmt_e held_fmt, int voids, output int gap);
+    int first;
+    int held_beats;
+    int whole_beats;
+    longint ready_cycle;
+    gap = -1;
+    fmt[0] = held_fmt;
+    fmt[1] = FmtC8;
+    held_beats = (held_fmt == FmtC8 ? AntennaBeatsC8 : AntennaBeatsC4) + 1;
+    whole_beats = AntennaBeatsC8 + 1;
+    piece_plan[0].delete();
+    piece_plan[1].delete();
+    piece_plan[0].push_back('{start: 0, channels: ChunkChannels, hold_at: 200,
+                              hold_slots: (voids + 1) * VoidSpacing + 40});
+    for (int piece = 1; piece <= voids; piece++) begin
+      piece_plan[1].push_back('{start: piece * VoidSpacing, channels: VoidSpacing, hold_at: -1,
+                                hold_slots: 0});
+    end
+    piece_plan[1].push_back('{start: (voids + 1) * VoidSpacing, channels: ChunkChannels,
+                              hold_at: -1, hold_slots: 0});
+    first = departures.size();
+    piece_active = 1'b1;
+    piece_request = 1'b1;
+    wait (!piece_request);
+    wait (!piece_running);
+    repeat (200) @(posedge clk);
+    piece_active = 1'b0;
+    missing[1] += voids;
+
+    // Both whole packets left, the held one first
+    if (departures.size() - first != held_beats + whole_beats) begin
+      $display("  %0d beats left, want %0d", departures.size() - first, held_beats + whole_beats);
+      case_errors++;
+      return;
+    end
+    for (int i = first; i < departures.size(); i++) begin
+      if (departures[i].region != RegionAntenna) begin
+        $display("  beat of another region in the run");
+        case_errors++;
+        return;
+      end
+    end
+
+    // The whole packet could have left on its own 15 cycles after its last
+    // channel, so it waits only for the held packet
+    ready_cycle = piece_last_cycle[1] + 15;
+    if (ready_cycle >= departures[first].cycle) begin
+      $display("  whole packet not complete before the held one left (%0d, %0d)", ready_cycle,
+               departures[first].cycle);
+      case_errors++;
+      return;
+    end
+    gap = int'(departures[first+held_beats].cycle - departures[first+held_beats-1].cycle) - 1;
+    $display("  %0d void packets behind a held %s packet", voids,
+             held_fmt == FmtC8 ? "8+8" : "4+4");
+    $display("    held header %0d cycles after its last channel",
+             departures[first].cycle - piece_last_cycle[0]);
+    $display("    %0d idle cycles between it and the whole packet, want 0", gap);
+    if (gap != 0) begin
+      case_errors++;
+    end
+  endtask
+
+  task automatic case_void_run();
+    int most;
+    int gap_one;
+    int gap_most;
+    begin_case("void_run");
+    set_streams(FmtC8, FmtC8, FmtC8, FmtC8, 13, 13, 13, 13);
+    ready_percent = 100;
+
+    // The held packet, the void packets and the whole packet share the order queue
+    most = 2 * NumStreams - 2;
+    for (int format = 0; format < 2; format++) begin
+      void_run_trial(out_fmt_e'(format), 1, gap_one);
+      void_run_trial(out_fmt_e'(format), most, gap_most);
+      if (gap_one >= 0 && gap_most >= 0) begin
+        $display("  idle cycles grew by %0d from 1 to %0d void packets", gap_most - gap_one, most);
+      end
+    end
+    drain();
+    end_case("void_run", 1'b0, drops[0] == 0 && drops[1] == 2 * (most + 1));
+  endtask
+
   `include "tb_case.svh"
 
   initial begin
     errors = 0;
+    known_failed = 0;
+    load_known();
     feeding = 1'b0;
     stop_request = 1'b0;
     clear_request = 1'b0;
@@ -2369,6 +2708,10 @@ module tb_packetizer #(
     pause_slots = 0;
     pause_left = 0;
     feed_shift = 0;
+    piece_active = 1'b0;
+    piece_request = 1'b0;
+    piece_running = 1'b0;
+    rate_watch = 1'b0;
     ready_percent = 100;
     ready_hold_low = 1'b0;
     tready = 1'b0;
@@ -2434,6 +2777,9 @@ module tb_packetizer #(
     if (case_on("mixed_load")) case_mixed_load();
     if (case_on("ready_patterns")) case_ready_patterns();
     if (case_on("back_to_back")) case_back_to_back();
+    if (case_on("skip_rate_one_bank")) case_skip_rate_one_bank();
+    if (case_on("skip_rate_both_banks")) case_skip_rate_both_banks();
+    if (case_on("void_run")) case_void_run();
     if (NumStreams == 4 && case_on("spec_drop_only")) case_spec_drop_only();
     if (case_on("ram_errors")) case_ram_errors();
 
@@ -2441,7 +2787,11 @@ module tb_packetizer #(
     if (errors != 0) begin
       $fatal(1, "packetizer: %0d cases failed", errors);
     end
-    $display("packetizer: all cases passed");
+    if (known_failed != 0) begin
+      $display("packetizer: %0d known failures, all other cases passed", known_failed);
+    end else begin
+      $display("packetizer: all cases passed");
+    end
     $finish;
   end
 

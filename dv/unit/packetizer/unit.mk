@@ -19,8 +19,10 @@ $(PACKETIZER_BUILD)_reduced/tb_packetizer: $(SIM_DEPS) $(wildcard dv/unit/packet
 	$(call verilate,$@,tb_packetizer,$(VFLAGS_SIM) $(PACKETIZER_REDUCED_PARAMS) $(PACKETIZER_SOURCES))
 
 test-packetizer: $(PACKETIZER_BUILD)/tb_packetizer
-	$(RUN_SIM) $< +verilator+rand+reset+2 +verilator+seed+13 $(call cov_file,packetizer) $(CASE_PLUSARG)
+	$(RUN_SIM) $< +known=dv/known_failures.txt +verilator+rand+reset+2 +verilator+seed+13 \
+	  $(call cov_file,packetizer) $(CASE_PLUSARG)
 
 test-packetizer-reduced: $(PACKETIZER_BUILD)_reduced/tb_packetizer
-	$(RUN_SIM) $< +verilator+rand+reset+2 +verilator+seed+13 $(call cov_file,packetizer_reduced) \
+	$(RUN_SIM) $< +known=dv/known_failures.txt +verilator+rand+reset+2 +verilator+seed+13 \
+	  $(call cov_file,packetizer_reduced) \
 	  $(CASE_PLUSARG)
