@@ -244,9 +244,16 @@ The reader picks the next packet one cycle ahead of its pop, and the pop, the
 freed beats of a void packet and the start of the read come from registers.
 While a region's head is being popped, the head has not yet moved, so the
 region also offers whether a complete packet waits behind it
-(``desc_next_valid_o``), and the pick takes that one. Every region can
-therefore give a packet in every cycle. The beats of a void packet are freed
-in the cycle after its pop. The read words are registered, a stage of six
+(``desc_next_valid_o``) and, for the antenna and dump regions, whether that
+packet is void (``desc_next_void_o``). The pick takes the packet behind the
+head, so every region can give a packet in every cycle. A void antenna or dump
+packet takes no turn and does not wait for the window. It is popped as soon as
+it reaches the head, and its beats are freed once the reads of the packets
+ahead of it have issued, so a run of void packets does not delay the packet
+behind it as long as the packets reach the head before the read ahead ends.
+A region hands its finished packets to the reader at one a cycle, in the
+order of their reservations. A void beam packet (a cut packet) is taken in
+its turn like any other. The read words are registered, a stage of six
 beats in flops (``ebc_fifo_sync``) covers the three-cycle read latency, and two
 output registers after the stage drive TDATA, which stays stable while TVALID
 is high and TREADY low. The stage is popped whenever the second output
@@ -488,8 +495,7 @@ dropped.
        2 x ``NumStreams`` - 2 times, and then sends it whole, TREADY high.
        Every restarted piece is void and counted, and the whole packet, which
        is complete before the held one leaves, must follow the held packet's
-       last beat in the next cycle. It fails, with one idle cycle per void
-       packet, as ``dv/known_failures.txt`` says
+       last beat in the next cycle
    * - ``spec_drop_only``
      - Four-stream builds only. Four streams in 8+8 and dumps of 448 words
        back to back on every stream at one word per two cycles, with TREADY

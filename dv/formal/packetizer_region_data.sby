@@ -6,14 +6,13 @@ depth 19
 abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -D REGION_DATA -I . ebc_pkg.sv ebc_first_set.sv ebc_fifo_sync.sv ram_1r1w_abstract.sv ebc_packetizer_space.sv ebc_packetizer_decide.sv ebc_packetizer_region.sv packetizer_region_formal.sv --top packetizer_region_formal
+read_slang -D SYNTHESIS -D REGION_DATA -I . ebc_pkg.sv ebc_first_set.sv ram_1r1w_abstract.sv ebc_packetizer_space.sv ebc_packetizer_decide.sv ebc_packetizer_region.sv packetizer_region_formal.sv --top packetizer_region_formal
 prep -top packetizer_region_formal
 
 [files]
 rtl/include/ebc_assert.svh
 rtl/pkg/ebc_pkg.sv
 rtl/common/ebc_first_set.sv
-rtl/common/ebc_fifo_sync.sv
 rtl/packetizer/ebc_packetizer_space.sv
 rtl/packetizer/ebc_packetizer_decide.sv
 rtl/packetizer/ebc_packetizer_region.sv

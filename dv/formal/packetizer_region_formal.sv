@@ -77,11 +77,13 @@ module packetizer_region_formal #(
   logic                                              desc_next_valid;
   logic                                              next_promised_q;
   logic                                              desc_pop;
-  logic           [     SizeWidth:0]                 skip_q;
+  logic           [     SlotWidth:0]                 skip_q;
+  logic                                              skip_due;
+  logic                                              desc_next_void;
   logic                                              desc_void;
   logic           [   SizeWidth-1:0]                 desc_size;
   logic                                              read_en;
-  logic           [     SizeWidth:0]                 read_free;
+  logic           [     SlotWidth:0]                 read_free;
   logic                                              read_valid;
   logic           [    OutWidth-1:0]                 read_data;
   logic           [NumStreams-1:0]                   drop;
@@ -281,6 +283,7 @@ module packetizer_region_formal #(
       .ecc_o          (ecc),
       .desc_valid_o   (desc_valid),
       .desc_next_valid_o(desc_next_valid),
+      .desc_next_void_o(desc_next_void),
       .desc_pop_i     (desc_pop),
       .desc_void_o    (desc_void),
       .desc_size_o    (desc_size),
@@ -291,19 +294,23 @@ module packetizer_region_formal #(
       .drop_o         (drop)
   );
 
-  // Read packets as the output does: skip a void one whole in the cycle after
-  // its pop, read the others beat by beat with free stalls
-  assign desc_pop = desc_valid && pop_go && (!reading_q || (read_en && read_left_q == 1));
+  // Read packets as the output does: pop a void one at any time and free its
+  // beats once the reads ahead of it have issued, read the others beat by beat
+  // with free stalls
+  assign desc_pop = desc_valid && pop_go &&
+      (desc_void || !reading_q || (read_en && read_left_q == 1));
   assign read_en = reading_q && read_go;
-  assign read_free = (SizeWidth + 1)'(read_en) + skip_q;
+  assign skip_due = !reading_q || (read_en && read_left_q == 1);
+  assign read_free = (SlotWidth + 1)'(read_en) + (skip_due ? skip_q : '0);
 
-  // Hold the skip and the promise of an entry behind the popped head
+  // Hold the skipped beats and the promise of an entry behind the popped head
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       skip_q <= '0;
       next_promised_q <= 1'b0;
     end else begin
-      skip_q <= (desc_pop && desc_void) ? (SizeWidth + 1)'(desc_size) : '0;
+      skip_q <= (skip_due ? '0 : skip_q) +
+          ((desc_pop && desc_void) ? (SlotWidth + 1)'(desc_size) : '0);
       next_promised_q <= desc_pop && desc_next_valid;
     end
   end
@@ -422,6 +429,7 @@ module packetizer_region_formal #(
       // Check that an entry offered behind a popped head is the next head
       assert (!next_promised_q || desc_valid);
       assert (!desc_next_valid || desc_valid);
+      assert (!desc_next_valid || desc_next_void == dut.desc_mem_q[dut.desc_rd_ptr_q ^ 1'b1][SizeWidth]);
 
       // Check descriptors leave in the order of their space, whole or void
       if (desc_valid && desc_count_q == chosen) begin
@@ -432,15 +440,15 @@ module packetizer_region_formal #(
 
       // Hold the order queue and the descriptor FIFO to the packets given space
       assert (occupancy <= (OrderIndexWidth + 1)'(2 * NumStreams));
-      assert (dut.u_descriptors.level_q <= 2'(DescriptorDepth));
-      assert (dut.u_descriptors.wr_ptr_q == (dut.u_descriptors.rd_ptr_q ^
-                                              dut.u_descriptors.level_q[0]));
-      assert (alloc_count_q == desc_count_q + index_t'(dut.u_descriptors.level_q) +
+      assert (dut.desc_level_q <= 2'(DescriptorDepth));
+      assert (dut.desc_wr_ptr_q == (dut.desc_rd_ptr_q ^
+                                              dut.desc_level_q[0]));
+      assert (alloc_count_q == desc_count_q + index_t'(dut.desc_level_q) +
               index_t'(occupancy));
       for (int i = 0; i < 2 * int'(NumStreams); i++) begin
         if (i < int'(occupancy)) begin
           assert (entry_alloc_q[OrderIndexWidth'(dut.order_head_q + i)] ==
-                  desc_count_q + index_t'(dut.u_descriptors.level_q) + index_t'(i));
+                  desc_count_q + index_t'(dut.desc_level_q) + index_t'(i));
         end
       end
 
@@ -449,9 +457,9 @@ module packetizer_region_formal #(
         assert (chosen_alloc_q);
       end
       for (int j = 0; j < int'(DescriptorDepth); j++) begin
-        if (j < int'(dut.u_descriptors.level_q) && desc_count_q + index_t'(j) == chosen) begin
+        if (j < int'(dut.desc_level_q) && desc_count_q + index_t'(j) == chosen) begin
           assert (chosen_closed_q);
-          assert (dut.u_descriptors.mem_q[dut.u_descriptors.rd_ptr_q ^ 1'(j)] ==
+          assert (dut.desc_mem_q[dut.desc_rd_ptr_q ^ 1'(j)] ==
                   {!chosen_whole_q, chosen_size_q});
         end
       end

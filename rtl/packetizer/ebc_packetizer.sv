@@ -140,11 +140,14 @@ module ebc_packetizer #(
   // Read side
   logic                                                descriptor_valid;
   logic                                                descriptor_next_valid;
+  logic                                                descriptor_next_void;
   logic                                                descriptor_pop_q;
+  logic                                                descriptor_pick_q;
   logic                                                descriptor_void;
   logic         [      SizeWidth-1:0]                  descriptor_size;
-  logic         [        SizeWidth:0]                  antenna_free;
-  logic         [      SizeWidth-1:0]                  skip_antenna_q;
+  logic         [        SlotWidth:0]                  antenna_free;
+  logic         [        SlotWidth:0]                  skip_antenna_q;
+  logic                                                antenna_skip_due;
   logic                                                read_active_q;
   logic                                                read_active_d;
   logic         [  ReadSizeWidth-1:0]                  read_left_q;
@@ -190,16 +193,22 @@ module ebc_packetizer #(
   logic                                                last_beam_q;
 
   // Pick of the next packet and its pop a cycle later
+  logic                                                antenna_head_valid;
+  logic                                                antenna_head_void;
   logic                                                antenna_ready;
+  logic                                                antenna_skip;
   logic                                                beam_ready;
+  logic                                                spec_head_valid;
+  logic                                                spec_head_void;
   logic                                                spec_ready;
+  logic                                                spec_skip;
   logic                                                other_valid;
   logic                                                pick_window;
   logic                                                pick_any;
   logic                                                pick_antenna;
   logic                                                pick_beam;
   logic                                                pick_spec;
-  logic                                                popped_any;
+  logic                                                picked_any;
   logic                                                popped_void;
   logic         [  ReadSizeWidth-1:0]                  popped_size;
 
@@ -213,11 +222,14 @@ module ebc_packetizer #(
   ecc_event_t                                          merged_ecc;
   logic                                                spec_desc_valid;
   logic                                                spec_desc_next_valid;
+  logic                                                spec_desc_next_void;
   logic                                                spec_desc_pop_q;
+  logic                                                spec_pick_q;
   logic                                                spec_desc_void;
   logic         [  ReadSizeWidth-1:0]                  spec_desc_size;
-  logic         [    ReadSizeWidth:0]                  spec_free;
-  logic         [  ReadSizeWidth-1:0]                  skip_spec_q;
+  logic         [    SpecSlotWidth:0]                  spec_free;
+  logic         [    SpecSlotWidth:0]                  skip_spec_q;
+  logic                                                spec_skip_due;
   logic                                                spec_read_valid;
   logic         [       OutWidth-1:0]                  spec_read_data;
 
@@ -364,6 +376,7 @@ module ebc_packetizer #(
       .ecc_o            (antenna_ecc),
       .desc_valid_o     (descriptor_valid),
       .desc_next_valid_o(descriptor_next_valid),
+      .desc_next_void_o (descriptor_next_void),
       .desc_pop_i       (descriptor_pop_q),
       .desc_void_o      (descriptor_void),
       .desc_size_o      (descriptor_size),
@@ -474,6 +487,7 @@ module ebc_packetizer #(
         .ecc_o            (spec_ecc),
         .desc_valid_o     (spec_desc_valid),
         .desc_next_valid_o(spec_desc_next_valid),
+        .desc_next_void_o (spec_desc_next_void),
         .desc_pop_i       (spec_desc_pop_q),
         .desc_void_o      (spec_desc_void),
         .desc_size_o      (spec_desc_size),
@@ -488,6 +502,7 @@ module ebc_packetizer #(
     assign spec_ecc = '0;
     assign spec_desc_valid = 1'b0;
     assign spec_desc_next_valid = 1'b0;
+    assign spec_desc_next_void = 1'b0;
     assign spec_desc_void = 1'b0;
     assign spec_desc_size = '0;
     assign spec_read_valid = 1'b0;
@@ -495,7 +510,7 @@ module ebc_packetizer #(
     assign spec_drop_o = '0;
 
     logic unused_spec;
-    assign unused_spec = ^{spec_valid_i, spec_i, spec_desc_pop_q, spec_free};
+    assign unused_spec = ^{spec_valid_i, spec_i, spec_desc_pop_q, spec_free, spec_pick_q};
   end
 
   // Place the regions' addresses one above the other
@@ -536,20 +551,30 @@ module ebc_packetizer #(
   // is under way has not moved yet, so the pick sees the entry behind it. The
   // window is that of the next cycle, so a pop still falls in or after the
   // last read before it.
-  assign antenna_ready = descriptor_pop_q ? descriptor_next_valid : descriptor_valid;
+  assign antenna_head_valid = descriptor_pop_q ? descriptor_next_valid : descriptor_valid;
+  assign antenna_head_void = descriptor_pop_q ? descriptor_next_void : descriptor_void;
+  assign spec_head_valid = spec_desc_pop_q ? spec_desc_next_valid : spec_desc_valid;
+  assign spec_head_void = spec_desc_pop_q ? spec_desc_next_void : spec_desc_void;
+  assign antenna_ready = antenna_head_valid && !antenna_head_void;
   assign beam_ready = beam_desc_pop_q ? beam_desc_next_valid : beam_desc_valid;
-  assign spec_ready = spec_desc_pop_q ? spec_desc_next_valid : spec_desc_valid;
+  assign spec_ready = spec_head_valid && !spec_head_void;
   assign other_valid = antenna_ready || beam_ready;
   assign pick_any = (other_valid || spec_ready) && pick_window;
   assign pick_spec = spec_ready && (!other_valid || !last_spec_q);
   assign pick_beam = !pick_spec && beam_ready && (!antenna_ready || !last_beam_q);
   assign pick_antenna = pick_any && !pick_spec && !pick_beam;
 
-  // Take the popped descriptor from its source. The beam banks may show the
+  // Pop a void antenna or dump packet outside the turns and the window,
+  // because it reads nothing. Its beats wait in the skip count until the
+  // reads of the packets ahead of it have issued.
+  assign antenna_skip = antenna_head_valid && antenna_head_void;
+  assign spec_skip = spec_head_valid && spec_head_void;
+
+  // Take the picked descriptor from its source. The beam banks may show the
   // other engine's head after the pick, so every source is read in the pop cycle.
-  assign popped_any = descriptor_pop_q || beam_desc_pop_q || spec_desc_pop_q;
+  assign picked_any = descriptor_pick_q || beam_desc_pop_q || spec_pick_q;
   always_comb begin
-    if (spec_desc_pop_q) begin
+    if (spec_pick_q) begin
       popped_void = spec_desc_void;
       popped_size = spec_desc_size;
     end else if (beam_desc_pop_q) begin
@@ -560,7 +585,7 @@ module ebc_packetizer #(
       popped_size = ReadSizeWidth'(descriptor_size);
     end
   end
-  assign read_start = popped_any && !popped_void;
+  assign read_start = picked_any && !popped_void;
 
   assign read_issue = read_active_q && 32'(stage_claimed_q) < StageDepth;
   assign read_last  = read_left_q == ReadSizeWidth'(LastBeat);
@@ -587,11 +612,14 @@ module ebc_packetizer #(
   assign pick_window = !read_active_d ||
       (read_left_d == ReadSizeWidth'(LastBeat) && 32'(stage_claimed_d) < StageDepth);
 
-  // Free the beats of a read, or of a void packet in the cycle after its pop
-  assign antenna_free = (SizeWidth + 1)'(read_issue && !read_beam_q && !read_spec_q) +
-      (SizeWidth + 1)'(skip_antenna_q);
-  assign spec_free = (ReadSizeWidth + 1)'(skip_spec_q) +
-      (ReadSizeWidth + 1)'(read_issue && read_spec_q);
+  // Free the beats of a read, and the skipped beats once no read ahead of them is left
+  assign antenna_skip_due = !(read_active_q && !read_beam_q && !read_spec_q) ||
+      (read_issue && read_last);
+  assign spec_skip_due = !(read_active_q && read_spec_q) || (read_issue && read_last);
+  assign antenna_free = (SlotWidth + 1)'(read_issue && !read_beam_q && !read_spec_q) +
+      (antenna_skip_due ? skip_antenna_q : '0);
+  assign spec_free = (SpecSlotWidth + 1)'(read_issue && read_spec_q) +
+      (spec_skip_due ? skip_spec_q : '0);
 
   // Count claimed stage entries
   // The count stands for the stage level plus the three words in flight. It
@@ -610,6 +638,8 @@ module ebc_packetizer #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       descriptor_pop_q <= 1'b0;
+      descriptor_pick_q <= 1'b0;
+      spec_pick_q <= 1'b0;
       beam_desc_pop_q <= 1'b0;
       spec_desc_pop_q <= 1'b0;
       skip_antenna_q <= '0;
@@ -626,11 +656,17 @@ module ebc_packetizer #(
       last_spec_q <= 1'b0;
     end else begin
       // Pop the picked head next cycle
-      descriptor_pop_q <= pick_antenna;
+      descriptor_pop_q <= pick_antenna || antenna_skip;
+      descriptor_pick_q <= pick_antenna;
       beam_desc_pop_q <= pick_any && pick_beam;
-      spec_desc_pop_q <= pick_any && pick_spec;
-      skip_antenna_q <= descriptor_pop_q && descriptor_void ? descriptor_size : '0;
-      skip_spec_q <= spec_desc_pop_q && spec_desc_void ? spec_desc_size : '0;
+      spec_desc_pop_q <= (pick_any && pick_spec) || spec_skip;
+      spec_pick_q <= pick_any && pick_spec;
+
+      // Count the beats of skipped packets until they are due
+      skip_antenna_q <= (antenna_skip_due ? '0 : skip_antenna_q) +
+          (descriptor_pop_q && descriptor_void ? (SlotWidth + 1)'(descriptor_size) : '0);
+      skip_spec_q <= (spec_skip_due ? '0 : skip_spec_q) +
+          (spec_desc_pop_q && spec_desc_void ? (SpecSlotWidth + 1)'(spec_desc_size) : '0);
       if (pick_any && !pick_spec) begin
         last_beam_q <= pick_beam;
       end
@@ -643,7 +679,7 @@ module ebc_packetizer #(
       read_left_q   <= read_left_d;
       if (read_start) begin
         read_beam_q <= beam_desc_pop_q;
-        read_spec_q <= spec_desc_pop_q;
+        read_spec_q <= spec_pick_q;
       end
       tag_valid_q <= {tag_valid_q[0], read_issue};
       tag_last_q  <= {tag_last_q[0], read_issue && read_last};
@@ -769,8 +805,13 @@ module ebc_packetizer #(
       (descriptor_pop_q && !descriptor_valid) || (beam_desc_pop_q && !beam_desc_valid) || (spec_desc_pop_q && !spec_desc_valid),
       clk_i, rst_ni)
   `EBC_ASSERT_NEVER(pop_outside_window_a,
-                    popped_any && read_active_q && !(read_issue && read_last), clk_i, rst_ni)
-  `EBC_ASSERT_NEVER(void_free_with_read_a,
-                    (skip_antenna_q != '0 || skip_spec_q != '0) && read_issue, clk_i, rst_ni)
+                    picked_any && read_active_q && !(read_issue && read_last), clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(void_picked_a,
+                    (descriptor_pick_q && descriptor_void) || (spec_pick_q && spec_desc_void),
+                    clk_i, rst_ni)
+  `EBC_ASSERT_NEVER(
+      whole_skipped_a,
+      (descriptor_pop_q && !descriptor_pick_q && !descriptor_void) || (spec_desc_pop_q && !spec_pick_q && !spec_desc_void),
+      clk_i, rst_ni)
 
 endmodule

@@ -46,11 +46,12 @@ module ebc_packetizer_region #(
     output ebc_pkg::ecc_event_t                                          ecc_o,
     output logic                                                         desc_valid_o,
     output logic                                                         desc_next_valid_o,
+    output logic                                                         desc_next_void_o,
     input  logic                                                         desc_pop_i,
     output logic                                                         desc_void_o,
     output logic                 [        SizeWidth-1:0]                 desc_size_o,
     input  logic                                                         read_en_i,
-    input  logic                 [          SizeWidth:0]                 read_free_i,
+    input  logic                 [          SlotWidth:0]                 read_free_i,
     output logic                                                         read_valid_o,
     output logic                 [ebc_pkg::OutWidth-1:0]                 read_data_o,
     output logic                 [       NumStreams-1:0]                 drop_o
@@ -62,6 +63,8 @@ module ebc_packetizer_region #(
 
   localparam int unsigned OrderDepth = 2 * NumStreams;
   localparam int unsigned DescriptorWidth = SizeWidth + 1;
+  localparam int unsigned DescPointerWidth = DescriptorDepth > 1 ? $clog2(DescriptorDepth) : 1;
+  localparam int unsigned DescLevelWidth = $clog2(DescriptorDepth + 1);
   localparam int unsigned WordsPerBeat = OutWidth / WordBits;
   localparam int unsigned PositionWidth = $clog2(WordsPerBeat) + HalfWords;
   localparam int unsigned AgeWidth = 10;
@@ -70,6 +73,8 @@ module ebc_packetizer_region #(
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [OrderIndexWidth-1:0] order_index_t;
   typedef logic [OrderIndexWidth:0] order_pointer_t;
+  typedef logic [DescPointerWidth-1:0] desc_pointer_t;
+  typedef logic [DescLevelWidth-1:0] desc_level_t;
 
   // Where a closed packet's header goes
   typedef struct packed {
@@ -79,71 +84,76 @@ module ebc_packetizer_region #(
   } closing_t;
 
   // Open packets, one per stream
-  logic           [               NumStreams-1:0] open_q;
-  logic           [               NumStreams-1:0] alloc_req_q;
-  logic           [               NumStreams-1:0] granted_q;
-  slot_t                                          base_q           [NumStreams];
-  order_index_t                                   entry_q          [NumStreams];
-  logic           [               CountWidth-1:0] count_q          [NumStreams];
-  logic           [            PositionWidth-1:0] position_q       [NumStreams];
-  logic           [                SizeWidth-1:0] beat_q           [NumStreams];
-  logic           [                SizeWidth-1:0] size_q           [NumStreams];
-  logic           [                 AgeWidth-1:0] age_q            [NumStreams];
-  logic           [                 OutWidth-1:0] assembly_q       [NumStreams];
+  logic           [     NumStreams-1:0] open_q;
+  logic           [     NumStreams-1:0] alloc_req_q;
+  logic           [     NumStreams-1:0] granted_q;
+  slot_t                                base_q           [     NumStreams];
+  order_index_t                         entry_q          [     NumStreams];
+  logic           [     CountWidth-1:0] count_q          [     NumStreams];
+  logic           [  PositionWidth-1:0] position_q       [     NumStreams];
+  logic           [      SizeWidth-1:0] beat_q           [     NumStreams];
+  logic           [      SizeWidth-1:0] size_q           [     NumStreams];
+  logic           [       AgeWidth-1:0] age_q            [     NumStreams];
+  logic           [       OutWidth-1:0] assembly_q       [     NumStreams];
 
   // Finished beats waiting for the write port
-  logic           [               NumStreams-1:0] hold_valid_q;
-  slot_t                                          hold_addr_q      [NumStreams];
-  logic           [                 OutWidth-1:0] hold_data_q      [NumStreams];
+  logic           [     NumStreams-1:0] hold_valid_q;
+  slot_t                                hold_addr_q      [     NumStreams];
+  logic           [       OutWidth-1:0] hold_data_q      [     NumStreams];
 
   // Closed packets waiting for their header
-  logic           [               NumStreams-1:0] closing_valid_q;
-  closing_t                                       closing_q        [NumStreams];
+  logic           [     NumStreams-1:0] closing_valid_q;
+  closing_t                             closing_q        [     NumStreams];
 
-  logic           [               NumStreams-1:0] start;
-  logic           [               NumStreams-1:0] take;
-  logic           [               NumStreams-1:0] close;
-  logic           [               NumStreams-1:0] abort;
-  logic           [               NumStreams-1:0] cancel;
-  logic           [               NumStreams-1:0] refused;
-  logic           [               NumStreams-1:0] closed_over;
-  logic           [               NumStreams-1:0] void_written;
-  logic           [                          2:0] drop_owed_q      [NumStreams];
+  logic           [     NumStreams-1:0] start;
+  logic           [     NumStreams-1:0] take;
+  logic           [     NumStreams-1:0] close;
+  logic           [     NumStreams-1:0] abort;
+  logic           [     NumStreams-1:0] cancel;
+  logic           [     NumStreams-1:0] refused;
+  logic           [     NumStreams-1:0] closed_over;
+  logic           [     NumStreams-1:0] void_written;
+  logic           [                2:0] drop_owed_q      [     NumStreams];
 
   // Allocation and packet order
-  slot_t                                          alloc_addr;
-  slot_t                                          read_addr;
-  logic                                           space_empty;
-  logic                                           alloc_any;
-  stream_id_t                                     alloc_stream;
-  logic           [                SizeWidth-1:0] alloc_size;
-  logic                                           alloc_fits;
-  logic           [               NumStreams-1:0] alloc_grant;
-  logic           [                SizeWidth-1:0] order_size_q     [OrderDepth];
-  logic           [               OrderDepth-1:0] order_done_q;
-  logic           [               OrderDepth-1:0] order_void_q;
-  order_pointer_t                                 order_head_q;
-  order_pointer_t                                 order_tail_q;
-  order_index_t                                   order_head_index;
-  order_index_t                                   order_tail_index;
-  logic                                           order_full;
-  logic                                           order_pop;
-  logic                                           desc_ready;
-  logic           [          DescriptorWidth-1:0] desc_data;
-  logic           [$clog2(DescriptorDepth+1)-1:0] desc_level;
+  slot_t                                alloc_addr;
+  slot_t                                read_addr;
+  logic                                 space_empty;
+  logic                                 alloc_any;
+  stream_id_t                           alloc_stream;
+  logic           [      SizeWidth-1:0] alloc_size;
+  logic                                 alloc_fits;
+  logic           [     NumStreams-1:0] alloc_grant;
+  logic           [      SizeWidth-1:0] order_size_q     [     OrderDepth];
+  logic           [     OrderDepth-1:0] order_done_q;
+  logic           [     OrderDepth-1:0] order_void_q;
+  order_pointer_t                       order_head_q;
+  order_pointer_t                       order_tail_q;
+  order_index_t                         order_head_index;
+  order_index_t                         order_tail_index;
+  logic                                 order_full;
+  logic                                 order_pop;
+  logic                                 desc_ready;
+  logic           [DescriptorWidth-1:0] desc_data;
+  logic           [DescriptorWidth-1:0] desc_next_data;
+  logic           [DescriptorWidth-1:0] desc_mem_q       [DescriptorDepth];
+  desc_pointer_t                        desc_wr_ptr_q;
+  desc_pointer_t                        desc_rd_ptr_q;
+  desc_pointer_t                        desc_rd_next;
+  desc_level_t                          desc_level_q;
 
   // Write port
-  stream_id_t                                     pick_stream;
-  logic                                           hold_any;
-  stream_id_t                                     hold_stream;
-  logic           [               NumStreams-1:0] hold_grant;
-  logic                                           write_valid_q;
-  slot_t                                          write_addr_q;
-  logic           [                 OutWidth-1:0] write_data_q;
-  logic                                           write_header_q;
-  logic                                           write_void_q;
-  order_index_t                                   write_entry_q;
-  stream_id_t                                     write_stream_q;
+  stream_id_t                           pick_stream;
+  logic                                 hold_any;
+  stream_id_t                           hold_stream;
+  logic           [     NumStreams-1:0] hold_grant;
+  logic                                 write_valid_q;
+  slot_t                                write_addr_q;
+  logic           [       OutWidth-1:0] write_data_q;
+  logic                                 write_header_q;
+  logic                                 write_void_q;
+  order_index_t                         write_entry_q;
+  stream_id_t                           write_stream_q;
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_stream
     logic                half;
@@ -332,7 +342,8 @@ module ebc_packetizer_region #(
 
   ebc_packetizer_space #(
       .SlotWidth(SlotWidth),
-      .SizeWidth(SizeWidth)
+      .SizeWidth(SizeWidth),
+      .FreeWidth(SlotWidth + 1)
   ) u_space (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -477,28 +488,53 @@ module ebc_packetizer_region #(
       .err_o      (ecc_o)
   );
 
-  // Finished packets in output order
-  ebc_fifo_sync #(
-      .Width(DescriptorWidth),
-      .Depth(DescriptorDepth)
-  ) u_descriptors (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clear_i   (1'b0),
-      .wr_valid_i(order_pop),
-      .wr_ready_o(desc_ready),
-      .wr_data_i ({order_void_q[order_head_index], order_size_q[order_head_index]}),
-      .rd_valid_o(desc_valid_o),
-      .rd_ready_i(desc_pop_i),
-      .rd_data_o (desc_data),
-      .level_o   (desc_level)
-  );
+  // Keep finished packets in output order, with the one behind the head in view
+  function automatic desc_pointer_t desc_step(desc_pointer_t pointer);
+    return (32'(pointer) == DescriptorDepth - 1) ? '0 : pointer + 1'b1;
+  endfunction
 
+  assign desc_ready = desc_level_q != desc_level_t'(DescriptorDepth);
+  assign desc_rd_next = desc_step(desc_rd_ptr_q);
+  assign desc_data = desc_mem_q[desc_rd_ptr_q];
+  assign desc_next_data = desc_mem_q[desc_rd_next];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_wr_ptr_q <= '0;
+      desc_rd_ptr_q <= '0;
+      desc_level_q  <= '0;
+    end else begin
+      if (order_pop) begin
+        desc_wr_ptr_q <= desc_step(desc_wr_ptr_q);
+      end
+      if (desc_pop_i) begin
+        desc_rd_ptr_q <= desc_rd_next;
+      end
+      desc_level_q <= desc_level_q + desc_level_t'(order_pop) - desc_level_t'(desc_pop_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (order_pop) begin
+      desc_mem_q[desc_wr_ptr_q] <= {order_void_q[order_head_index], order_size_q[order_head_index]};
+    end
+  end
+
+  assign desc_valid_o = desc_level_q != '0;
   assign desc_void_o = desc_data[SizeWidth];
   assign desc_size_o = desc_data[SizeWidth-1:0];
 
   // Offer the entry behind the head, for a pick while the head's pop is under way
-  assign desc_next_valid_o = desc_level > ($clog2(DescriptorDepth + 1))'(1);
+  assign desc_next_valid_o = desc_level_q > desc_level_t'(1);
+  assign desc_next_void_o = desc_next_data[SizeWidth];
+
+  logic unused_next_size;
+  assign unused_next_size = ^desc_next_data[SizeWidth-1:0];
+
+  `EBC_ASSERT_INIT(descriptors_are_flops_a, DescriptorWidth * DescriptorDepth <= 4096)
+  `EBC_ASSERT_NEVER(descriptor_pop_empty_a, desc_pop_i && desc_level_q == '0, clk_i, rst_ni)
+  `EBC_ASSERT(descriptor_level_bound_a, desc_level_q <= desc_level_t'(DescriptorDepth), clk_i,
+              rst_ni)
 
   `EBC_ASSERT_INIT(order_depth_pow2_a, (1 << OrderIndexWidth) == OrderDepth)
   `EBC_ASSERT_INIT(words_fill_beat_a, WordsPerBeat * WordBits == OutWidth)

@@ -346,9 +346,7 @@ Targets not met or not measured:
   repository.
 
 
-Every line of `dv/known_failures.txt` but `packetizer_void_run` is a deliberate
-test bug. That line is a failing case of the output packetizer (see Weaknesses
-found and not fixed).
+Every line of `dv/known_failures.txt` is a deliberate test bug.
 
 The long forms (`make test-long`) last ran on the RTL of the previous
 release, where all 52 passed (`make -j3 test-long`, 70 minutes). They were
@@ -454,15 +452,6 @@ Weaknesses found and not fixed:
   2 x `NumStreams` packets with void entries, so the whole chunk that
   follows on the last stream can be refused and counted, as the drop rules
   allow. The default run of `early_first` shows one such drop.
-- Packetizer: each void antenna packet between two whole packets still costs
-  one idle output cycle. The unit case `void_run` holds a whole packet of
-  stream 0 inside its chunk while stream 1 closes a run of void packets
-  behind it and completes a whole packet. Once the held packet leaves, the whole packet
-  follows after one idle cycle per void packet (1 after one void packet and
-  6 after six at four streams, 2 after two in the reduced build) instead of
-  back to back. The case fails and is listed in `dv/known_failures.txt`.
-  Runs of one-beat skip headers now leave at one beat per cycle in one bank
-  and in both (`skip_rate_one_bank`, `skip_rate_both_banks`).
 - Packetizer: the unit case `mixed_load` checks every drop against the drop
   rules from the ports, and drops inside the read window (at most 16 beats)
   cannot be decided there, so they are counted, not judged. The reader's
