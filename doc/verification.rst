@@ -201,11 +201,13 @@ Test targets
        a header rewrite must leave the packet the model seals with the new
        fields, CRC included, only the data packet of the named beam at or
        after the first named unit takes it, and a cut packet must stop after
-       its flit.
+       its flit. A run of injected skip headers must leave back to back,
+       each with its start-of-packet bit.
    * - ``test-top``
      - The whole node against the reference model: basic traffic, a packet gap
        mid-frame, a delay crossing an integer sample inside a frame through the
-       interpolator, output backpressure, the 4+4 format, a reset of each
+       interpolator, output backpressure, skip headers of ten tail beams that
+       must leave back to back after a stall, the 4+4 format, a reset of each
        domain alone in traffic, the first access after each reset, the held
        beat after a core reset, and a full-size run at 8,192 points. Starts,
        stops and changes go through arms. The reconfiguration target (a change

@@ -1,13 +1,18 @@
 // Beam and ring model
 
+// Skew rows of the build under test, which the harness sets before a test starts
+class ebc_ref_build;
+  static int unsigned skew_rows = 1024;
+endclass
+
 // Largest launch delay and deadline, min(15,000, 16 SkewRows - 2,740,
-// 6 Nmax - 2,228), from the ring specification (Limits). The testbench
-// builds the default skew buffer of 1,024 rows.
-function automatic int unsigned ebc_ref_delay_limit(int unsigned max_log2n,
-                                                    int unsigned skew_rows = 1024);
+// 6 Nmax - 2,228), from the ring specification (Limits)
+function automatic int unsigned ebc_ref_delay_limit(int unsigned max_log2n);
   longint limit;
+  longint skew_rows;
+  skew_rows = longint'(ebc_ref_build::skew_rows);
   limit = 15000;
-  if (16 * longint'(skew_rows) - 2740 < limit) limit = 16 * longint'(skew_rows) - 2740;
+  if (16 * skew_rows - 2740 < limit) limit = 16 * skew_rows - 2740;
   if (6 * (longint'(1) << max_log2n) - 2228 < limit) limit = 6 * (longint'(1) << max_log2n) - 2228;
   return int'(limit);
 endfunction

@@ -36,10 +36,12 @@ interface ebc_tb_link_if (
   int unsigned  held_packets;
 
   // Packets of the link's own, a copy of inject_flits every inject_gap cycles
-  // at packet boundaries of the sender
+  // at packet boundaries of the sender. With inject_headers set, every flit of
+  // the copy is a header of its own, so a run of skip packets goes out back to back.
   int unsigned  inject_left;
   int unsigned  inject_gap;
   int unsigned  inject_length;
+  logic         inject_headers;
   logic [511:0] inject_flits[33];
 
   // Flit taken at the last edge and its fate
@@ -171,6 +173,7 @@ module ebc_tb_link #(
     ctl.inject_left = 0;
     ctl.inject_gap = 1;
     ctl.inject_length = 1;
+    ctl.inject_headers = 1'b0;
     foreach (ctl.inject_flits[i]) ctl.inject_flits[i] = '0;
     ctl.trace_held = 1'b0;
     ctl.trace_released = 1'b0;
@@ -234,7 +237,7 @@ module ebc_tb_link #(
         released = 1'b1;
       end else if (ctl.inject_left > 0 && inject_wait == 0) begin
         for (int f = 0; f < ctl.inject_length; f++) begin
-          entry.sop = f == 0;
+          entry.sop = f == 0 || ctl.inject_headers;
           entry.data = ctl.inject_flits[f];
           entry.due = cycle + ctl.latency > last_due ? cycle + ctl.latency : last_due + 1;
           last_due = entry.due;

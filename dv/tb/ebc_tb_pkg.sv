@@ -23,6 +23,7 @@ package ebc_tb_pkg;
   `include "ebc_tb_test_ring_ram.svh"
   `include "ebc_tb_test_ring_rules.svh"
   `include "ebc_tb_test_beam_drop.svh"
+  `include "ebc_tb_test_skip_rate.svh"
   `include "ebc_tb_test_ring_lock.svh"
   `include "ebc_tb_test_ring_relock.svh"
   `include "ebc_tb_test_spectrometer.svh"

@@ -569,6 +569,7 @@ class ebc_tb_link_agent;
   // Packets that the link put on the line between the sender's packets, in line order
   local function void take_extra();
     ebc_tb_flight flight;
+    bit [511:0] flits[$];
     if (vif.trace_released === 1'b1) begin
       while (held_flights.size() > 0) begin
         ebc_tb_flight held;
@@ -585,20 +586,32 @@ class ebc_tb_link_agent;
         released++;
       end
     end
+    // Split a run of headers into packets of one flit
     if (vif.trace_injected === 1'b1) begin
-      flight = new();
-      for (int f = 0; f < vif.inject_length; f++) flight.flits.push_back(vif.inject_flits[f]);
-      flight.length = vif.inject_length;
-      flight.delivered = vif.inject_length;
-      flight.closed = 1'b1;
-      flight.closed_cycle = cycle;
-      flight.checked = 1'b1;
-      flight.extra = 1'b1;
-      flight.model = packet_of(flight.flits);
-      flight.model.action = "injected on the link";
-      flights.push_back(flight);
-      injected++;
+      for (int f = 0; f < vif.inject_length; f++) begin
+        flits.push_back(vif.inject_flits[f]);
+        if (vif.inject_headers !== 1'b1 && f + 1 < vif.inject_length) continue;
+        take_injected(flits);
+        flits.delete();
+      end
     end
+  endfunction
+
+  // Injected packet, handed to the receiver's model as it is on the line
+  local function void take_injected(bit [511:0] flits[$]);
+    ebc_tb_flight flight;
+    flight = new();
+    flight.flits = flits;
+    flight.length = flits.size();
+    flight.delivered = flits.size();
+    flight.closed = 1'b1;
+    flight.closed_cycle = cycle;
+    flight.checked = 1'b1;
+    flight.extra = 1'b1;
+    flight.model = packet_of(flight.flits);
+    flight.model.action = "injected on the link";
+    flights.push_back(flight);
+    injected++;
   endfunction
 
   // Ring packet of the flits of a packet
@@ -769,7 +782,9 @@ class ebc_tb_ring;
     cp.write(bank + BeamEpoch, 32'(cfg.epoch));
     cp.write(bank + BeamLaunch, 32'(cfg.launch_delay));
     cp.write(bank + BeamDeadline, 32'(cfg.deadline));
-    for (int s = 0; s < 4; s++) begin
+
+    // Phase words of streams outside the build are refused
+    for (int s = 0; s < num_streams; s++) begin
       cp.write(bank + BeamPhaseStep + 16'(8 * s), cfg.phase_step[s]);
       cp.write(bank + BeamPhase + 16'(8 * s), cfg.phase[s]);
     end

@@ -148,6 +148,8 @@ class ebc_tb_test;
       ebc_tb_test_release::run(this, name, seed, envs, num_streams, max_log2n);
       "top_beam_out_drop":
       ebc_tb_test_beam_drop::run_beam_drop(name, seed, envs, num_streams, max_log2n);
+      "top_beam_skip_rate":
+      ebc_tb_test_skip_rate::run_skip_rate(name, seed, envs, num_streams, max_log2n);
       "top_output_absorb", "top_output_ready", "top_output_spec_drop", "top_output_mixed",
           "ring_output_ready":
       ebc_tb_test_output::run_output(name, seed, envs, num_streams, max_log2n);

@@ -154,6 +154,7 @@ module ebc_tb_top #(
     ebc_tb_test test;
     if (!$value$plusargs("TEST=%s", name)) name = "top_basic";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    ebc_ref_pkg::ebc_ref_build::skew_rows = SkewRows;
     #1;
     test = new(name, seed, NumNodes, NumStreams, MaxLog2N);
 

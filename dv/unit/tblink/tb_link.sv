@@ -15,6 +15,9 @@ module tb_link;
   logic sop_o;
   logic [511:0] data_o;
   logic [511:0] seen[$];
+  logic seen_sop[$];
+  longint unsigned seen_cycle[$];
+  longint unsigned cycle = 0;
   int unsigned errors = 0;
 
   ebc_tb_link #(
@@ -31,7 +34,14 @@ module tb_link;
     .data_o(data_o)
   );
 
-  always @(posedge clk) if (valid_o === 1'b1) seen.push_back(data_o);
+  always @(posedge clk) begin
+    if (valid_o === 1'b1) begin
+      seen.push_back(data_o);
+      seen_sop.push_back(sop_o);
+      seen_cycle.push_back(cycle);
+    end
+    cycle++;
+  end
 
   // Data packet of beam 2 stream 1 with random sums, one unit after another
   function automatic ebc_ref_ring_packet packet(int unsigned unit);
@@ -84,6 +94,8 @@ module tb_link;
       end
     end
     seen.delete();
+    seen_sop.delete();
+    seen_cycle.delete();
     if (errors == errors_before) $display("tb_link: %s as expected", what);
     else $display("tb_link: %s wrong", what);
   endtask
@@ -174,6 +186,46 @@ module tb_link;
     want.seal();
     send(sent);
     expect_flits("late rewrite after a whole packet", want, RingPacketFlits);
+
+    // Put a run of three skip headers of the link's own on the line, each a packet
+    begin
+      ebc_ref_ring_packet skips[3];
+      int unsigned errors_before;
+      errors_before = errors;
+      foreach (skips[i]) begin
+        skips[i] = packet(8 + i);
+        skips[i].kind = 1;
+        skips[i].flags = 8'h80;
+        skips[i].seal();
+        ctl.inject_flits[i] = skips[i].flits[0];
+      end
+      ctl.inject_length = 3;
+      ctl.inject_headers = 1'b1;
+      ctl.inject_gap = 1;
+      ctl.inject_left = 1;
+      repeat (12) @(negedge clk);
+      if (seen.size() != 3 || ctl.inject_left != 0) begin
+        $display("  run of skip headers: %0d flits left the link, expected 3", seen.size());
+        errors++;
+      end
+      for (int i = 0; i < 3 && i < seen.size(); i++) begin
+        if (seen[i] !== skips[i].flits[0] || seen_sop[i] !== 1'b1) begin
+          $display("  run of skip headers: flit %0d differs or has no start of packet", i);
+          errors++;
+        end
+        if (i > 0 && seen_cycle[i] != seen_cycle[i-1] + 1) begin
+          $display("  run of skip headers: flit %0d left %0d cycles after the one before", i,
+                   seen_cycle[i] - seen_cycle[i-1]);
+          errors++;
+        end
+      end
+      seen.delete();
+      seen_sop.delete();
+      seen_cycle.delete();
+      ctl.inject_headers = 1'b0;
+      if (errors == errors_before) $display("tb_link: run of skip headers as expected");
+      else $display("tb_link: run of skip headers wrong");
+    end
 
     if (errors == 0) $display("TEST tb_link PASS");
     else $display("TEST tb_link FAIL (%0d errors)", errors);
