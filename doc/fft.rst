@@ -232,7 +232,11 @@ changing level and sparse flagged samples. The testbench also runs the channel
 stage behind the FFT with random gains, and every case checks its outputs, its
 chunk marks and its latency against the same model. In the cases with length
 changes, every length has its own schedule, gain bank, format and epoch, and a
-flagged sample is placed just before every change.
+flagged sample is placed just before every change. The testbench loads the
+prototype and gain tables before the stream starts, and every other table
+request starts in the cycle after the previous ``ack``, so the unit test does
+not make a table access wait for the datapath. The top-level tests load the
+tables while the datapath runs.
 
 .. list-table::
    :header-rows: 1

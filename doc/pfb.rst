@@ -100,18 +100,33 @@ Table access
 
 A request is answered when ``req`` is set, ``table_id`` is ``TblPrototype``
 and the stream's bit is set in ``streams``. ``index`` is ``k * Nmax + j`` for
-tap k and column j. The unit issues the access in the first cycle in which the
-datapath does not read the prototype RAMs and returns ``ack`` for one cycle
-three cycles later, with a read sign-extended into ``rdata`` and ``ded`` set on
-a double-bit error. You must hold the request stable until ``ack``. An index at
-or above ``8 * Nmax`` is acknowledged without a write, and its read returns
-zero. Requests wait until ``init_done_o`` is set.
+tap k and column j. The unit registers the request in the cycle in which it
+first sees it, so no input port reaches a prototype RAM in the same cycle. It
+issues the access in the first later cycle in which the datapath does not read
+the prototype RAMs and returns ``ack`` for one cycle three cycles after the
+issue, with a read sign-extended into ``rdata`` and ``ded`` set on a
+double-bit error. ``tbl_rsp_o`` is all zero outside the acknowledge cycle.
+
+You must hold the request stable until ``ack``. A new request can start in
+the cycle after ``ack``. The registered copy is cleared in the acknowledge
+cycle, so an answered request is never issued again. An index at or above
+``8 * Nmax`` is acknowledged without a write, and its read returns zero.
+Requests wait until ``init_done_o`` is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request first seen in cycle r
+     - ``ack``
+   * - The datapath leaves the prototype RAMs free in cycle r + 1
+     - cycle r + 4
+   * - The datapath reads in cycles r + 1 and r + 2 (the most in a row)
+     - cycle r + 6
 
 The datapath reads the prototype in four of every seven cycles and never in
-more than two cycles in a row, so a table access waits at most two cycles to
-start. Software should still write the
-table only while the stream is stopped, because frames in flight would mix old
-and new coefficients.
+more than two cycles in a row, so an access waits at most two cycles to be
+issued. Software should still write the table only while the stream is
+stopped, because frames in flight would mix old and new coefficients.
 
 Pipeline
 --------

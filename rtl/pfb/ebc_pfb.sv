@@ -135,7 +135,12 @@ module ebc_pfb #(
   logic                                        ovf_cur;
   tbl_state_e                                  tbl_state_q;
   logic                                        tbl_hit;
+  logic                                        tbl_hit_q;
+  logic                                        tbl_write_q;
+  logic         [         15:0]                tbl_index_q;
+  logic         [CoefWidth-1:0]                tbl_wdata_q;
   logic                                        tbl_issue;
+  logic                                        tbl_held;
   logic                                        tbl_in_range;
   logic         [          2:0]                tbl_tap;
   logic         [          2:0]                tbl_tap_q;
@@ -285,18 +290,42 @@ module ebc_pfb #(
     );
   end
 
-  // Prototype table, one RAM per tap
+  // Decode the table request at the port
   assign tbl_hit = tbl_req_i.req && tbl_req_i.table_id == TblPrototype &&
       tbl_req_i.streams[Stream] && init_done_q;
-  assign tbl_issue = tbl_state_q == TblIdle && tbl_hit && !sel_valid_q;
-  assign tbl_in_range = 32'(tbl_req_i.index) < TableDepth;
-  assign tbl_tap = 3'(tbl_req_i.index >> MaxLog2N);
-  assign proto_addr = sel_valid_q ? coef_addr : coef_addr_t'(tbl_req_i.index);
+
+  // Register the request before it reaches the RAMs. The copy is cleared in
+  // the ack cycle, because the port still holds the answered request then
+  // and the copy would offer it again in the next cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tbl_hit_q   <= 1'b0;
+      tbl_write_q <= 1'b0;
+    end else begin
+      tbl_hit_q <= tbl_hit && !tbl_rsp_o.ack;
+      if (tbl_hit) begin
+        tbl_write_q <= tbl_req_i.write;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tbl_hit) begin
+      tbl_index_q <= tbl_req_i.index;
+      tbl_wdata_q <= tbl_req_i.wdata[CoefWidth-1:0];
+    end
+  end
+
+  // Prototype table, one RAM per tap
+  assign tbl_issue = tbl_state_q == TblIdle && tbl_hit_q && !sel_valid_q;
+  assign tbl_in_range = 32'(tbl_index_q) < TableDepth;
+  assign tbl_tap = 3'(tbl_index_q >> MaxLog2N);
+  assign proto_addr = sel_valid_q ? coef_addr : coef_addr_t'(tbl_index_q);
 
   for (genvar tap = 0; tap < PfbTaps; tap++) begin : gen_proto
     assign proto_req[tap] = (sel_valid_q && init_done_q) ||
         (tbl_issue && tbl_in_range && tbl_tap == 3'(tap));
-    assign proto_we[tap] = !sel_valid_q && tbl_req_i.write;
+    assign proto_we[tap] = !sel_valid_q && tbl_write_q;
 
     ebc_ram_1p #(
         .DataWidth(CoefWidth),
@@ -311,7 +340,7 @@ module ebc_pfb #(
         .req_i       (proto_req[tap]),
         .we_i        (proto_we[tap]),
         .addr_i      (proto_addr),
-        .wdata_i     (tbl_req_i.wdata[CoefWidth-1:0]),
+        .wdata_i     (tbl_wdata_q),
         .rvalid_o    (proto_rvalid_unused[tap]),
         .rdata_o     (proto_rdata[tap]),
         .err_o       (proto_err[tap]),
@@ -498,7 +527,7 @@ module ebc_pfb #(
           if (tbl_issue) begin
             tbl_state_q <= TblWait;
             tbl_tap_q <= tbl_tap;
-            tbl_read_q <= !tbl_req_i.write;
+            tbl_read_q <= !tbl_write_q;
             tbl_in_range_q <= tbl_in_range;
           end
         end
@@ -551,6 +580,10 @@ module ebc_pfb #(
 
   assign index_jump = seen_q && sel_smp_q.index != last_index_q + 1'b1;
 
+  // Check that an issue serves the request that the port still holds
+  assign tbl_held = tbl_hit && tbl_req_i.write == tbl_write_q && tbl_req_i.index == tbl_index_q &&
+      tbl_req_i.wdata[CoefWidth-1:0] == tbl_wdata_q;
+
   `EBC_ASSERT_INIT(max_log2n_range_a, MaxLog2N >= Log2NMin && MaxLog2N <= Log2NLimit)
   `EBC_ASSERT_INIT(stream_range_a, Stream < MaxStreams)
   `EBC_ASSERT_KNOWN(in_valid_known_a, in_valid_i, clk_i, rst_ni)
@@ -563,5 +596,9 @@ module ebc_pfb #(
       clk_i, rst_ni)
   `EBC_ASSERT_HANDSHAKE(tbl_handshake_a, tbl_hit, tbl_rsp_o.ack, tbl_req_i, clk_i, rst_ni)
   `EBC_ASSERT_NEVER(tbl_ack_idle_a, tbl_rsp_o.ack && tbl_state_q != TblDone, clk_i, rst_ni)
+  `EBC_ASSERT(tbl_issue_held_a, !tbl_issue || tbl_held, clk_i, rst_ni)
+  `EBC_ASSERT(tbl_no_issue_after_ack_a, tbl_rsp_o.ack |=> !tbl_issue, clk_i, rst_ni)
+  `EBC_COVER(tbl_request_after_ack_c, tbl_rsp_o.ack ##1 tbl_hit, clk_i, rst_ni)
+  `EBC_COVER(tbl_wait_datapath_c, tbl_state_q == TblIdle && tbl_hit_q && sel_valid_q, clk_i, rst_ni)
 
 endmodule

@@ -70,6 +70,7 @@ module tb_channelizer;
   logic              running;
   int                next_sample;
   int                phase;
+  int                table_accesses;
 
   ebc_pfb #(
       .Stream  (0),
@@ -259,6 +260,16 @@ module tb_channelizer;
     end while (!tbl_rsp.ack);
     rdata = int'(tbl_rsp.rdata);
     ded   = tbl_rsp.ded;
+    // Leave the request low for a cycle after every other access, and start
+    // the next one in the cycle after the ack otherwise
+    table_accesses++;
+    if (table_accesses % 2 == 0) begin
+      table_release();
+    end
+  endtask
+
+  // End the last request
+  task automatic table_release();
     tbl_req <= '0;
     @(posedge clk);
   endtask
@@ -396,6 +407,7 @@ module tb_channelizer;
     running = 1'b0;
     next_sample = 0;
     phase = 0;
+    table_accesses = 0;
     pfb_events = 0;
     fft_events = 0;
     chan_events = 0;
@@ -428,6 +440,7 @@ module tb_channelizer;
 
     load_table();
     load_gains();
+    table_release();
     $display("tb_channelizer: table loaded and read back at cycle %0d", cycle);
 
     running <= 1'b1;

@@ -226,8 +226,8 @@ does not install:
 | Throughput: four streams at 8,192 points, ten beams, four nodes, 204,800 samples per stream counted from the first valid frame | no blanked or flagged sample, every link under 75 % | no flagged antenna or beam packet, no fault counted, 2,560 packets per node equal to the model; link load 73.68 % and 73.64 % on the two most loaded links, 44.18 % to 58.93 % on the others (link counters), on the final RTL | `make test-throughput` (outside CI, 1,262 s beside the CI run and four layouts) |
 | Ring link load from the link counters, five beams in one direction at 256 points on the four-node harness | under 75 % (the throughput target's figure) | 73.61 % to 73.72 % on the three loaded links | `make test-ring` (`ring_five_beams_256`) |
 | Ring link load, six beams in one direction at 256 points | 88 % in the ring specification (Ring load), no drop | 88.32 % to 88.36 % on the three loaded links, no drop, every packet equal to the model | `make test-ring` (`ring_six_beams_256`) |
-| Slow-corner setup slack by unit after synthesis, default build, cell delays only, each unit port budgeted at 55 % of the period (`syn/README.rst`) | no negative slack at 437.5 MHz (core) and 250 MHz (ingest) | ring +30.7 ps (1,064,421 cells, 932 macros, on the RTL before its split into partitions), packetizer +198.7 ps (184,800, 90), fft +124.3 ps (143,288, 127), control +434.8 ps (98,387), resampler +252.8 ps (74,207, 9), pfb +122.6 ps (62,208, 60), spectrometer +19.7 ps (60,847, 224), model_eval +138.4 ps (28,523), rotator +360.3 ps (16,139), channel +314.0 ps (14,031, 7), ingest +443.0 ps core and +1,075.3 ps ingest (10,145, 3), ecc_merge +695.8 ps (448), scrub +817.3 ps (140); no failing endpoint in any unit; the whole build at least 2,689,891 cells and 2,061 macros without the top's own logic, summed from these reports | `make synth-<unit>` (outside CI) |
-| The same for the reduced build | as above | ring +102.6 ps (750,924 cells, 364 macros, on the RTL before its split into partitions), packetizer +405.4 ps (153,966, 54), fft +496.5 ps (93,917, 15), control +394.5 ps (77,299), resampler +252.8 ps (74,207, 9), pfb +200.3 ps (59,108, 111), spectrometer +433.8 ps (18,938, 14), model_eval +167.5 ps (16,157), rotator +360.3 ps (16,139), channel +313.5 ps (13,849, 1), ingest +333.2 ps core (8,184, 3), ecc_merge +763.0 ps (364), scrub +817.3 ps (132); the whole build at least 1,542,588 cells and 707 macros without the top's own logic, summed from these reports | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
+| Slow-corner setup slack by unit after synthesis, default build, cell delays only, each unit port budgeted at 55 % of the period (`syn/README.rst`) | no negative slack at 437.5 MHz (core) and 250 MHz (ingest) | ring +30.7 ps (1,064,421 cells, 932 macros, on the RTL before its split into partitions), packetizer +198.7 ps (184,800, 90), fft +124.3 ps (143,288, 127), control +434.8 ps (98,387), resampler +252.8 ps (74,207, 9), pfb +458.6 ps (61,809, 60), spectrometer +19.7 ps (60,847, 224), model_eval +138.4 ps (28,523), rotator +360.3 ps (16,139), channel +314.0 ps (14,031, 7), ingest +443.0 ps core and +1,075.3 ps ingest (10,145, 3), ecc_merge +695.8 ps (448), scrub +817.3 ps (140); no failing endpoint in any unit; the whole build at least 2,688,295 cells and 2,061 macros without the top's own logic, summed from these reports | `make synth-<unit>` (outside CI) |
+| The same for the reduced build | as above | ring +102.6 ps (750,924 cells, 364 macros, on the RTL before its split into partitions), packetizer +405.4 ps (153,966, 54), fft +496.5 ps (93,917, 15), control +394.5 ps (77,299), resampler +252.8 ps (74,207, 9), pfb +458.6 ps (59,420, 111), spectrometer +433.8 ps (18,938, 14), model_eval +167.5 ps (16,157), rotator +360.3 ps (16,139), channel +313.5 ps (13,849, 1), ingest +333.2 ps core (8,184, 3), ecc_merge +763.0 ps (364), scrub +817.3 ps (132); the whole build at least 1,543,212 cells and 707 macros without the top's own logic, summed from these reports | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
 | Layout of the reduced build's partitions, every net routed, no router DRC, setup and hold at the slow (WC) and fast (BC) corners | no violation, no negative slack | on the final RTL or on RTL with the same logic, 37 of the 54 partitions and units pass (every row of `syn/README.rst`, Layout, without a mark), among them `packetizer_region` (26,148 cells, 18 macros) WC +50.6 / +32.8 ps and BC +522.8 / +25.5 ps, `packetizer_spectrum` (26,954, 18 macros) WC +119.0 / +41.4, +554.0 / +24.9, `spectrometer` (20,402, 14 macros) +243.6 / +31.6, +678.9 / +12.6, `ring_lane` (9,083) +145.6 / +30.5, +573.2 / +23.8 and `fft_own` (2,467) +197.5 / +34.5, +642.5 / +22.4; three control partitions pass on earlier RTL; the others have no passing layout (Known issues) | `make pnr-<partition>` (outside CI) |
 | Gray pointer crossings of both ingest FIFOs, both directions (`syn/README.rst`, Constraints) | entry pointer path at most 1,714 ps slower than the data pointer path, and each pointer's bits within one write interval (4,000 ps into core, 2,285.7 ps into ingest), met by a 1,500 ps max delay on every pointer path and no unlisted crossing | 26 bounded paths, none unlisted, worst slack +1,298.5 ps after synthesis of both builds, +1,268.7 ps (WC) and +1,400.0 ps (BC) after layout | `make synth-ingest`, `make synth-ingest SYNTH_BUILD=reduced`, `make pnr-ingest` (outside CI) |
 | Line and branch coverage of the default build's RTL (Verilator's line and branch points), per RTL folder and in total, and the test plan's cover points | at least 90 % of lines and 90 % of branches per unit and in total, every cover point hit | over the CI tests of one `.ci/run` of this release: 99.1 % of lines (955 of 964) and 98.3 % of branches (1,410 of 1,435), every folder at or above 96.8 % of lines and 90.9 % of branches (the rotator's 20 of 22); every cover bin of the single-node and four-node covergroups hit (`change_cg` 35 of 35) | `make coverage` |
@@ -270,6 +270,12 @@ Targets not met or not measured:
   synthesized again after its split into partitions, so its rows under
   Measured results are from the RTL before it, and the path through the
   shared pick decision is timed only in the partitions.
+- The error injection input `inject_i` reaches the write data of every RAM
+  macro in the same cycle, through the injection XOR of the RAM wrapper. In
+  `pfb_own` it has +418.0 ps (reduced) and +431.7 ps (default) after
+  synthesis, and it is the only input of that partition that reaches a
+  macro pin. It was not checked in the other units, and no layout has shown
+  whether the macros' late clock needs hold buffers on it.
 - Layout (`make pnr`): the target now covers every unit of the reduced
   build, 54 partitions and units, and fails, because not all of them have a
   passing layout on the final RTL. `make pnr` itself was not run as one
@@ -283,12 +289,13 @@ Targets not met or not measured:
   `packetizer_own` and `pfb_own` stopped in pin placement (`PPL-0024`), the
   power grid (`PDN-0233`) or clock tree synthesis (`DPL-0036`), each mended
   in `syn/config.mk` but not run again to the end (`pfb_own` then had
-  -56.4 ps of WC setup after global routing, so it also misses timing
-  as it stands); and three other control
+  -56.4 ps of WC setup after global routing on a path from `tbl_req_i`
+  into the prototype RAM macros, which the RTL now registers, and it has
+  not been laid out again since); and three other control
   partitions have layouts only from the RTL before the change of their read
   path.
-- The whole default build is at least 2,689,891 cells and 2,061 macros and
-  the reduced build at least 1,542,588 cells and 707 macros, summed from the
+- The whole default build is at least 2,688,295 cells and 2,061 macros and
+  the reduced build at least 1,543,212 cells and 707 macros, summed from the
   unit reports, without the top's own logic outside its units. `make
   synth-table` was not run on the final RTL, because those reports come
   from several build folders (`syn/README.rst`, Results).
