@@ -295,6 +295,10 @@ else ifeq ($(EBC_UNIT),control_own)
   # to the top's outputs, asked for 1,976 um of perimeter (PPL-0024)
   export DIE_AREA ?= 0 0 500 500
   export CORE_AREA ?= 2 2 498 498
+else ifneq ($(filter $(EBC_UNIT),ring_engine_east ring_engine_west),)
+  # Their 10,681 pins asked for 1,025 um of perimeter at 40 % (PPL-0024)
+  export DIE_AREA ?= 0 0 260 260
+  export CORE_AREA ?= 2 2 258 258
 else ifeq ($(EBC_UNIT),packetizer_own)
   # Its 7,077 pins asked for 679 um of perimeter at 40 % (PPL-0024)
   export DIE_AREA ?= 0 0 175 175
@@ -316,10 +320,18 @@ else ifeq ($(EBC_UNIT),pfb_own)
   export PDN_TCL ?= $(EBC_TREE)/syn/pdn.tcl
 else ifeq ($(EBC_UNIT),pfb_cfg)
   export CORE_UTILIZATION ?= 15
-else ifneq ($(filter $(EBC_UNIT),packetizer_beams packetizer_spectrum spectrometer),)
-  # Leave room beside the macros (18, 18 and 14), where clock tree synthesis
+else ifneq ($(filter $(EBC_UNIT),packetizer_spectrum spectrometer),)
+  # Leave room beside the macros (18 and 14), where clock tree synthesis
   # could not place a leaf buffer at 40 % (DPL-0036)
   export CORE_UTILIZATION ?= 30
+else ifeq ($(EBC_UNIT),packetizer_beams)
+  # Clock tree synthesis could not place a leaf buffer beside its 18 macros at
+  # 40 % (DPL-0036), and at 30 % the macros left too little routing (GRT-0116)
+  export CORE_UTILIZATION ?= 35
+else ifeq ($(EBC_UNIT),ring_rx)
+  # Leave room beside its 144 macros, where clock tree synthesis could not
+  # place a leaf buffer at 40 % (DPL-0036)
+  export CORE_UTILIZATION ?= 25
 else
   export CORE_UTILIZATION ?= 40
 endif
