@@ -251,7 +251,11 @@ beats in flops (``ebc_fifo_sync``) covers the three-cycle read latency, and two
 output registers after the stage drive TDATA, which stays stable while TVALID
 is high and TREADY low. The stage is popped whenever the second output
 register is free, so TREADY reaches only flops. With TREADY high, packets
-leave back to back at one beat per cycle.
+leave back to back at one beat per cycle, and a beat leaves five cycles after
+its read. A cycle without a read, and so a cycle without a beat on TDATA,
+comes only after the last beat of a packet, when no packet waited for the
+pick or the packet popped was void and skipped
+(``make formal-packetizer_reader``).
 
 .. list-table::
    :header-rows: 1

@@ -1241,6 +1241,28 @@ target with that proof has not been timed.
      - Bounded, 12
      - Fails in step 8, a known failure (below)
      - ``closing_overrun_a``
+   * - A region is popped only when it offers a packet, and only beats of
+       whole packets popped in an earlier cycle are read, each once and in
+       order. A beat is freed in the cycle of its read, a void packet is
+       freed whole and never read, and by the end of every pop cycle the
+       beats of all packets popped before are freed. Every beat read leaves
+       on TDATA once, in read order, with TLAST on exactly the last beat of
+       its packet, and TDATA and TLAST hold while TVALID waits for TREADY.
+       With TREADY high in every cycle since reset, a beat leaves five
+       cycles after its read, and after a beat TVALID falls only if that
+       beat was the last of its packet and, seven cycles before, no packet
+       waited behind the heads being popped or, six cycles before, the
+       packet popped was void
+     - ``ebc_packetizer`` with one stream and its three regions replaced by
+       descriptor queues of four packets, of 1 to 15 beats (antenna, beams)
+       and 1 to 57 beats (dumps) (``packetizer_reader``)
+     - Induction, 3
+     - 31 s (31 s of processor time) by ``make formal-packetizer_reader``
+       at a load average of about 8
+     - ``pop_empty_a``, ``pop_outside_window_a``, ``void_free_with_read_a``,
+       ``axis_hold_a``, ``tag_matches_ram_a``, ``tag_matches_beam_a`` and
+       ``tag_matches_spec_a``. The read and free rules of each region, the
+       order and framing on TDATA and the rate rule have none
    * - Saturation is flagged only for a sum whose operands came with
        ``valid_i`` seven cycles earlier, and never for a cycle before the last
        reset
@@ -1536,6 +1558,69 @@ specification allows only after a fault upstream, and the case was found at
 the harness size (beats of two words, packets of four) and has not been
 shown at full size.
 
+The packetizer reader is proved on ``ebc_packetizer`` with its three regions
+replaced by stubs in ``dv/formal/packetizer_reader_formal.sv``. The stubs have
+the module names and ports of ``ebc_packetizer_region``,
+``ebc_packetizer_beams`` and ``ebc_packetizer_spectrum``, so ``read_slang``
+takes them in place of the real modules, and the proof reads only the
+parent's own RTL beside them. Each stub is a descriptor queue of up to four
+packets. The beam stub has two, one per bank, with the real region's pick of
+the banks in turn, its offer of a packet behind the popped head, its read
+bank and its free of a void packet in the cycle of the pop. The harness
+pushes packets from free inputs, each with a free void flag and a size from
+one beat to the region's largest, 15 beats for antenna and beam packets and
+57 for dumps, which covers more sizes than the regions give. The void flag and
+size of an empty queue's head are free, and so is the read data of a cycle
+without a read. Each stub keeps a read pointer that moves by the beats that
+the parent frees, as the region's RAM address does, and a read returns, two
+cycles later as the RAM does, a word that names the region or bank, the
+packet number, the beat and whether it is the packet's last. The assembly
+side of the antenna region is tied off, and the stubs report no RAM error.
+
+Each stub checks the pops, reads and frees of its own region. The harness
+records the last eight beats read and checks every beat on TDATA against the
+record, and checks that reads of one packet are not interleaved with another.
+The rate rule is checked on the reads and, through the five-cycle latency, on
+TVALID. After a read, the next cycle has no read only at the end of a packet,
+and only if two cycles before no packet waited behind the heads being popped
+or the packet popped in the cycle before was void. The induction (``smtbmc
+yices``, three steps) is strengthened by ties between the parent and the stubs:
+
+* each packet popped and not yet freed has one holder, the read or the
+  pending void skip of the antenna or dump region, and the read pointer of
+  every other region stands at a packet's first beat;
+* the beats left of the read are the packet's size less the read pointer's
+  place, and the tags match the stubs' reads in flight;
+* the stage's claimed count, fill count and pointers agree with its level,
+  and every beat in the tags, in the register ahead of the stage, in the
+  stage and in both output registers is the recorded beat of its place;
+* while TREADY has stayed high, the spare register is empty, the stage holds
+  at most the beat read three cycles before, and the history of offers, reads
+  and pops repeats the rate rule for the earlier cycles;
+* a pop follows every cycle in which a packet was offered and the window
+  was open.
+
+``make formal-packetizer_reader`` passes in 31 s (31 s of processor time) at
+a load average of about 8. The reader sees of each queue only whether it
+holds one packet or more than one, so deeper queues add longer runs but no
+reader state. The TVALID rule above is the bound that the design gives. A
+rule that TVALID stays high whenever a complete packet waits or a beat is in
+flight does not hold. A packet that reaches an idle reader is picked, popped
+and read in three cycles and leaves five cycles after its read, and a void
+packet takes a pop cycle without a read. A cover run of the harness by hand
+found TVALID low in step 10 after a beat, with beats in flight, a packet
+waiting and no void packet popped, because the second of two dump packets
+became complete after the pick of the first, which had one beat.
+
+``make formal-packetizer_reader_cover`` runs the same harness as a cover
+check of 16 steps (``-D READER_COVER``) and fails if a cover is not reached.
+It reaches a pop of the antenna region, of the beam region and of the dump
+region in two cycles in a row in step 4, a read two cycles after a void
+packet's pop in step 5, the last beat of a packet of every region and bank on
+TDATA in step 9, a beat held by TREADY in step 10, and two one-beat packets of
+one region back to back on TDATA with TREADY high since reset in step 10. It
+took 5 s of processor time.
+
 The multiply-add proof instantiates ``ebc_mac_sum`` at the resampler's size
 (24 taps of 8 x 16 bits, rounded with the last add) and at the polyphase front
 end's size (8 taps of 16 x 18 bits), which ``syn/config.mk`` gives as
@@ -1562,6 +1647,11 @@ Proofs not done
   packets after reset, and they have no assertion in the RTL.
 * The two sides of the ingest are proved apart, each against its own model of
   the crossing FIFOs, and ``ebc_ingest`` as a whole has no proof.
+* The read and free rules of each packetizer region, the order and framing
+  on TDATA and the rate rule are proved only with region stubs
+  (``packetizer_reader``) and have no concurrent assertion in the RTL, so no
+  simulation checks them. The stubs report no RAM error, so the RAM error
+  flag that the beam region sets in a header is not part of that proof.
 
 Deliberate test bugs for the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1628,6 +1718,28 @@ FAULTS=ring_tx_order:crc``.
      - A finished beat is written one place lower, over its header's place
      - 19
      - Caught in step 16 by a beat read of the chosen packet
+   * - ``packetizer_reader``
+     - The beam region is not picked while its head is being popped
+       (``beam_ready = beam_desc_valid && !beam_desc_pop_q``), so the packet
+       behind the head waits a cycle
+     - 12
+     - Caught in step 4 by the pop that must follow an offer in an open
+       window. With the ties of the induction left out, run by hand, the
+       rate rule on the reads fails in step 5
+   * - ``packetizer_reader:skip``
+     - The antenna skip register frees a void head that has not been popped
+     - 12
+     - Caught in step 2 by the antenna stub's free of a packet not taken
+   * - ``packetizer_reader:spare``
+     - The stage is popped while the spare output register is full, so the
+       spare beat is overwritten
+     - 12
+     - Caught in step 11 by the order check on TDATA
+   * - ``packetizer_reader:stage``
+     - A read is issued with all six stage entries claimed
+     - 14
+     - Caught in step 13 by the order check on TDATA and the bound of beats
+       in flight
    * - ``mac_sum``
      - The valid pipeline is set to all ones by the reset
      - 8

@@ -15,6 +15,7 @@ FORMAL_RING_RX_CPU ?= 900
 FORMAL_REGION_DATA_CPU ?= 1200
 FORMAL_TIMEOUT ?= 3600
 FORMAL_PROOFS := ring_rx packetizer_region_data packetizer_region packetizer_region_overrun \
+  packetizer_reader packetizer_reader_cover \
   ring_tx_order commit ring_tx mac_sum \
   ingest_read ingest_read_cover ingest_time ingest_write ingest_write_cover fifo_async
 formal_cpu_ring_rx := $(FORMAL_RING_RX_CPU)
