@@ -260,9 +260,10 @@ is high and TREADY low. The stage is popped whenever the second output
 register is free, so TREADY reaches only flops. With TREADY high, packets
 leave back to back at one beat per cycle, and a beat leaves five cycles after
 its read. A cycle without a read, and so a cycle without a beat on TDATA,
-comes only after the last beat of a packet, when no packet waited for the
-pick or the packet popped was void and skipped
-(``make formal-packetizer_reader``).
+comes only after the last beat of a packet, when no whole packet waited for
+the pick or the packet picked was a cut beam packet. A void antenna or dump
+packet that reaches the head two cycles or more before the last read ahead of
+it costs no output cycle (``make formal-packetizer_reader``).
 
 .. list-table::
    :header-rows: 1

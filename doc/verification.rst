@@ -1245,26 +1245,29 @@ target with that proof has not been timed.
      - ``closing_overrun_a``
    * - A region is popped only when it offers a packet, and only beats of
        whole packets popped in an earlier cycle are read, each once and in
-       order. A beat is freed in the cycle of its read, a void packet is
-       freed whole and never read, and by the end of every pop cycle the
-       beats of all packets popped before are freed. Every beat read leaves
-       on TDATA once, in read order, with TLAST on exactly the last beat of
-       its packet, and TDATA and TLAST hold while TVALID waits for TREADY.
-       With TREADY high in every cycle since reset, a beat leaves five
-       cycles after its read, and after a beat TVALID falls only if that
-       beat was the last of its packet and, seven cycles before, no packet
-       waited behind the heads being popped or, six cycles before, the
-       packet popped was void
+       order. A beat is freed in the cycle of its read. A void packet is
+       never read and is freed whole, after or with the last read of the
+       packets ahead of it and before the first read of any later packet of
+       its region. Every beat read leaves on TDATA once, in read order, with
+       TLAST on exactly the last beat of its packet, and TDATA and TLAST hold
+       while TVALID waits for TREADY. A void antenna or dump packet is popped
+       in the cycle after it reaches the head. With TREADY high in every
+       cycle since reset, a beat leaves five cycles after its read, and after
+       a beat TVALID falls only if that beat was the last of its packet and,
+       seven cycles before, no whole antenna or dump packet and no beam
+       packet waited behind the heads being popped or, six cycles before, the
+       beam packet popped was void
      - ``ebc_packetizer`` with one stream and its three regions replaced by
        descriptor queues of four packets, of 1 to 15 beats (antenna, beams)
        and 1 to 57 beats (dumps) (``packetizer_reader``)
      - Induction, 3
-     - 31 s (31 s of processor time) by ``make formal-packetizer_reader``
-       at a load average of about 8
-     - ``pop_empty_a``, ``pop_outside_window_a``, ``void_free_with_read_a``,
-       ``axis_hold_a``, ``tag_matches_ram_a``, ``tag_matches_beam_a`` and
-       ``tag_matches_spec_a``. The read and free rules of each region, the
-       order and framing on TDATA and the rate rule have none
+     - 66 s (65 s of processor time) by ``make formal-packetizer_reader``
+       at a load average of about 16
+     - ``pop_empty_a``, ``pop_outside_window_a``, ``void_picked_a``,
+       ``whole_skipped_a``, ``axis_hold_a``, ``tag_matches_ram_a``,
+       ``tag_matches_beam_a`` and ``tag_matches_spec_a``. The read and free
+       rules of each region, the order and framing on TDATA and the rate rule
+       have none
    * - Saturation is flagged only for a sum whose operands came with
        ``valid_i`` seven cycles earlier, and never for a cycle before the last
        reset
@@ -1563,7 +1566,8 @@ shown at full size.
 The packetizer reader is proved on ``ebc_packetizer`` with its three regions
 replaced by stubs in ``dv/formal/packetizer_reader_formal.sv``. The stubs have
 the module names and ports of ``ebc_packetizer_region``,
-``ebc_packetizer_beams`` and ``ebc_packetizer_spectrum``, so ``read_slang``
+``ebc_packetizer_beams`` and ``ebc_packetizer_spectrum`` (with
+``desc_next_void_o`` and a free port as wide as a region), so ``read_slang``
 takes them in place of the real modules, and the proof reads only the
 parent's own RTL beside them. Each stub is a descriptor queue of up to four
 packets. The beam stub has two, one per bank, with the real region's pick of
@@ -1572,25 +1576,41 @@ bank and its free of a void packet in the cycle of the pop. The harness
 pushes packets from free inputs, each with a free void flag and a size from
 one beat to the region's largest, 15 beats for antenna and beam packets and
 57 for dumps, which covers more sizes than the regions give. The void flag and
-size of an empty queue's head are free, and so is the read data of a cycle
-without a read. Each stub keeps a read pointer that moves by the beats that
+size of an empty queue's head are free, as are the void flag behind a head
+with no packet behind it and the read data of a cycle without a read. Each stub keeps a read pointer that moves by the beats that
 the parent frees, as the region's RAM address does, and a read returns, two
 cycles later as the RAM does, a word that names the region or bank, the
 packet number, the beat and whether it is the packet's last. The assembly
 side of the antenna region is tied off, and the stubs report no RAM error.
 
-Each stub checks the pops, reads and frees of its own region. The harness
+Each stub checks the pops, reads and frees of its own region. The beats
+freed in a cycle beyond the one read must be exactly the sizes of a run of
+void packets already popped that starts at the first packet not yet read, so
+a void packet is freed neither before every beat ahead of it is read nor
+after a read of a later packet, which the stub refuses while a void packet
+stands at its read pointer. The harness
 records the last eight beats read and checks every beat on TDATA against the
 record, and checks that reads of one packet are not interleaved with another.
 The rate rule is checked on the reads and, through the five-cycle latency, on
 TVALID. After a read, the next cycle has no read only at the end of a packet,
-and only if two cycles before no packet waited behind the heads being popped
-or the packet popped in the cycle before was void. The induction (``smtbmc
+and only if two cycles before no whole antenna or dump packet and no beam
+packet waited behind the heads being popped, or the beam packet popped in
+the cycle before was void. A void antenna or dump packet in that place is
+not counted, because it is popped in the next cycle without a turn, so a
+packet behind it is offered a cycle later. A void antenna or dump packet
+that reaches the head two cycles or more before the last read ahead of it
+therefore costs no cycle, and one that reaches it later delays the next
+packet by one cycle, which the rule allows. The induction (``smtbmc
 yices``, three steps) is strengthened by ties between the parent and the stubs:
 
-* each packet popped and not yet freed has one holder, the read or the
-  pending void skip of the antenna or dump region, and the read pointer of
-  every other region stands at a packet's first beat;
+* each packet popped and not yet freed has a holder, the read or the skip
+  count of the antenna or dump region. Behind the packet being read, if any,
+  those packets are void and their sizes add up to the skip count, a beam
+  bank holds at most the packet being read, and the read pointer of every
+  other region stands at a packet's first beat;
+* the parent picks at most one packet a cycle, picks only whole antenna and
+  dump packets and pops without a pick only void ones, and by the end of the
+  pop of a whole packet every packet ahead of it in its region is freed;
 * the beats left of the read are the packet's size less the read pointer's
   place, and the tags match the stubs' reads in flight;
 * the stage's claimed count, fill count and pointers agree with its level,
@@ -1602,14 +1622,16 @@ yices``, three steps) is strengthened by ties between the parent and the stubs:
 * a pop follows every cycle in which a packet was offered and the window
   was open.
 
-``make formal-packetizer_reader`` passes in 31 s (31 s of processor time) at
-a load average of about 8. The reader sees of each queue only whether it
-holds one packet or more than one, so deeper queues add longer runs but no
-reader state. The TVALID rule above is the bound that the design gives. A
+``make formal-packetizer_reader`` passes in 66 s (65 s of processor time) at
+a load average of about 16. The reader sees of each queue only its head and
+the packet behind it, but its skip counts grow with the void packets that a
+region holds. With queues of four packets a count holds at most four void
+packets (228 beats of dumps), while a real region can hold more, and longer
+runs of void packets are not proved. The TVALID rule above is the bound that the design gives. A
 rule that TVALID stays high whenever a complete packet waits or a beat is in
 flight does not hold. A packet that reaches an idle reader is picked, popped
 and read in three cycles and leaves five cycles after its read, and a void
-packet takes a pop cycle without a read. A cover run of the harness by hand
+beam packet takes a pop cycle without a read. A cover run of the harness by hand
 found TVALID low in step 10 after a beat, with beats in flight, a packet
 waiting and no void packet popped, because the second of two dump packets
 became complete after the pick of the first, which had one beat.
@@ -1617,11 +1639,15 @@ became complete after the pick of the first, which had one beat.
 ``make formal-packetizer_reader_cover`` runs the same harness as a cover
 check of 16 steps (``-D READER_COVER``) and fails if a cover is not reached.
 It reaches a pop of the antenna region, of the beam region and of the dump
-region in two cycles in a row in step 4, a read two cycles after a void
-packet's pop in step 5, the last beat of a packet of every region and bank on
-TDATA in step 9, a beat held by TREADY in step 10, and two one-beat packets of
-one region back to back on TDATA with TREADY high since reset in step 10. It
-took 5 s of processor time.
+region in two cycles in a row in step 4, a read two cycles after a void beam
+packet's pop in step 5, void antenna and dump packets freed with the last
+read ahead of them in step 5, two void packets of each of those regions freed
+at once in step 6, an antenna packet read in the cycle after the last read
+of the packet two places ahead of it, with a void packet between, in step 6,
+the last beat of a packet of every region and bank on TDATA in step 9, a beat
+held by TREADY in step 10, and two one-beat packets of one region back to
+back on TDATA with TREADY high since reset in step 10. It took 7 s of
+processor time.
 
 The multiply-add proof instantiates ``ebc_mac_sum`` at the resampler's size
 (24 taps of 8 x 16 bits, rounded with the last add) and at the polyphase front
@@ -1654,6 +1680,9 @@ Proofs not done
   (``packetizer_reader``) and have no concurrent assertion in the RTL, so no
   simulation checks them. The stubs report no RAM error, so the RAM error
   flag that the beam region sets in a header is not part of that proof.
+* The reader proof's queues hold four packets, so its skip counts hold at
+  most four void packets. Longer runs of void antenna or dump packets behind
+  one read are not proved.
 
 Deliberate test bugs for the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1726,12 +1755,25 @@ FAULTS=ring_tx_order:crc``.
        behind the head waits a cycle
      - 12
      - Caught in step 4 by the pop that must follow an offer in an open
-       window. With the ties of the induction left out, run by hand, the
-       rate rule on the reads fails in step 5
+       window
    * - ``packetizer_reader:skip``
-     - The antenna skip register frees a void head that has not been popped
+     - The antenna skip count is always due, so skipped beats are freed while
+       the read of the packet ahead of them is still under way
      - 12
-     - Caught in step 2 by the antenna stub's free of a packet not taken
+     - Caught in step 5 by the antenna stub's check of the beats freed
+   * - ``packetizer_reader:late``
+     - The dump skip count is not due with the last read ahead of it, only
+       once no dump read is under way
+     - 12
+     - Caught in step 5 by the tie that every packet ahead of a whole packet
+       is freed by the end of its pop. With that tie left out, run by hand,
+       the dump stub's check of a read at a void packet fails in step 6
+   * - ``packetizer_reader:head``
+     - The antenna packet behind a head being popped is taken as whole, so a
+       void packet there is not popped at once and can be picked
+     - 12
+     - Caught in step 4 by the pop that must follow a void packet at the
+       head
    * - ``packetizer_reader:spare``
      - The stage is popped while the spare output register is full, so the
        spare beat is overwritten
@@ -1740,8 +1782,7 @@ FAULTS=ring_tx_order:crc``.
    * - ``packetizer_reader:stage``
      - A read is issued with all six stage entries claimed
      - 14
-     - Caught in step 13 by the order check on TDATA and the bound of beats
-       in flight
+     - Caught in step 13 by the bound of beats in flight
    * - ``mac_sum``
      - The valid pipeline is set to all ones by the reset
      - 8

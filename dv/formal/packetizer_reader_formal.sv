@@ -18,6 +18,7 @@ module packetizer_reader_queue #(
     input  logic [ FreeWidth-1:0] free_i,
     output logic                  valid_o,
     output logic                  more_o,
+    output logic                  next_void_o,
     output logic                  void_o,
     output logic [ SizeWidth-1:0] size_o,
     output logic                  read_valid_o,
@@ -32,6 +33,7 @@ module packetizer_reader_queue #(
   logic    [           5:0]                 push_wide;
   logic    [ SizeWidth-1:0]                 push_size;
   logic                                     idle_void;
+  logic                                     idle_next_void;
   logic    [ SizeWidth-1:0]                 idle_size;
   number_t                                  tail_q;
   number_t                                  head_q;
@@ -50,10 +52,12 @@ module packetizer_reader_queue #(
   number_t                                  read_d;
   logic    [ SizeWidth-1:0]                 read_offset_d;
   logic    [ FreeWidth-1:0]                 skip;
-  logic                                     skip_packet;
-  logic                                     skip_taken;
-  logic                                     skip_void;
-  logic    [ SizeWidth-1:0]                 skip_size;
+  logic                                     skip_open;
+  logic    [           9:0]                 skip_sum;
+  number_t                                  skip_entry;
+  number_t                                  skip_count;
+  logic                                     ahead_valid;
+  logic                                     ahead_void;
   number_t                                  free_d;
   logic    [ SizeWidth-1:0]                 offset_d;
   logic    [           1:0]                 read_q;
@@ -65,6 +69,7 @@ module packetizer_reader_queue #(
   assign push_wide = packetizer_reader_formal.push_size[Region];
   assign push_size = SizeWidth'(push_wide);
   assign idle_void = packetizer_reader_formal.idle_void[Region];
+  assign idle_next_void = packetizer_reader_formal.idle_next_void[Region];
   assign idle_size = SizeWidth'(packetizer_reader_formal.idle_size[Region]);
 
   assign level = tail_q - head_q;
@@ -73,6 +78,7 @@ module packetizer_reader_queue #(
   // Offer the head and whether a packet waits behind it
   assign valid_o = level != '0;
   assign more_o = level > number_t'(1);
+  assign next_void_o = more_o ? void_q[index_t'(head_q+1'b1)] : idle_next_void;
   assign void_o = valid_o ? void_q[index_t'(head_q)] : idle_void;
   assign size_o = valid_o ? size_q[index_t'(head_q)] : idle_size;
 
@@ -98,13 +104,29 @@ module packetizer_reader_queue #(
     end
   end
 
+  // Name the packet behind any head being popped
+  assign ahead_valid = level != number_t'(pop_i);
+  assign ahead_void = void_q[index_t'(head_q+number_t'(pop_i))];
+
+  // Match the beats freed beyond the read to a run of void packets taken,
+  // whole and from the first packet not yet read
   assign skip = free_i - FreeWidth'(read_i);
-  assign skip_packet = read_d != tail_q;
-  assign skip_taken = skip_packet && (read_d != head_q || pop_i);
-  assign skip_void = void_q[index_t'(read_d)];
-  assign skip_size = size_q[index_t'(read_d)];
-  assign free_d = skip != '0 ? read_d + 1'b1 : read_d;
-  assign offset_d = skip != '0 ? '0 : read_offset_d;
+  always_comb begin
+    skip_open  = 1'b1;
+    skip_sum   = '0;
+    skip_count = '0;
+    for (int unsigned step = 0; step < Depth; step++) begin
+      skip_entry = read_d + number_t'(step);
+      skip_open = skip_open && void_q[index_t'(skip_entry)] &&
+          number_t'(skip_entry - free_q) < number_t'(head_q - free_q) + number_t'(pop_i);
+      skip_sum = skip_sum + 10'(size_q[index_t'(skip_entry)]);
+      if (skip_open && 32'(skip_sum) == 32'(skip)) begin
+        skip_count = number_t'(step + 1);
+      end
+    end
+  end
+  assign free_d = read_d + skip_count;
+  assign offset_d = skip_count != '0 ? '0 : read_offset_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -149,22 +171,15 @@ module packetizer_reader_queue #(
       assert (!pop_i || valid_o);
       assert (!read_i || (at_popped && !at_void));
 
-      // Check that a beat is freed as it is read, and otherwise only a void
-      // packet taken, whole and at once
+      // Check that a beat is freed as it is read, and otherwise only void
+      // packets taken, whole, once every beat ahead of them is read
       assert (free_i >= FreeWidth'(read_i));
       if (skip != '0) begin
-        assert (skip_taken && skip_void && read_offset_d == '0 && skip == FreeWidth'(skip_size));
+        assert (read_offset_d == '0 && skip_count != '0);
       end
 
-      // Check that every beat of the packets taken before a pop is freed by its end
-      if (pop_i) begin
-        assert (offset_d == '0 && (free_d == head_q || free_d == head_q + 1'b1));
-      end
-
-      // Keep the pointers in order, at most one packet taken and not yet
-      // freed, and the read pointer inside its packet
+      // Keep the pointers in order and the read pointer inside its packet
       assert (held <= number_t'(Depth) && level <= held);
-      assert (number_t'(head_q - free_q) <= number_t'(1));
       assert (at_packet ? offset_q < at_size && (!at_void || offset_q == '0) : offset_q == '0);
       for (int unsigned entry = 0; entry < Depth; entry++) begin
         if (number_t'(entry) < held) begin
@@ -224,11 +239,12 @@ module ebc_packetizer_region #(
     output ebc_pkg::ecc_event_t                                          ecc_o,
     output logic                                                         desc_valid_o,
     output logic                                                         desc_next_valid_o,
+    output logic                                                         desc_next_void_o,
     input  logic                                                         desc_pop_i,
     output logic                                                         desc_void_o,
     output logic                 [        SizeWidth-1:0]                 desc_size_o,
     input  logic                                                         read_en_i,
-    input  logic                 [          SizeWidth:0]                 read_free_i,
+    input  logic                 [          SlotWidth:0]                 read_free_i,
     output logic                                                         read_valid_o,
     output logic                 [ebc_pkg::OutWidth-1:0]                 read_data_o,
     output logic                 [       NumStreams-1:0]                 drop_o
@@ -240,6 +256,7 @@ module ebc_packetizer_region #(
 
   packetizer_reader_queue #(
       .SizeWidth(SizeWidth),
+      .FreeWidth(SlotWidth + 1),
       .MaxSize  ((1 << SizeWidth) - 1),
       .Region   (0)
   ) u_queue (
@@ -250,6 +267,7 @@ module ebc_packetizer_region #(
       .free_i      (read_free_i),
       .valid_o     (desc_valid_o),
       .more_o      (desc_next_valid_o),
+      .next_void_o (desc_next_void_o),
       .void_o      (desc_void_o),
       .size_o      (desc_size_o),
       .read_valid_o(read_valid),
@@ -330,6 +348,7 @@ module ebc_packetizer_beams #(
       .free_i      (bank_free[0]),
       .valid_o     (bank_valid[0]),
       .more_o      (bank_more[0]),
+      .next_void_o (),
       .void_o      (bank_void[0]),
       .size_o      (bank_size[0]),
       .read_valid_o(bank_read_valid[0]),
@@ -348,6 +367,7 @@ module ebc_packetizer_beams #(
       .free_i      (bank_free[1]),
       .valid_o     (bank_valid[1]),
       .more_o      (bank_more[1]),
+      .next_void_o (),
       .void_o      (bank_void[1]),
       .size_o      (bank_size[1]),
       .read_valid_o(bank_read_valid[1]),
@@ -410,11 +430,12 @@ module ebc_packetizer_spectrum #(
     output ebc_pkg::ecc_event_t                   ecc_o,
     output logic                                  desc_valid_o,
     output logic                                  desc_next_valid_o,
+    output logic                                  desc_next_void_o,
     input  logic                                  desc_pop_i,
     output logic                                  desc_void_o,
     output logic                 [ SizeWidth-1:0] desc_size_o,
     input  logic                                  read_en_i,
-    input  logic                 [   SizeWidth:0] read_free_i,
+    input  logic                 [   SlotWidth:0] read_free_i,
     output logic                                  read_valid_o,
     output logic                 [         511:0] read_data_o,
     output logic                 [NumStreams-1:0] drop_o
@@ -427,6 +448,7 @@ module ebc_packetizer_spectrum #(
   // Take dumps of up to 57 beats, a header and 56 payload beats
   packetizer_reader_queue #(
       .SizeWidth(SizeWidth),
+      .FreeWidth(SlotWidth + 1),
       .MaxSize  (ebc_pkg::SpecBeatsFull + 1),
       .Region   (3)
   ) u_queue (
@@ -437,6 +459,7 @@ module ebc_packetizer_spectrum #(
       .free_i      (read_free_i),
       .valid_o     (desc_valid_o),
       .more_o      (desc_next_valid_o),
+      .next_void_o (desc_next_void_o),
       .void_o      (desc_void_o),
       .size_o      (desc_size_o),
       .read_valid_o(read_valid),
@@ -460,6 +483,7 @@ module packetizer_reader_formal (
     input logic [3:0]        push_void,
     input logic [3:0][  5:0] push_size,
     input logic [3:0]        idle_void,
+    input logic [3:0]        idle_next_void,
     input logic [3:0][  5:0] idle_size,
     input logic [2:0][511:0] idle_data
 );
@@ -527,6 +551,8 @@ module packetizer_reader_formal (
   logic   [Queues-1:0]       q_void;
   logic   [Queues-1:0][13:0] q_ident;
   logic   [Queues-1:0][ 3:0] q_level;
+  logic   [Queues-1:0]       q_ahead_valid;
+  logic   [Queues-1:0]       q_ahead_void;
   ident_t                    read_ident;
   logic                      read_any;
 
@@ -550,6 +576,14 @@ module packetizer_reader_formal (
   assign q_level[1] = dut.u_beams.u_bank0.level;
   assign q_level[2] = dut.u_beams.u_bank1.level;
   assign q_level[3] = dut.g_spectrum.u_spectrum.u_queue.level;
+  assign q_ahead_valid[0] = dut.u_region.u_queue.ahead_valid;
+  assign q_ahead_valid[1] = dut.u_beams.u_bank0.ahead_valid;
+  assign q_ahead_valid[2] = dut.u_beams.u_bank1.ahead_valid;
+  assign q_ahead_valid[3] = dut.g_spectrum.u_spectrum.u_queue.ahead_valid;
+  assign q_ahead_void[0] = dut.u_region.u_queue.ahead_void;
+  assign q_ahead_void[1] = dut.u_beams.u_bank0.ahead_void;
+  assign q_ahead_void[2] = dut.u_beams.u_bank1.ahead_void;
+  assign q_ahead_void[3] = dut.g_spectrum.u_spectrum.u_queue.ahead_void;
 
   // Name the beat read in this cycle
   always_comb begin
@@ -632,17 +666,19 @@ module packetizer_reader_formal (
   logic               ready_always_q;
   logic               offered;
   logic               void_pop;
+  logic [ Queues-1:0] skip_seen_q;
   logic [History-1:0] offered_q;
   logic [History-1:0] void_pop_q;
   logic [History-1:0] read_q;
   logic [History-1:0] read_last_q;
   logic [ Queues-1:0] pop_last_q;
 
-  // Offer a packet when one waits behind every head being popped
-  assign offered = (q_level[0] - 4'(q_pop[0])) != '0 ||
+  // Offer a packet when one waits behind every head being popped, a whole
+  // one for the antenna and dump regions, whose void packets take no turn
+  assign offered = (q_ahead_valid[0] && !q_ahead_void[0]) ||
       (5'(q_level[1]) + 5'(q_level[2]) - 5'(q_pop[1]) - 5'(q_pop[2])) != '0 ||
-      (q_level[3] - 4'(q_pop[3])) != '0;
-  assign void_pop = |(q_pop & q_void);
+      (q_ahead_valid[3] && !q_ahead_void[3]);
+  assign void_pop = |(q_pop[2:1] & q_void[2:1]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -652,8 +688,10 @@ module packetizer_reader_formal (
       read_q         <= '0;
       read_last_q    <= '0;
       pop_last_q     <= '0;
+      skip_seen_q    <= '0;
     end else begin
       pop_last_q     <= q_pop;
+      skip_seen_q    <= q_ahead_valid & q_ahead_void & 4'b1001;
       ready_always_q <= ready_always_q && tready;
       offered_q      <= {offered_q[History-2:0], offered};
       void_pop_q     <= {void_pop_q[History-2:0], void_pop};
@@ -684,8 +722,11 @@ module packetizer_reader_formal (
         assert (tvalid && tdata == tdata_q && tlast == tlast_q);
       end
 
-      // Leave no gap between reads but for a packet's end with no packet
-      // offered for the pick, or a void packet popped
+      // Pop a void antenna or dump packet in the cycle after it reaches the head
+      assert ((skip_seen_q & ~q_pop) == '0);
+
+      // Leave no gap between reads but for a packet's end with no whole
+      // packet offered for the pick, or a void beam packet popped
       if (ready_always_q && read_q[0] && !read_any) begin
         assert (read_last_q[0] && (!offered_q[1] || void_pop_q[0]));
       end
@@ -720,12 +761,23 @@ module packetizer_reader_formal (
         cover (tvalid && tready && tlast && out_ident.region == 2'(q));
       end
 
-      // Reach a read two cycles after a void packet's pop, a held beat, and two
-      // one-beat packets of one region back to back on TDATA
+      // Reach a read two cycles after a void beam packet's pop, a held beat, and
+      // two one-beat packets of one region back to back on TDATA
       cover (read_any && void_pop_q[1]);
       cover (tvalid_q && !tready_q && tvalid && tready);
       cover (ready_always_q && tvalid_q && tlast_q && out_ident_q.beat == '0 && tvalid && tlast &&
              out_ident.beat == '0 && out_ident.region == out_ident_q.region);
+
+      // Reach void packets freed with the last read ahead of them, two freed
+      // at once, and an antenna packet read right after the packet two places
+      // ahead of it, with no cycle for the void packet between
+      cover (q_read[0] && dut.u_region.u_queue.skip != '0);
+      cover (q_read[3] && dut.g_spectrum.u_spectrum.u_queue.skip != '0);
+      cover (dut.u_region.u_queue.skip_count == 4'd2);
+      cover (dut.g_spectrum.u_spectrum.u_queue.skip_count == 4'd2);
+      cover (ready_always_q && read_any && read_q[0] && read_ident.region == 2'd0 &&
+             board_q[3'(read_count_q-1'b1)].region == 2'd0 &&
+             read_ident.number == board_q[3'(read_count_q-1'b1)].number + 4'd2);
 `endif
     end
   end
@@ -739,8 +791,14 @@ module packetizer_reader_formal (
   logic [Queues-1:0][1:0]       q_read_q;
   logic [Queues-1:0][1:0][13:0] q_ident_q;
   logic [Queues-1:0]            q_owner;
+  logic [Queues-1:0][3:0]       q_free_d;
+  logic [Queues-1:0][3:0]       q_head;
+  logic [Queues-1:0][5:0]       q_offset_d;
   logic [       2:0]            out_held;
   logic [       3:0]            slot_place;
+  logic [       1:0][9:0]       skip_held;
+  logic [       1:0]            skip_all_void;
+  logic [       3:0]            skip_entry;
 
   // Name the region that the reader reads
   assign reading = dut.read_spec_q ? 2'd3 :
@@ -758,6 +816,18 @@ module packetizer_reader_formal (
   assign q_at_size[1] = 6'(dut.u_beams.u_bank0.at_size);
   assign q_at_size[2] = 6'(dut.u_beams.u_bank1.at_size);
   assign q_at_size[3] = 6'(dut.g_spectrum.u_spectrum.u_queue.at_size);
+  assign q_free_d[0] = dut.u_region.u_queue.free_d;
+  assign q_free_d[1] = dut.u_beams.u_bank0.free_d;
+  assign q_free_d[2] = dut.u_beams.u_bank1.free_d;
+  assign q_free_d[3] = dut.g_spectrum.u_spectrum.u_queue.free_d;
+  assign q_head[0] = dut.u_region.u_queue.head_q;
+  assign q_head[1] = dut.u_beams.u_bank0.head_q;
+  assign q_head[2] = dut.u_beams.u_bank1.head_q;
+  assign q_head[3] = dut.g_spectrum.u_spectrum.u_queue.head_q;
+  assign q_offset_d[0] = 6'(dut.u_region.u_queue.offset_d);
+  assign q_offset_d[1] = 6'(dut.u_beams.u_bank0.offset_d);
+  assign q_offset_d[2] = 6'(dut.u_beams.u_bank1.offset_d);
+  assign q_offset_d[3] = 6'(dut.g_spectrum.u_spectrum.u_queue.offset_d);
   assign q_offset[0] = 6'(dut.u_region.u_queue.offset_q);
   assign q_offset[1] = 6'(dut.u_beams.u_bank0.offset_q);
   assign q_offset[2] = 6'(dut.u_beams.u_bank1.offset_q);
@@ -784,6 +854,28 @@ module packetizer_reader_formal (
 
   assign out_held = 3'(dut.out_head_valid_q) + 3'(dut.out_spare_valid_q);
 
+  // Add up the void packets taken behind any packet being read, antenna and dumps
+  always_comb begin
+    skip_held = '0;
+    skip_all_void = '1;
+    skip_entry = '0;
+    for (int entry = 0; entry < 4; entry++) begin
+      skip_entry = dut.u_region.u_queue.free_q + 4'(dut.read_active_q && reading == 2'd0) + 4'(entry);
+      if (4'(skip_entry - dut.u_region.u_queue.free_q) <
+          4'(dut.u_region.u_queue.head_q - dut.u_region.u_queue.free_q)) begin
+        skip_held[0] = skip_held[0] + 10'(dut.u_region.u_queue.size_q[2'(skip_entry)]);
+        skip_all_void[0] = skip_all_void[0] && dut.u_region.u_queue.void_q[2'(skip_entry)];
+      end
+      skip_entry = dut.g_spectrum.u_spectrum.u_queue.free_q +
+          4'(dut.read_active_q && reading == 2'd3) + 4'(entry);
+      if (4'(skip_entry - dut.g_spectrum.u_spectrum.u_queue.free_q) <
+          4'(dut.g_spectrum.u_spectrum.u_queue.head_q - dut.g_spectrum.u_spectrum.u_queue.free_q)) begin
+        skip_held[1] = skip_held[1] + 10'(dut.g_spectrum.u_spectrum.u_queue.size_q[2'(skip_entry)]);
+        skip_all_void[1] = skip_all_void[1] && dut.g_spectrum.u_spectrum.u_queue.void_q[2'(skip_entry)];
+      end
+    end
+  end
+
   // Match a stage word to a recorded beat
   function automatic logic word_matches(logic [512:0] word, ident_t ident);
     return word[512] == ident.last && word[IdentWidth-1:0] == ident;
@@ -794,9 +886,24 @@ module packetizer_reader_formal (
     if (started_q) begin
       // Read from one place, and hold each taken packet in exactly one
       assert (!(dut.read_spec_q && dut.read_beam_q));
-      assert (!(dut.read_active_q && dut.skip_antenna_q != '0 && reading == 2'd0));
-      assert (!(dut.read_active_q && dut.skip_spec_q != '0 && reading == 2'd3));
-      assert (32'(dut.descriptor_pop_q) + 32'(dut.beam_desc_pop_q) + 32'(dut.spec_desc_pop_q) <= 1);
+      assert (32'(dut.descriptor_pick_q) + 32'(dut.beam_desc_pop_q) + 32'(dut.spec_pick_q) <= 1);
+      assert (!dut.descriptor_pick_q || dut.descriptor_pop_q);
+      assert (!dut.spec_pick_q || dut.spec_desc_pop_q);
+
+      // Pick only whole antenna and dump packets, and skip only void ones
+      assert (!(dut.descriptor_pick_q && dut.descriptor_void));
+      assert (!(dut.spec_pick_q && dut.spec_desc_void));
+      assert (!(dut.descriptor_pop_q && !dut.descriptor_pick_q && !dut.descriptor_void));
+      assert (!(dut.spec_desc_pop_q && !dut.spec_pick_q && !dut.spec_desc_void));
+
+      // Free every packet ahead of a whole packet by the end of its pop
+      for (int q = 0; q < int'(Queues); q++) begin
+        if (q_pop[q] && !q_void[q]) begin
+          assert (q_free_d[q] == q_head[q] && q_offset_d[q] == '0);
+        end
+      end
+      assert (4'(q_head[1] - dut.u_beams.u_bank0.free_q) <= 4'd1);
+      assert (4'(q_head[2] - dut.u_beams.u_bank1.free_q) <= 4'd1);
       for (int q = 0; q < int'(Queues); q++) begin
         assert (q_at_popped[q] == q_owner[q]);
         if (!(dut.read_active_q && reading == 2'(q))) begin
@@ -811,15 +918,13 @@ module packetizer_reader_formal (
       end else begin
         assert (!open_q);
       end
-      if (dut.skip_antenna_q != '0) begin
-        assert (q_at_void[0] && q_at_size[0] == 6'(dut.skip_antenna_q));
-      end
-      if (dut.skip_spec_q != '0) begin
-        assert (q_at_void[3] && q_at_size[3] == 6'(dut.skip_spec_q));
-      end
+
+      // Hold the void packets taken behind the read in the skip counts
+      assert (skip_all_void[0] && 32'(skip_held[0]) == 32'(dut.skip_antenna_q));
+      assert (skip_all_void[1] && 32'(skip_held[1]) == 32'(dut.skip_spec_q));
 
       // Pop only in the cycle of the last read of the packet before
-      if (dut.popped_any && dut.read_active_q) begin
+      if (dut.picked_any && dut.read_active_q) begin
         assert (dut.read_issue && dut.read_last);
       end
 
@@ -892,7 +997,7 @@ module packetizer_reader_formal (
       // Pop whenever a packet was offered while the window was open
       if (offered_q[0] && (!dut.read_active_q ||
                            (dut.read_left_q == 6'd1 && 32'(dut.stage_claimed_q) < 6))) begin
-        assert (dut.popped_any);
+        assert (dut.picked_any);
       end
     end
   end

@@ -205,7 +205,7 @@ does not install:
 | `make synth`, `make synth-<unit>` | the OpenROAD flow's synthesis of every unit of a build (`SYNTH_BUILD`, default `default`) on ASAP7 from one config and SDC, static timing at the slow corner, and one table of the units | every unit of both builds passes, see Measured results |
 | `make pnr`, `make pnr-<unit>` | place and route of the reduced build's partitions, one flow run each, with setup and hold at the slow and fast corners | 38 partitions pass, the others not run or stopped, see Known issues |
 | `make mutants-eqy` | every equivalence proof of surviving deliberate test bugs with all of its controls (`make mutants` runs the proofs with two controls) | see `dv/mutants/survivors.rst` |
-| `make formal-faults` | each proof's harness on a copy with its deliberate test bug (`dv/formal/faults.tsv`), which must fail; `FAULTS=<proof>:<label>` picks rows | 17 rows; the four rows of `packetizer_reader` and the rows of `commit`, the three packetizer region proofs and `mac_sum` were run on this release's harnesses and caught, the other eight were caught on the previous release's |
+| `make formal-faults` | each proof's harness on a copy with its deliberate test bug (`dv/formal/faults.tsv`), which must fail; `FAULTS=<proof>:<label>` picks rows | 19 rows; the six rows of `packetizer_reader` and the rows of `commit`, the three packetizer region proofs and `mac_sum` were run on this release's harnesses and caught, the other eight were caught on the previous release's |
 | `make test-reduced`, `make tb-reduced-<name>` | the single-node tests of `dv/tests/cases/reduced_tests.txt` (`top_basic` and `top_beam_skip_rate`) on a harness with the reduced build's top parameters, which `make netlist-top-test` uses | `top_basic` passed on the RTL and with the netlist of each of the 12 reduced units in place, a few at a time (`syn/README.rst`, Netlist checks). Both passed on the RTL of this release, `top_beam_skip_rate` with no netlist |
 | `make mutants-cases` | every named case of the deliberate test bugs on the unchanged tree, where each must pass | every case of the drawn rows, the top-level tests of the hand-placed rows not run (`dv/mutants/survivors.rst`) |
 
