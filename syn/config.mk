@@ -268,7 +268,14 @@ endif
 # Map adders generically, not to the platform's full-adder cells
 export ADDER_MAP_FILE =
 
-export MACRO_PLACE_HALO = 2 2
+# Keep cells 4 um from the macros of pfb_own and packetizer_beams, where
+# detailed placement left a buffer with no site in the channels between
+# macros at 2 um (DPL-0036)
+ifneq ($(filter $(EBC_UNIT),pfb_own packetizer_beams),)
+  export MACRO_PLACE_HALO = 4 4
+else
+  export MACRO_PLACE_HALO = 2 2
+endif
 
 # Repair hold to 20 ps above zero, because the repair runs on global-route
 # parasitics and detailed routing moved the spectrometer's worst hold path by
