@@ -268,10 +268,10 @@ endif
 # Map adders generically, not to the platform's full-adder cells
 export ADDER_MAP_FILE =
 
-# Keep cells 4 um from the macros of pfb_own and packetizer_beams, where
-# detailed placement left a buffer with no site in the channels between
-# macros at 2 um (DPL-0036)
-ifneq ($(filter $(EBC_UNIT),pfb_own packetizer_beams),)
+# Keep cells 4 um from the macros of packetizer_beams, where clock tree
+# synthesis left a buffer with no site in the channels between macros at 2 um
+# (DPL-0036)
+ifeq ($(EBC_UNIT),packetizer_beams)
   export MACRO_PLACE_HALO = 4 4
 else
   export MACRO_PLACE_HALO = 2 2
@@ -322,8 +322,10 @@ else ifeq ($(EBC_UNIT)-$(EBC_BUILD),skew-reduced)
 else ifeq ($(EBC_UNIT),pfb_own)
   # Power its 111 fakeram_512x8 tiles, which are narrower than the M5 strap
   # pitch, and leave room beside them, where clock tree synthesis could not
-  # place a leaf buffer at 40 % (DPL-0036)
-  export CORE_UTILIZATION ?= 25
+  # place a leaf buffer at 40 % (DPL-0036) and detailed placement could not
+  # place the repair buffers at 25 %. A 4 um halo left the macro placer no
+  # room to work in.
+  export CORE_UTILIZATION ?= 20
   export PDN_TCL ?= $(EBC_TREE)/syn/pdn.tcl
 else ifeq ($(EBC_UNIT),pfb_cfg)
   export CORE_UTILIZATION ?= 15
