@@ -199,11 +199,11 @@ does not install:
 | Target | What it runs | Last passed |
 |---|---|---|
 | `make test-throughput` (`tb-long-throughput`) | four nodes at 8,192 points with ten beams, 200,000 samples per stream | passed on the final RTL, see Measured results |
-| `make test-long`, `make tb-long-<name>` | every long form of `dv/tests/cases/long_tests.txt`, among them the tb13 random tests with the whole resampler table (`+WIDE=1 +STEPS=60`) and the four-node fault tests with `+ROUNDS=4` | all 52 passed on the RTL before the last changes of the control block, the packetizer and the ring engine (`make -j3 test-long`, 70 minutes), not run on the final RTL |
+| `make test-long`, `make tb-long-<name>` | every long form of `dv/tests/cases/long_tests.txt`, among them the tb13 random tests with the whole resampler table (`+WIDE=1 +STEPS=60`) and the four-node fault tests with `+ROUNDS=4` | all 52 passed on the final RTL (`make -j3 test-long`, 63 minutes beside the CI run and layouts) |
 | `make test-model-eval-long` | model evaluator over 10 s segments of two geometries and both delay limits | on the RTL of the figure under Measured results |
 | `make model` | the two Murphi models of the ring (Debian package rumur), the pipeline model also from a reset (`ring_lock`) | on this release's ring rules: `ring_msg` 1,443,941 states in 59 s, `ring_pipe` 3,212,088 states in 33 s; `ring_lock` fails (see Known issues) |
 | `make synth`, `make synth-<unit>` | the OpenROAD flow's synthesis of every unit of a build (`SYNTH_BUILD`, default `default`) on ASAP7 from one config and SDC, static timing at the slow corner, and one table of the units | every unit of both builds passes, see Measured results |
-| `make pnr`, `make pnr-<unit>` | place and route of the reduced build's partitions, one flow run each, with setup and hold at the slow and fast corners | 38 partitions pass, the others not run or stopped, see Known issues |
+| `make pnr`, `make pnr-<unit>` | place and route of the reduced build's partitions, one flow run each, with setup and hold at the slow and fast corners | 39 partitions pass on the final RTL, the others not run to the end, see Known issues |
 | `make mutants-eqy` | every equivalence proof of surviving deliberate test bugs with all of its controls (`make mutants` runs the proofs with two controls) | see `dv/mutants/survivors.rst` |
 | `make formal-faults` | each proof's harness on a copy with its deliberate test bug (`dv/formal/faults.tsv`), which must fail; `FAULTS=<proof>:<label>` picks rows | 19 rows; the six rows of `packetizer_reader` and the rows of `commit`, the three packetizer region proofs and `mac_sum` were run on this release's harnesses and caught, the other eight were caught on the previous release's |
 | `make test-reduced`, `make tb-reduced-<name>` | the single-node tests of `dv/tests/cases/reduced_tests.txt` (`top_basic` and `top_beam_skip_rate`) on a harness with the reduced build's top parameters, which `make netlist-top-test` uses | `top_basic` passed on the RTL and with the netlist of each of the 12 reduced units in place, a few at a time (`syn/README.rst`, Netlist checks). Both passed on the RTL of this release, `top_beam_skip_rate` with no netlist |
@@ -223,14 +223,14 @@ does not install:
 | Reconfiguration: a change of stream 1 from 1,024 to 256 points and from 8+8 to 4+4 lands at its armed count, the other streams stay identical to a run without the change (every chunk compared, 40 per stream), first valid new-mode frame | within nine frames | lands at the armed count, other streams identical, the eighth frame | `make test-top` (`top_reconfig`) |
 | Ingest beat to output header, constant per stream | fixed | 2,805 to 2,830 samples by stream at 1,024 points, 17,155 to 17,181 samples by stream at 8,192 points, each constant over the run | `make test-top` (`top_basic`, `top_full13`) |
 | Output against the reference model, single node | bit-exact | every packet equal in every passing single-node test, including arms, the interpolator crossing an integer inside a frame, random settings and spectrometer dumps | `make test-top` |
-| Throughput: four streams at 8,192 points, ten beams, four nodes, 204,800 samples per stream counted from the first valid frame | no blanked or flagged sample, every link under 75 % | no flagged antenna or beam packet, no fault counted, 2,560 packets per node equal to the model; link load 73.68 % and 73.64 % on the two most loaded links, 44.18 % to 58.93 % on the others (link counters), on the final RTL | `make test-throughput` (outside CI, 1,262 s beside the CI run and four layouts) |
+| Throughput: four streams at 8,192 points, ten beams, four nodes, 204,800 samples per stream counted from the first valid frame | no blanked or flagged sample, every link under 75 % | no flagged antenna or beam packet, no fault counted, 2,560 packets per node equal to the model; link load 73.68 % and 73.64 % on the two most loaded links, 44.18 % to 58.93 % on the others (link counters), on the final RTL | `make test-throughput` (outside CI, run as `tb-long-throughput` of `make test-long`, 388 s beside the CI run and layouts) |
 | Ring link load from the link counters, five beams in one direction at 256 points on the four-node harness | under 75 % (the throughput target's figure) | 73.61 % to 73.72 % on the three loaded links | `make test-ring` (`ring_five_beams_256`) |
 | Ring link load, six beams in one direction at 256 points | 88 % in the ring specification (Ring load), no drop | 88.32 % to 88.36 % on the three loaded links, no drop, every packet equal to the model | `make test-ring` (`ring_six_beams_256`) |
 | Slow-corner setup slack by unit after synthesis, default build, cell delays only, each unit port budgeted at 55 % of the period (`syn/README.rst`) | no negative slack at 437.5 MHz (core) and 250 MHz (ingest) | ring +30.7 ps (1,064,421 cells, 932 macros, on the RTL before its split into partitions), packetizer +198.7 ps (184,800, 90), fft +124.3 ps (143,288, 127), control +434.8 ps (98,387), resampler +252.8 ps (74,207, 9), pfb +458.6 ps (61,809, 60), spectrometer +19.7 ps (60,847, 224), model_eval +138.4 ps (28,523), rotator +360.3 ps (16,139), channel +314.0 ps (14,031, 7), ingest +443.0 ps core and +1,075.3 ps ingest (10,145, 3), ecc_merge +695.8 ps (448), scrub +817.3 ps (140); no failing endpoint in any unit; the whole build at least 2,688,295 cells and 2,061 macros without the top's own logic, summed from these reports | `make synth-<unit>` (outside CI) |
 | The same for the reduced build | as above | ring +102.6 ps (750,924 cells, 364 macros, on the RTL before its split into partitions), packetizer +405.4 ps (153,966, 54), fft +496.5 ps (93,917, 15), control +394.5 ps (77,299), resampler +252.8 ps (74,207, 9), pfb +458.6 ps (59,420, 111), spectrometer +433.8 ps (18,938, 14), model_eval +167.5 ps (16,157), rotator +360.3 ps (16,139), channel +313.5 ps (13,849, 1), ingest +333.2 ps core (8,184, 3), ecc_merge +763.0 ps (364), scrub +817.3 ps (132); the whole build at least 1,543,212 cells and 707 macros without the top's own logic, summed from these reports | `make synth-<unit> SYNTH_BUILD=reduced` (outside CI) |
-| Layout of the reduced build's partitions, every net routed, no router DRC, setup and hold at the slow (WC) and fast (BC) corners | no violation, no negative slack | on the final RTL or on RTL with the same logic, 37 of the 54 partitions and units pass (every row of `syn/README.rst`, Layout, without a mark), among them `packetizer_region` (26,148 cells, 18 macros) WC +50.6 / +32.8 ps and BC +522.8 / +25.5 ps, `packetizer_spectrum` (26,954, 18 macros) WC +119.0 / +41.4, +554.0 / +24.9, `spectrometer` (20,402, 14 macros) +243.6 / +31.6, +678.9 / +12.6, `ring_lane` (9,083) +145.6 / +30.5, +573.2 / +23.8 and `fft_own` (2,467) +197.5 / +34.5, +642.5 / +22.4; three control partitions pass on earlier RTL; the others have no passing layout (Known issues) | `make pnr-<partition>` (outside CI) |
+| Layout of the reduced build's partitions, every net routed, no router DRC, setup and hold at the slow (WC) and fast (BC) corners | no violation, no negative slack | on the final RTL or on RTL with the same logic, 39 of the 54 partitions and units pass (every row of `syn/README.rst`, Layout, without a mark), among them the four packetizer partitions of this release's reader: `packetizer_own` (16,569 cells) WC +256.6 / +24.2 ps and BC +633.5 / +21.1 ps, `packetizer_region` (26,492, 18 macros) +145.1 / +35.8, +568.5 / +29.3, `packetizer_beams` (25,101, 18 macros) +149.4 / +10.8, +545.9 / +16.9 and `packetizer_spectrum` (27,704, 18 macros) +5.5 / +26.2, +550.7 / +21.7, and `ring_rx_arrival` (8,870) +36.1 / +20.1, +553.0 / +13.5; three control partitions pass on earlier RTL; the others have no passing layout (Known issues) | `make pnr-<partition>` (outside CI) |
 | Gray pointer crossings of both ingest FIFOs, both directions (`syn/README.rst`, Constraints) | entry pointer path at most 1,714 ps slower than the data pointer path, and each pointer's bits within one write interval (4,000 ps into core, 2,285.7 ps into ingest), met by a 1,500 ps max delay on every pointer path and no unlisted crossing | 26 bounded paths, none unlisted, worst slack +1,298.5 ps after synthesis of both builds, +1,268.7 ps (WC) and +1,400.0 ps (BC) after layout | `make synth-ingest`, `make synth-ingest SYNTH_BUILD=reduced`, `make pnr-ingest` (outside CI) |
-| Line and branch coverage of the default build's RTL (Verilator's line and branch points), per RTL folder and in total, and the test plan's cover points | at least 90 % of lines and 90 % of branches per unit and in total, every cover point hit | over the CI tests of one `.ci/run` of this release: 99.1 % of lines (955 of 964) and 98.3 % of branches (1,410 of 1,435), every folder at or above 96.8 % of lines and 90.9 % of branches (the rotator's 20 of 22); every cover bin of the single-node and four-node covergroups hit (`change_cg` 35 of 35) | `make coverage` |
+| Line and branch coverage of the default build's RTL (Verilator's line and branch points), per RTL folder and in total, and the test plan's cover points | at least 90 % of lines and 90 % of branches per unit and in total, every cover point hit | over the CI tests of one `.ci/run` of this release: 99.1 % of lines (962 of 971) and 98.3 % of branches (1,432 of 1,457), every folder at or above 96.8 % of lines and 90.9 % of branches (the rotator's 20 of 22); every cover bin of the single-node and four-node covergroups hit (`change_cg` 35 of 35) | `make coverage` |
 | Four-node ring against the reference model | bit-exact | every ring, beam and antenna packet equal in every passing four-node test | `make test-ring` |
 
 The throughput figures were measured on the final RTL. The link loads of `ring_five_beams_256` and `ring_six_beams_256` were
@@ -276,22 +276,19 @@ Targets not met or not measured:
   synthesis, and it is the only input of that partition that reaches a
   macro pin. It was not checked in the other units, and no layout has shown
   whether the macros' late clock needs hold buffers on it.
-- Layout (`make pnr`): the target now covers every unit of the reduced
-  build, 54 partitions and units, and fails, because not all of them have a
-  passing layout on the final RTL. `make pnr` itself was not run as one
-  command. Each partition was run alone with `make pnr-<partition>`, several
-  side by side. The rows that pass are in `syn/README.rst` (Layout), and
-  that section lists every partition without a layout on the final RTL and
-  why. In short: the ring's partitions (`ring_own`, both engines,
-  `ring_rows`, `ring_lanes`, `ring_tx` and the four receive queue
-  partitions) and the skew buffer were not laid out for lack of time in the
-  session, the skew buffer only to global routing; `control_own`,
-  `packetizer_own` and `pfb_own` stopped in pin placement (`PPL-0024`), the
-  power grid (`PDN-0233`) or clock tree synthesis (`DPL-0036`), each mended
-  in `syn/config.mk` but not run again to the end (`pfb_own` then had
-  -56.4 ps of WC setup after global routing on a path from `tbl_req_i`
-  into the prototype RAM macros, which the RTL now registers, and it has
-  not been laid out again since); and three other control
+- Layout (`make pnr`): the target covers every unit of the reduced build,
+  54 partitions and units, and fails, because 12 of them have no passing
+  layout on the final RTL. `make pnr` itself was not run as one command.
+  Each partition was run alone with `make pnr-<partition>`, several side by
+  side, with only one detailed routing at a time, because each takes 12 to
+  17 GB. `syn/README.rst` (Layout) lists every partition without a layout
+  on the final RTL and why. In short: `pfb_own` (its -56.4 ps path is
+  removed in the RTL, and its new layout was still routing at the end of
+  the session), both ring engines, `ring_rx`, `ring_tx`, `ring_rows` and the
+  skew buffer (floorplans mended or runs held, none finished), `ring_own`
+  (46,470 pins ask for a die of about 1.1 mm square, no floorplan made),
+  `control_own` (stopped before routing its 500 um die), `ring_lanes`,
+  `ring_rx_entries` and `ring_rx_front` (not started); and three control
   partitions have layouts only from the RTL before the change of their read
   path.
 - The whole default build is at least 2,688,295 cells and 2,061 macros and
@@ -323,15 +320,19 @@ Targets not met or not measured:
   NETLIST_KNOWN='valid|last|init_done|drop|ecc_o'`).
 - CI aims at half an hour for `.ci/run` on the 8-core machine and at under
   100 minutes on two cores (`taskset -c 0,1 .ci/run`). The run of this
-  release on a clean clone of the tree, with an empty HOME, on the 8-core
-  machine with four layouts, a synthesis of the ring and the throughput test
-  beside it (load average about 15 to 23), took 4,172 s (70 minutes): `make
-  lint elab` 349 s, `make formal` 1,540 s, `make test` 2,368 s, `make
-  coverage` 8 s and `make mutants` 4,169 s, side by side. It ended with
-  `618 passed, 0 failed`, with 54 known failures, every one a deliberate
-  test bug listed in `dv/known_failures.txt`. The half-hour aim was
-  therefore missed in this run and not shown on a quiet machine, and the
-  two-core aim is unmeasured.
+  release on a clean clone of the tree, with an empty HOME and the system's
+  own PATH, on the 8-core machine with up to six layouts and the long forms
+  beside it (load average about 17 to 26), took 3,790 s (63 minutes): `make
+  lint elab` 275 s, `make formal` 694 s, `make test` 2,079 s, `make
+  coverage` 6 s and `make mutants` 3,790 s, side by side. It ended with
+  `629 passed, 2 failed`, with 54 known failures, every one a deliberate
+  test bug listed in `dv/known_failures.txt`. Both failures were
+  `test-resampler-accuracy`, which found no scipy, because that Python
+  refuses pip outside a virtual environment. `.ci/run` now installs
+  Debian's `python3-scipy` in that case, and the test then passed alone
+  (-46.40 dB). The whole run was not repeated after that change. The
+  half-hour aim was therefore missed in this run and not shown on a quiet
+  machine, and the two-core aim is unmeasured.
 - The changes behind that were measured one by one, in processor time,
   because the machine was shared (load average about 19):
 
@@ -355,12 +356,9 @@ Targets not met or not measured:
 
 Every line of `dv/known_failures.txt` is a deliberate test bug.
 
-The long forms (`make test-long`) last ran on the RTL of the previous
-release, where all 52 passed (`make -j3 test-long`, 70 minutes). They were
-not run on this release's RTL, which changes the control read path, the
-packetizer's pick and output stage, the bank select of the pfb and the fft,
-and the ring's partitions and pick decision. `throughput` passed on the
-final RTL.
+All 52 long forms (`make test-long`), `throughput` among them, passed on
+the final RTL (`make -j3 test-long`, 63 minutes beside the CI run and
+layouts).
 
 M156 (a reset value of ones for the valid pipeline inside `ebc_mac_sum`),
 which survived the previous release, is killed by `make formal-mac_sum`, which
